@@ -1,0 +1,156 @@
+Microarchitecture
+=================
+
+The controller is twelve units on one clock (``clk``) with one synchronous active-low reset
+(``rst_n``). They talk through SystemVerilog interfaces in ``rtl/if``, and the shared widths,
+codes and structs are in ``rtl/pkg/unv_pkg.sv``. ``unv_top`` has flat ports only. This note
+describes the units as built and the rules every interface follows. What the outside world
+sees is in the interface specification (``doc/interface.rst``).
+
+Block diagram
+-------------
+
+::
+
+                 BAR0 (AXI4 64)                         firmware (AXI4-Lite 32)
+                      |                                        |
+                  unv_regs ----- ctrl ------------------------ unv_fw -- events
+                   |     \                                   /  |   \
+               doorbells  MSI-X                        qcfg  mbox cpl xfer  window
+                   |        \                           /     |            |
+              unv_doorbell   unv_irq <--+      unv_doorbell   |            |
+                   |  qstate    |       |                     |            |
+               unv_arb -- grant -- unv_fetch -- sqe -- unv_cmd ---- ftl cmd/cpl
+                                       |               |  |   \
+                                       |            xreq egr  ing
+                                       |               |  |     \
+                                       |          unv_xlat unv_pi --- FTL streams
+                                       |               |      |
+                              host AXI4 (256) ---- unv_dma -- unv_buf
+                                       |               |
+                                       +---- cqe, irq -+-- unv_cpl
+
+Interface rules
+---------------
+
+We use the same handshake rules on every interface, so a unit can be read without its
+partners:
+
+- A ``valid``/``ready`` pair transfers when both are high. ``valid`` never waits for
+  ``ready``, and the payload holds still until it is taken.
+- A ``*_done`` or ``rsp_valid`` signal is a one-cycle pulse with no backpressure. The receiver
+  always takes it, so a requester keeps room for every response it can get.
+- Every output that crosses a unit boundary comes from a flop unless the interface says
+  otherwise. Per-queue arrays in ``unv_qstate_if`` are flop arrays of their only writer.
+- While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
+
+.. list-table:: Interfaces
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - interface
+     - from, to
+     - content and rules
+   * - ``unv_ctrl_if``
+     - regs to all
+     - ``run`` (enabled and ready), ``quiesce`` (reset drain: no new AXI request, no new grant,
+       no new FTL command), ``ftl_discard`` (FTL abort in progress: the FTL read stream and
+       completion port take and drop every beat), ``clear`` (soft state cleared, a level held
+       for ``NUM_CTX + 64`` cycles, during which each unit must finish its own clearing),
+       ``gen`` (reset generation, advanced at the end of each clear), ``shutdown`` (CC.SHN set:
+       no new grant, in-flight commands finish, then the FTL flush). Status back: ``dma_busy``,
+       ``pi_busy``, ``cmd_busy`` (commands a shutdown waits for), ``flush_done``,
+       ``admin_load_done``, ``fetch_cfs``, ``fw_cfs``. The sequencer also asserts ``clear``
+       after ``rst_n``.
+   * - ``unv_db_if``
+     - regs to doorbell
+     - One doorbell a transfer. A 64-bit write that covers two doorbells gives two transfers,
+       lower address first.
+   * - ``unv_qcfg_if``
+     - fw to doorbell
+     - Static queue fields. Create sets the queue's valid bit and clears its host pointer.
+       Delete clears the valid bit. Each pointer owner (fetch for SQ heads, cpl for CQ tail
+       and phase) resets its pointer when it sees the valid bit rise. The admin pair is loaded
+       through the same port when ``ctrl.admin_load`` pulses.
+   * - ``unv_qstate_if``
+     - doorbell, fetch and cpl to all
+     - Per-queue flop arrays. Doorbell: valid, tail, size, CQ binding, priority, CQ head,
+       vector, interrupt enable. Fetch: fetch head ``sq_fhead`` (advanced at grant) and
+       delivered head ``sq_head`` (reported in CQEs), and ``grant_*``, a pulse for every
+       fetch granted with its SQE count. Cpl: CQ tail and phase (advanced when a slot is
+       taken), ``cq_credit`` (free slots not promised to a fetched command, saturating at
+       zero) and ``sq_busy`` (the SQ has fetched commands whose CQE write is not issued).
+   * - ``unv_qbase_if``
+     - doorbell to fetch, cpl
+     - Base address reads from the queue context RAM, answered in order.
+   * - ``unv_grant_if``
+     - arb and fetch
+     - A grant names an SQ. Fetch sizes the burst itself (SQEs available, arbitration burst,
+       queue wrap, 4 KiB, max read request, CQ credit, tags, landing space, contexts) and
+       pulses ``done_valid`` with the SQ once the new fetch head is visible in
+       ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ from its
+       grant to its ``done``. ``res_normal`` and ``res_reserve`` tell whether a maximal
+       burst fits outside the admin and urgent reserve, or with it.
+   * - ``unv_rd_if``
+     - fetch, xlat to dma
+     - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
+       comes back as bus beats (32-byte aligned windows) in address order per tag, with
+       ``rsp_last`` on the request's last beat and ``rsp_err`` on any beat of a failed read.
+   * - ``unv_sqe_if``
+     - fetch to cmd
+     - SQEs in SQ order. ``ctx_free`` pulses once for every context returned to the free
+       list, and fetch keeps the context credit count.
+   * - ``unv_mbox_if``, ``unv_fwcpl_if``, ``unv_fwxfer_if``
+     - cmd and fw
+     - Commands handed to firmware with their context, completions posted by firmware (the
+       generation is checked inside fw), and one firmware transfer at a time between the
+       firmware chunk and the context's host buffer.
+   * - ``unv_fwcfg_if``
+     - fw to all
+     - Arbitration burst and weights, MDTS, coalescing, buffer quotas and the namespace table.
+   * - ``unv_xreq_if``
+     - cmd to xlat
+     - One request a write unit or read block, in data order within a context. ``first``
+       restarts the walker at PRP1.
+   * - ``unv_seg_if``
+     - xlat to dma
+     - The request's segments, contiguous on the port (no other request's segments between
+       them), ``last`` on the final one. A failed request gives one segment with ``err`` and
+       ``last`` and no transfer.
+   * - ``unv_xdone_if``
+     - dma to cmd
+     - One pulse a request. Host to controller: every byte has landed in the buffer.
+       Controller to host: every write address of the request is in the ordered write queue
+       and every buffer read for it has returned, so the chunk may be freed and a later CQE
+       cannot pass the data.
+   * - ``unv_bufwr_if``, ``unv_bufrd_if``
+     - dma, pi to buf
+     - Word writes with byte enables (a partial word is merged inside unv_buf) and word reads
+       answered in order. A write accepted in cycle t is seen by every read accepted after t
+       on any port.
+   * - ``unv_chunk_if``
+     - cmd, pi to buf
+     - Chunk grants from the write quota (cmd) and the read quota (pi). Only cmd frees chunks.
+       Chunk 0 belongs to firmware and is never granted.
+   * - ``unv_egr_if``
+     - cmd to pi
+     - Write units in the order their chunks were taken, or one abandon beat for a tag. The
+       done pulse comes when the packet has left and its chunk has been read.
+   * - ``unv_ing_if``
+     - pi to cmd
+     - Read blocks landed and checked, one report a block. Cmd writes a context's check
+       settings before its FTL read command leaves.
+   * - ``unv_cplreq_if``
+     - cmd to cpl
+     - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
+       ordered write queue, and the context is freed then.
+   * - ``unv_hwr_if``
+     - cpl, irq to dma
+     - Single-beat writes accepted into the ordered write queue behind every data write
+       already committed. ``beat_done`` pulses when the beat leaves on W.
+   * - ``unv_irqev_if``
+     - cpl to irq
+     - One event for every CQE accepted by dma.
+   * - ``unv_event_if``
+     - doorbell, fetch, dma to fw
+     - Events for the firmware event FIFO.

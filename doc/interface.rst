@@ -1,0 +1,688 @@
+Interface specification
+=======================
+
+Unna-NVMe is the NVMe host interface of an SSD controller. On one side it is a PCIe
+endpoint's application: BAR0 accesses arrive on a 64-bit AXI4 slave and host memory is
+reached through a 256-bit AXI4 master. On the other side sit the flash translation layer
+(FTL), with a command port, a completion port and a data stream in each direction, and the
+firmware CPU on a 32-bit AXI4-Lite slave. Everything runs on ``clk`` (600 MHz) with the
+synchronous active-low reset ``rst_n``.
+
+This document gives everything seen at those ports and registers. Register layouts follow
+the NVM Express Base Specification, Revision 2.0 (controller registers in section 3.1, the
+queue entries in section 4, PRP in section 4.1, protection information in the NVM Command
+Set Specification section 5.2). Where this document and the base specification differ, this
+document describes what the block does.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_IOQ``
+     - 128
+     - I/O queue pairs. Queue 0 is the admin pair, so ``NQ = NUM_IOQ + 1`` queue pairs.
+   * - ``NUM_CTX``
+     - 1024
+     - command contexts, the commands in flight
+   * - ``BUF_KIB``
+     - 128
+     - staging buffer in KiB, in 4 KiB chunks
+   * - ``NUM_RTAGS``
+     - 128
+     - host read tags for data
+   * - ``NUM_NS``
+     - 32
+     - namespaces
+   * - ``DSTRD``
+     - 0
+     - doorbell stride, 4 << DSTRD bytes, 0 to 5
+   * - ``SGL_EN``, ``PI_EN``, ``WRR_EN``
+     - 1
+     - SGL, protection information and weighted round robin are built
+
+Builds: the full build uses the defaults. The reduced place-and-route build has 8 queue
+pairs, 64 contexts and 16 KiB of buffer. The formal build has 4 queue pairs, 8 contexts,
+4 read tags and SGL, PI and WRR left out.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and endpoint control
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, clears everything
+   * - ``ep_flr_req``
+     - in
+     - 1
+     - function-level reset request, a level held until ``ep_flr_done``
+   * - ``ep_flr_done``
+     - out
+     - 1
+     - one-cycle pulse when the function-level reset has finished
+   * - ``ep_max_payload``
+     - in
+     - 3
+     - max payload size, 128 << n bytes
+   * - ``ep_max_read_req``
+     - in
+     - 3
+     - max read request size, 128 << n bytes
+   * - ``ep_bus_master_en``
+     - in
+     - 1
+     - bus master enable; while low no host read or write is started
+   * - ``ep_msix_en``, ``ep_msix_fmask``
+     - in
+     - 1, 1
+     - MSI-X enable and function mask
+   * - ``ep_msi_en``, ``ep_msi_addr``, ``ep_msi_data``, ``ep_msi_mme``
+     - in
+     - 1, 64, 16, 3
+     - MSI enable, address, data and multiple message enable
+   * - ``ep_intx``
+     - out
+     - 1
+     - INTx level
+   * - ``ep_subsys_reset``
+     - out
+     - 1
+     - one-cycle pulse when NSSR is written with 4E564D65h
+
+``s_bar0_*`` is a 64-bit AXI4 slave with 8-bit IDs and 32-bit addresses (AW, W, B, AR and R
+with ``id``, ``addr``, ``len``, ``size``, ``burst``, ``data``, ``strb``, ``resp`` and
+``last``). ``m_host_*`` is a 256-bit AXI4 master with 8-bit IDs and 64-bit addresses.
+``s_fw_*`` is a 32-bit AXI4-Lite slave with 16-bit addresses, and ``fw_irq`` its interrupt,
+a level. The FTL ports follow.
+
+.. list-table:: FTL ports
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``ftl_cmd_valid``, ``ftl_cmd_ready``
+     - out, in
+     - 1
+     - command handshake
+   * - ``ftl_cmd_tag``
+     - out
+     - 10
+     - command tag, the context index
+   * - ``ftl_cmd_nsid``
+     - out
+     - 32
+     - namespace ID, FFFFFFFFh for the shutdown flush
+   * - ``ftl_cmd_slba``
+     - out
+     - 64
+     - first LBA
+   * - ``ftl_cmd_nlb``
+     - out
+     - 16
+     - block count minus one
+   * - ``ftl_cmd_opc``
+     - out
+     - 3
+     - 0 read, 1 write, 2 write zeroes, 3 flush, 4 compare
+   * - ``ftl_cmd_fua``, ``ftl_cmd_pi``
+     - out
+     - 1, 1
+     - force unit access; the data streams of this command carry PI tuples
+   * - ``ftl_cpl_valid``, ``ftl_cpl_ready``
+     - in, out
+     - 1
+     - completion handshake
+   * - ``ftl_cpl_tag``, ``ftl_cpl_status``
+     - in
+     - 10, 15
+     - tag and status field (DNR, M, CRD, SCT, SC from bit 14 down), zero for success
+   * - ``ftl_wr_t*``
+     - out
+     - 256 data
+     - write data stream: ``tvalid``, ``tready``, ``tdata``, ``tid`` (10), ``tuser`` (66),
+       ``tlast``
+   * - ``ftl_rd_t*``
+     - in
+     - 256 data
+     - read data stream, the same signals
+   * - ``ftl_abort_req``, ``ftl_abort_ack``
+     - out, in
+     - 1, 1
+     - abort handshake used by every reset but ``rst_n``
+
+Reset and the first cycle
+-------------------------
+
+``rst_n`` low for at least one cycle clears every register of the block. In the first
+cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers and registers
+read their reset values. The block then clears its tables for ``NUM_CTX + 64`` cycles
+(1,088 at the default size). CC.EN may be written during that time; CSTS.RDY rises only
+after it. No port accepts a transfer whose logic is being cleared: the doorbell writes of
+that period are dropped, because no queue exists yet.
+
+BAR0
+----
+
+BAR0 decodes 128 KiB. Registers may be read and written with 32-bit or 64-bit accesses,
+with any strobes, in INCR or FIXED bursts. Reads of unmapped space return zero and writes
+to it are dropped. Every response is OKAY.
+
+.. list-table:: Controller registers
+   :header-rows: 1
+   :widths: 10 10 18 62
+
+   * - offset
+     - name
+     - reset
+     - fields as built
+   * - 00h
+     - CAP
+     - see fields
+     - MQES FFFFh, CQR 1, AMS bit 0 = ``WRR_EN``, TO as below, DSTRD, NSSRS 1, CSS bit 0
+       (NVM command set), MPSMIN 0, MPSMAX 0, every other field 0
+   * - 08h
+     - VS
+     - 00020000h
+     - 2.0
+   * - 0Ch
+     - INTMS
+     - 0
+     - write 1 to mask an MSI vector, reads the mask
+   * - 10h
+     - INTMC
+     - 0
+     - write 1 to unmask, reads the mask
+   * - 14h
+     - CC
+     - 0
+     - EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES
+   * - 1Ch
+     - CSTS
+     - 0
+     - RDY, CFS, SHST, NSSRO
+   * - 20h
+     - NSSR
+     - 0
+     - writing 4E564D65h starts an NVM subsystem reset
+   * - 24h
+     - AQA
+     - 0
+     - ASQS, ACQS (entries minus one)
+   * - 28h
+     - ASQ
+     - 0
+     - admin SQ base, 4 KiB aligned
+   * - 30h
+     - ACQ
+     - 0
+     - admin CQ base, 4 KiB aligned
+
+The doorbell of SQ y's tail is at 1000h + (2y) * (4 << DSTRD) and that of CQ y's head at
+1000h + (2y + 1) * (4 << DSTRD), for y from 0 to NUM_IOQ. A doorbell reads as zero. A 64-bit
+write that covers two doorbells (DSTRD 0) writes both, the lower address first.
+
+The MSI-X table is at 10000h, 16 bytes an entry for NQ entries (message address low and
+high, message data, vector control with the mask in bit 0, reset value 1). The PBA is at
+11000h, one bit a vector. Both take 32-bit and 64-bit accesses.
+
+Enable, shutdown and resets
+---------------------------
+
+Enabling
+^^^^^^^^
+
+When CC.EN is written from 0 to 1, the controller checks CC and AQA. CC.MPS must be 0,
+CC.CSS must select the NVM command set, CC.AMS must be round robin or, where ``WRR_EN`` is
+set, weighted round robin with urgent, and both AQA sizes must be at least 1 (two
+entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0. Otherwise it
+loads the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware
+does not take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are
+64 and 16 bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
+
+Resets
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - reset
+     - kept
+     - cleared
+   * - ``rst_n``
+     - nothing
+     - everything
+   * - function-level (``ep_flr_req``)
+     - namespace formats
+     - all function state, the MSI-X table, CC, AQA, ASQ, ACQ, features
+   * - NSSR
+     - namespace formats
+     - as function-level, and CSTS.NSSRO is set
+   * - CC.EN 1 to 0
+     - AQA, ASQ, ACQ, the MSI-X table, features, namespace formats
+     - I/O queues, commands, chunks, waiting completions
+   * - shutdown (CC.SHN)
+     - everything
+     - nothing
+
+Every reset but ``rst_n`` runs the same drain: fetch and arbitration stop, no new host read
+or write request is started (a write burst whose address has left finishes its beats), the
+controller waits for every outstanding read response and write response, finishes any FTL
+write packet already started, and runs the FTL abort handshake. From ``ftl_abort_req`` to
+``ftl_abort_ack`` the FTL read stream and completion port take every beat (ready held high)
+and drop it. The acknowledge means that the FTL will send nothing more for any tag.
+Clearing (``NUM_CTX + 64`` cycles) starts after it, then the reset generation advances and
+CSTS.RDY falls (CC.EN) or ``ep_flr_done`` pulses (function-level reset). No new command is
+started before that. Firmware handles quoted from before the reset are rejected.
+
+The drain bound, in cycles from the CC.EN write to CSTS.RDY falling, is
+``16 + R + W + P + A + NUM_CTX + 64``, where ``R`` is the longest time the host takes to
+return the last beat of a read, ``W`` the longest time from a write's last beat to its
+response, ``P`` the longest time the FTL takes to accept the remaining beats of one packet
+(at most 128 beats), and ``A`` the time the FTL takes to acknowledge the abort. CAP.TO must
+cover it. The bound with these terms unlimited is not finite, so a host or FTL that never
+answers holds the controller in reset.
+
+Shutdown
+^^^^^^^^
+
+CC.SHN set to 01b or 10b sets CSTS.SHST to 01b and stops new fetches. Commands already
+fetched run to their CQE. When every command has finished, the controller sends one FTL
+flush (NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL
+completes it. Commands that the shutdown does not wait for: Asynchronous Event Requests held
+by firmware, and completions waiting only for a slot in a full CQ, because the host may
+have stopped serving that CQ.
+
+Queues
+------
+
+The admin pair is loaded at enable. I/O queues are created and deleted by firmware through
+its queue registers after it has checked the admin command. Queue sizes are 2 to 65,536
+entries for I/O queues and 2 to 4,096 for the admin queues. Only physically contiguous
+queues are supported. One slot of every queue is left empty, so a queue of N entries holds
+N - 1.
+
+A doorbell is ignored, and raised to firmware as an event, in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - case
+     - event
+     - data
+   * - queue y does not exist (not created, deleted, or y > NUM_IOQ)
+     - ``EVT_DB_NO_QUEUE`` (3)
+     - the value written
+   * - SQ tail at or beyond the SQ size
+     - ``EVT_DB_SQ_TAIL`` (1)
+     - the value written
+   * - CQ head not between the current head and the current tail
+     - ``EVT_DB_CQ_HEAD`` (2)
+     - the value written
+
+An SQ is fetched only up to the tail the host wrote. Every fetch reads at most one
+arbitration burst of SQEs and never crosses the queue's end or a 4 KiB boundary. SQEs of one
+SQ are executed and reported in SQ order, and the SQ head in a CQE is the index of the
+next SQE the controller has not yet taken from its landing buffer: it is at least one past
+the completed command's slot and never beyond the tail.
+
+Arbitration is round robin (CC.AMS 000b) or, with ``WRR_EN``, admin first, then urgent in
+strict priority, then weighted round robin over high, medium and low (CC.AMS 001b) with
+the weights and burst set by firmware from Set Features Arbitration.
+
+Deleting an SQ stops its fetches at once. Firmware completes the delete only when the
+SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
+host memory or posts a CQE after the delete completes.
+
+Commands
+--------
+
+Read, Write, Write Zeroes, Flush and Compare on I/O queues run in hardware. Admin commands,
+fused commands and every other I/O opcode are handed to firmware with their context. The
+hardware checks each I/O command in this order, and the first failing check completes it
+without an FTL command:
+
+.. list-table:: Status mapping
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - condition
+     - status (SCT/SC)
+     - found
+   * - NSID not active (Flush with FFFFFFFFh is allowed)
+     - 0/0Bh
+     - decode
+   * - PSDT not 00b while SGL is not built, PRINFO not valid for the namespace format,
+       transfer above MDTS
+     - 0/02h
+     - decode
+   * - SLBA + NLB beyond the namespace size
+     - 0/80h
+     - decode
+   * - PRP1 not dword aligned, a PRP2 or list entry with a page offset
+     - 0/13h
+     - data transfer
+   * - host read error on data or a PRP list
+     - 0/04h
+     - data transfer
+   * - guard, application tag, reference tag
+     - 2/82h, 2/83h, 2/84h
+     - PI check
+   * - FTL status
+     - passed through (for example 2/81h, 2/85h)
+     - FTL completion
+
+The first error of a command sets its status. A read whose data fails is still completed
+by the FTL. Its later blocks are dropped without host writes. A write-direction command
+(Write, Compare) that fails after its FTL command was sent is abandoned at the FTL and gets
+one CQE with the first error.
+
+Data transfer
+-------------
+
+Data moves in units of 4 KiB of block data (eight 512 B blocks or one 4 KiB block) with
+their metadata. PRP1 may carry a page offset and then covers the rest of its page. PRP2 is
+the second data page when the transfer ends within two pages, and otherwise points to a PRP
+list. The last entry of a list page is a pointer to the next list page only when more than
+one page of data remains after it. Otherwise it is the last data pointer. Memory page size
+is 4 KiB.
+
+Metadata is either inline after each block (extended LBA) or a contiguous buffer at MPTR
+(8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
+stripped by the controller and does not cross the host link.
+
+Host memory master
+------------------
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ID
+     - use
+   * - AWID 00h
+     - every write: data, CQEs, MSI and MSI-X
+   * - ARID 00h to 7Fh
+     - data reads, one ID a read tag
+   * - ARID 80h to 9Fh
+     - SQE fetches
+   * - ARID A0h to AFh
+     - PRP list reads
+
+Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
+beats and never cross a 4 KiB boundary, the max read request size (reads) or the max
+payload size (writes). Writes are issued in the order the events happen: a command's data
+writes, then its CQE, then the interrupt. Nothing waits for a write response. A write
+error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
+fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
+
+Completions and interrupts
+--------------------------
+
+The CQE carries DW0, DW1, the SQ head, the SQ ID, the CID, the phase tag and the status.
+Hardware commands have DW0 and DW1 zero. The phase of a new CQ starts at 1 and flips each
+time the tail wraps. CQEs to one CQ are written in the order their commands became ready
+to complete. No CQE is written into the slot at the CQ head. A full CQ keeps its waiting
+completions and never delays another CQ, and its SQs are not fetched while the commands
+already fetched for them would overfill it.
+
+With MSI-X enabled, each CQ with interrupts enabled fires its vector. The admin CQ and
+vectors whose coalescing is disabled fire on every CQE. Other vectors fire when the
+aggregation threshold (``FW_FEAT_COAL`` bits 7:0, 0's based) is reached or the aggregation
+time (bits 15:8, 100 us units) has passed since the vector's first uncounted CQE. A masked
+vector, or every vector under the function mask, sets its pending bit instead, and fires
+when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
+MSI-X off and MSI on, MSI is used (vector folded to the enabled vectors, masked by INTMS).
+With both off, ``ep_intx`` is high while a CQ with interrupts enabled holds entries not yet
+consumed and vector 0 is not masked by INTMS.
+
+FTL ports
+---------
+
+Commands and completions
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every hardware command goes to the FTL once with its context index as the tag. The FTL
+returns exactly one completion for every command it received, in any order. A tag is not
+reused before its completion has been taken and the CQE has been issued. Compare goes to
+the FTL with its host data like a write, and the FTL returns 2/85h when the data differs.
+
+Data streams
+^^^^^^^^^^^^
+
+Both streams carry one packet for every unit: 4 KiB of block data, eight 512 B blocks or
+one 4 KiB block, or fewer blocks for the last unit of a command. ``tlast`` ends the packet,
+and the beats of a packet are contiguous. Packets of different tags may alternate. Packets
+of one tag go in LBA order.
+
+.. list-table:: TUSER
+   :header-rows: 1
+   :widths: 15 85
+
+   * - bits
+     - meaning
+   * - 63:0
+     - the block's PI tuple on its last beat (guard 63:48, application tag 47:32,
+       reference tag 31:0), when the command has ``ftl_cmd_pi``
+   * - 64
+     - block end, on each block's last beat
+   * - 65
+     - abandon: the controller gives the command up. It comes with ``tlast``. The FTL takes
+       nothing more of that tag and completes it.
+
+``tdata`` carries bytes in little-endian lane order (byte 0 in bits 7:0). A write's FTL
+command precedes its first data packet, and a read's FTL completion follows its last data
+packet.
+
+Abort
+^^^^^
+
+``ftl_abort_req`` rises during a reset drain. The FTL stops sending, raises
+``ftl_abort_ack`` and holds it until ``ftl_abort_req`` falls, then lowers it. After the
+acknowledge it sends nothing more for any tag and forgets every command.
+
+Firmware registers
+------------------
+
+The firmware slave is 32-bit. Registers not listed read as zero. Every response is OKAY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - offset
+     - name
+     - fields
+   * - 000h
+     - VERSION
+     - 00010000h
+   * - 004h
+     - IRQ_STATUS
+     - write 1 to clear: 0 mailbox, 1 event, 2 transfer done, 3 queue command done
+   * - 008h
+     - IRQ_ENABLE
+     - same bits; ``fw_irq`` is the OR of status and enable
+   * - 00Ch
+     - CTRL
+     - bit 0 write 1: set CSTS.CFS
+   * - 010h, 014h
+     - CC_MIRROR, CSTS_MIRROR
+     - read-only images
+   * - 018h
+     - GEN
+     - the reset generation, 3:0
+   * - 020h
+     - MBOX_STATUS
+     - 15:0 entries waiting
+   * - 024h
+     - MBOX_POP
+     - write 1: latch the next entry into the MBOX registers
+   * - 028h
+     - MBOX_HANDLE
+     - 9:0 context, 19:16 generation, 31 valid
+   * - 02Ch
+     - MBOX_SQID
+     - SQ ID
+   * - 040h to 07Ch
+     - MBOX_SQE
+     - the 16 dwords of the SQE
+   * - 080h to 088h
+     - CPL_HANDLE, CPL_DW0, CPL_DW1
+     - the completion to post
+   * - 08Ch
+     - CPL_STATUS
+     - 14:0 status field; the write posts the completion
+   * - 090h
+     - CPL_RESULT
+     - 0 accepted, 1 rejected as stale, 2 busy
+   * - 0A0h to 0A8h
+     - XFER_HANDLE, XFER_OFFSET, XFER_LEN
+     - a transfer: the command, the byte offset (a multiple of 4 KiB) and length (4 to
+       4,096 bytes) in its data
+   * - 0ACh
+     - XFER_CTRL
+     - bit 0: 0 chunk to host, 1 host to chunk; the write starts it
+   * - 0B0h
+     - XFER_STATUS
+     - 0 busy, 1 done, 2 rejected as stale, 30:16 status
+   * - 0C0h to 0D0h
+     - QCFG_QID, QCFG_BASE_LO, QCFG_BASE_HI, QCFG_SIZE, QCFG_ATTR
+     - queue ID, base, entries minus one, attributes (7:0 CQ of an SQ, 9:8 priority, 23:16
+       vector, 24 interrupts enabled)
+   * - 0D4h
+     - QCFG_CMD
+     - 1 create SQ, 2 create CQ, 3 delete SQ, 4 delete CQ; the write starts it
+   * - 0D8h
+     - QCFG_STATUS
+     - 0 busy, 1 done, 2 error (queue ID out of range)
+   * - 0E0h
+     - EVT_STATUS
+     - 15:0 events waiting, 31 overflow
+   * - 0E4h
+     - EVT_POP
+     - write 1: latch the next event
+   * - 0E8h, 0ECh
+     - EVT_DATA0, EVT_DATA1
+     - 7:0 kind, 15:8 queue ID, 31 valid; the event's data
+   * - 100h
+     - FEAT_ARB
+     - 2:0 arbitration burst (log2), 15:8 low, 23:16 medium, 31:24 high priority weight
+   * - 104h
+     - FEAT_MDTS
+     - 3:0 MDTS in 4 KiB pages (log2), 0 for no limit
+   * - 108h
+     - FEAT_COAL
+     - 7:0 aggregation threshold, 15:8 aggregation time
+   * - 110h to 120h
+     - FEAT_CD
+     - coalescing disable, a bit a vector
+   * - 130h
+     - BUF_QUOTA
+     - 7:0 write chunks, 15:8 read chunks
+   * - 134h
+     - ERR_COUNT
+     - 15:0 stale handles rejected, 31:16 host write errors
+   * - 138h, 13Ch
+     - ERR_ADDR_LO, ERR_ADDR_HI
+     - the address of the last host write error
+   * - 140h
+     - BUILD
+     - 0 SGL, 1 PI, 2 WRR built; 15:8 I/O queue pairs; 31:16 contexts
+   * - 400h to 5FCh
+     - NS_TABLE
+     - 16 bytes for namespace n at 400h + 16 (n - 1): size in blocks low, high, format (0
+       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type)
+   * - 1000h to 1FFCh
+     - WINDOW
+     - the firmware chunk, 4 KiB
+
+Events
+^^^^^^
+
+``EVT_DB_SQ_TAIL`` 1, ``EVT_DB_CQ_HEAD`` 2, ``EVT_DB_NO_QUEUE`` 3, ``EVT_FETCH_ERR`` 4,
+``EVT_HWRITE_ERR`` 5, ``EVT_STALE`` 6, ``EVT_CC_ENABLE`` 7, ``EVT_CC_DISABLE`` 8,
+``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11, ``EVT_LIST_ERR`` 12. The event FIFO holds
+16 events. When it is full, new events are counted in the overflow bit and dropped.
+
+Firmware commands
+^^^^^^^^^^^^^^^^^
+
+Firmware pops a command from the mailbox, executes it and posts its completion with the
+handle it read. When the command moves data, firmware fills or reads the firmware chunk
+through the window and requests a transfer of up to 4 KiB at a 4 KiB aligned offset of the
+command's data, one transfer at a time. The completion is released to the CQ only after
+every transfer of that command has finished. A handle whose generation is not the current
+one is rejected, counted and raised as ``EVT_STALE``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - SQ tail doorbell and a fetch of that SQ in one cycle
+     - The fetch uses the tail before the doorbell. The new tail is fetched by a later
+       grant. No slot beyond a written tail is ever read.
+   * - two doorbells in one 64-bit write
+     - applied lower address first
+   * - CQ head doorbell and a CQE to that CQ
+     - The CQE's slot was taken against the head seen before the doorbell. The doorbell is
+       checked against the tail including that CQE's slot.
+   * - doorbell to a queue being deleted
+     - After the delete command is accepted, doorbells of that queue raise
+       ``EVT_DB_NO_QUEUE``.
+   * - MSI-X table write and an interrupt on that vector
+     - An interrupt raised in the cycle the write lands uses the old entry. Order is
+       otherwise free.
+   * - firmware completion and a reset
+     - A completion posted before the drain finishes is dropped with its context. One
+       posted after it carries an old generation and is rejected.
+   * - CQE and its data
+     - The CQE address is issued after the last data address of the command.
+   * - interrupt and its CQE
+     - The interrupt address is issued after the CQE's address.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - target
+     - bound
+   * - doorbell write to SQE read request, idle
+     - 20 cycles
+   * - FTL completion to CQE write address, idle, 4 KiB read and 4 KiB write
+     - 12 cycles
+   * - CQE last beat to MSI-X write, idle, coalescing off
+     - 4 cycles
+   * - urgent doorbell's fetch, all 128 I/O queues 64 deep
+     - one arbitration burst per other non-empty urgent SQ
+   * - 128 KiB sequential reads and writes mixed evenly, 512 B payloads, 1 us host latency,
+       protection on
+     - 13.5 GB/s each way

@@ -1,0 +1,13 @@
+// Completions released by the per-context gate, and CQE writes issued.
+interface unv_cplreq_if;
+  import unv_pkg::*;
+
+  logic             valid;
+  logic             ready;
+  unv_cplreq_t      req;
+  logic             done_valid;  // pulse, the CQE write was issued
+  logic [CTX_W-1:0] done_ctx;
+
+  modport cmd(output valid, req, input ready, done_valid, done_ctx);
+  modport cpl(input valid, req, output ready, done_valid, done_ctx);
+endinterface

@@ -1,0 +1,52 @@
+// Controller state broadcast by the reset sequencer, and the status it waits on.
+interface unv_ctrl_if;
+  import unv_pkg::*;
+
+  // SEQUENCER OUTPUTS
+  logic             run;  // enabled and ready, new work may start
+  logic             quiesce;  // start nothing new, finish what has started
+  logic             ftl_discard;  // FTL abort in progress, drop FTL beats
+  logic             clear;  // soft state being cleared
+  logic             clear_func;  // with clear: function-level reset, features and MSI-X table too
+  logic [GEN_W-1:0] gen;  // reset generation
+  logic [3:0]       iosqes;
+  logic [3:0]       iocqes;
+  logic [2:0]       ams;
+  logic             shutdown;  // CC.SHN set, flush when idle
+  logic             admin_load;  // pulse, load the admin queue context
+  logic [11:0]      aqa_asqs;
+  logic [11:0]      aqa_acqs;
+  logic [63:0]      asq;
+  logic [63:0]      acq;
+  logic [31:0]      cc;  // register images for firmware
+  logic [31:0]      csts;
+
+  // UNIT STATUS
+  logic             admin_load_done;  // pulse
+  logic             fw_cfs;  // firmware reports a fatal status
+  logic             fetch_cfs;  // SQE read error
+  logic             dma_busy;  // host reads or writes outstanding
+  logic             pi_busy;  // FTL write packet started and not ended
+  logic             cmd_busy;  // commands shutdown must wait for
+  logic             flush_done;  // pulse, shutdown flush completed by the FTL
+
+  modport regs(
+      output run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      output admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
+  );
+  modport unit(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown);
+  modport fw(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      output admin_load_done, fw_cfs
+  );
+  modport fetch(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+                output fetch_cfs);
+  modport dma(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+              output dma_busy);
+  modport pi(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+             output pi_busy);
+  modport cmd(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+              output cmd_busy, flush_done);
+endinterface

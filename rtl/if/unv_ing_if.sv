@@ -1,0 +1,27 @@
+// Read packets landed from the FTL, reported block by block once checked.
+interface unv_ing_if;
+  import unv_pkg::*;
+
+  // Check settings of a read context, written before its FTL command leaves
+  logic                       cfg_valid;
+  logic [CTX_W-1:0]           cfg_ctx;
+  logic                       cfg_lba4k;
+  logic                       cfg_pi_en;
+  unv_picfg_t                 cfg_picfg;
+
+  // Blocks landed and checked
+  logic                       blk_valid;
+  logic                       blk_ready;
+  logic [CTX_W-1:0]           blk_ctx;
+  logic [CHUNK_W-1:0]         blk_chunk;
+  logic [BLK_IN_UNIT_W-1:0]   blk_idx;  // block within the unit
+  logic                       blk_last;  // last block of the packet
+  unv_status_t                blk_status;
+
+  modport pi(input cfg_valid, cfg_ctx, cfg_lba4k, cfg_pi_en, cfg_picfg,
+             output blk_valid, blk_ctx, blk_chunk, blk_idx, blk_last, blk_status,
+             input blk_ready);
+  modport cmd(output cfg_valid, cfg_ctx, cfg_lba4k, cfg_pi_en, cfg_picfg,
+              input blk_valid, blk_ctx, blk_chunk, blk_idx, blk_last, blk_status,
+              output blk_ready);
+endinterface

@@ -1,0 +1,22 @@
+// Host segments of one request, each with its place in the buffer.
+interface unv_seg_if;
+  import unv_pkg::*;
+
+  logic               valid;
+  logic               ready;
+  logic [CTX_W-1:0]   ctx;
+  unv_dir_e           dir;
+  logic [HADDR_W-1:0] haddr;
+  logic [XLEN_W-1:0]  len;  // bytes, never across a host page
+  unv_seg_target_e    target;
+  logic [CHUNK_W-1:0] chunk;
+  logic [11:0]        boff;  // byte offset in the chunk's data, or in its 64 PI bytes
+  logic               last;  // last segment of the request
+  logic               err;  // request failed, no transfer, status below
+  unv_status_t        status;
+
+  modport xlat(output valid, ctx, dir, haddr, len, target, chunk, boff, last, err, status,
+               input ready);
+  modport dma(input valid, ctx, dir, haddr, len, target, chunk, boff, last, err, status,
+              output ready);
+endinterface
