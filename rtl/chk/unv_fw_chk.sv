@@ -1,0 +1,64 @@
+// Assertions on the firmware unit's handshakes and queues.
+module unv_fw_chk
+  import unv_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 s_fw_awvalid,
+    input logic                 s_fw_awready,
+    input logic                 s_fw_wvalid,
+    input logic                 s_fw_wready,
+    input logic                 s_fw_bvalid,
+    input logic                 s_fw_bready,
+    input logic                 s_fw_arvalid,
+    input logic                 s_fw_arready,
+    input logic                 s_fw_rvalid,
+    input logic                 s_fw_rready,
+    input logic [FW_DATA_W-1:0] s_fw_rdata,
+    input logic                 fwcpl_valid,
+    input logic                 fwcpl_ready,
+    input logic [    CTX_W-1:0] fwcpl_ctx,
+    input logic                 fwxfer_valid,
+    input logic                 fwxfer_ready,
+    input logic [    CTX_W-1:0] fwxfer_ctx,
+    input logic                 qcfg_valid,
+    input logic                 qcfg_ready,
+    input logic [    QID_W-1:0] qcfg_qid,
+    input logic [          2:0] qcfg_op,
+    input logic                 win_valid,
+    input logic                 win_ready,
+    input logic                 win_we,
+    input logic                 mbox_valid,
+    input logic                 mbox_ready,
+    input logic [         15:0] mbox_count,
+    input logic [         15:0] evt_count,
+    input logic                 admin_load_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // SLAVE SIDE: responses hold until taken
+  assert property (s_fw_bvalid && !s_fw_bready |=> s_fw_bvalid);
+  assert property (s_fw_rvalid && !s_fw_rready |=> s_fw_rvalid && $stable(s_fw_rdata));
+
+  // MASTER SIDE: requests hold with their payload until taken
+  assert property (fwcpl_valid && !fwcpl_ready |=> fwcpl_valid && $stable(fwcpl_ctx));
+  assert property (fwxfer_valid && !fwxfer_ready |=> fwxfer_valid && $stable(fwxfer_ctx));
+  assert property (qcfg_valid && !qcfg_ready |=> qcfg_valid && $stable(
+      qcfg_qid
+  ) && $stable(
+      qcfg_op
+  ));
+  assert property (win_valid && !win_ready |=> win_valid && $stable(win_we));
+
+  // QUEUES
+  assert property (mbox_count <= 16'd64);
+  assert property (evt_count <= 16'd16);
+  assert property (mbox_valid && mbox_ready |-> mbox_count < 16'd64);
+
+  // The admin load ends with exactly one done pulse
+  assert property (admin_load_done |=> !admin_load_done);
+
+endmodule

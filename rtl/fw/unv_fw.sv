@@ -1,0 +1,855 @@
+// Firmware register file, admin mailbox, queue configuration and events.
+module unv_fw
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129,
+    parameter int unsigned NUM_IOQ = 128,
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned NUM_NS = 32,
+    parameter int unsigned BUF_KIB = 128,
+    parameter bit SGL_EN = 1'b1,
+    parameter bit PI_EN = 1'b1,
+    parameter bit WRR_EN = 1'b1
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                [FW_ADDR_W-1:0] s_fw_awaddr,
+    input  logic                                s_fw_awvalid,
+    output logic                                s_fw_awready,
+    input  logic                [FW_DATA_W-1:0] s_fw_wdata,
+    input  logic                [FW_STRB_W-1:0] s_fw_wstrb,
+    input  logic                                s_fw_wvalid,
+    output logic                                s_fw_wready,
+    output logic                [          1:0] s_fw_bresp,
+    output logic                                s_fw_bvalid,
+    input  logic                                s_fw_bready,
+    input  logic                [FW_ADDR_W-1:0] s_fw_araddr,
+    input  logic                                s_fw_arvalid,
+    output logic                                s_fw_arready,
+    output logic                [FW_DATA_W-1:0] s_fw_rdata,
+    output logic                [          1:0] s_fw_rresp,
+    output logic                                s_fw_rvalid,
+    input  logic                                s_fw_rready,
+    output logic                                fw_irq,
+           unv_ctrl_if.fw                       ctrl,
+           unv_fwcfg_if.fw                      fwcfg,
+           unv_qcfg_if.fw                       qcfg,
+           unv_qstate_if.reader                 qstate,
+           unv_mbox_if.fw                       mbox,
+           unv_fwcpl_if.fw                      fwcpl,
+           unv_fwxfer_if.fw                     fwxfer,
+           unv_bufwin_if.fw                     win,
+           unv_event_if.fw                      db_evt,
+           unv_event_if.fw                      fetch_evt,
+           unv_event_if.fw                      dma_evt
+);
+
+  localparam int unsigned CHUNKS = BUF_KIB / 4;
+  localparam logic [CHUNK_W:0] WR_QUOTA_RESET = (CHUNK_W + 1)'((CHUNKS - 1) / 2);
+  localparam logic [CHUNK_W:0] RD_QUOTA_RESET = (CHUNK_W + 1)'(CHUNKS - 1) - WR_QUOTA_RESET;
+  localparam int unsigned CD_WORDS = 5;
+  localparam int unsigned SETTLE_CYCLES = 16;  // a grant in flight reaches sq_busy by then
+  localparam int unsigned IRQ_BITS = 4;
+
+  typedef enum logic [2:0] {
+    BUS_IDLE,
+    BUS_WIN_READ,
+    BUS_WIN_WAIT,
+    BUS_WIN_WRITE,
+    BUS_BRESP,
+    BUS_RRESP
+  } bus_state_e;
+
+  typedef enum logic [1:0] {
+    ADMIN_IDLE,
+    ADMIN_SQ,
+    ADMIN_CQ
+  } admin_state_e;
+
+  typedef enum logic [1:0] {
+    QCFG_IDLE,
+    QCFG_ISSUE,
+    QCFG_SETTLE,
+    QCFG_DRAIN
+  } qcfg_state_e;
+
+  // AXI4-LITE CAPTURE
+  logic aw_held;
+  logic [FW_ADDR_W-1:2] aw_addr;  // byte lanes come from the strobes
+  logic w_held;
+  logic [FW_DATA_W-1:0] w_data;
+  logic [FW_STRB_W-1:0] w_strb;
+  logic ar_held;
+  logic [FW_ADDR_W-1:0] ar_addr;
+  bus_state_e bus_state;
+  logic bus_is_read;
+  logic [11:2] win_offset;
+  logic [FW_DATA_W-1:0] bus_wdata;
+  logic [FW_DATA_W-1:0] read_data;
+  logic [FW_DATA_W-1:0] reg_rdata;
+  logic start_read;
+  logic start_write;
+  logic reg_write;
+  logic in_window_ar;
+  logic in_window_aw;
+
+  // REGISTER STATE
+  logic [IRQ_BITS-1:0] irq_sticky;
+  logic [IRQ_BITS-1:0] irq_enable;
+  logic [IRQ_BITS-1:0] irq_status;
+  logic cfs_set;
+  logic [FW_DATA_W-1:0] cpl_handle;
+  logic [31:0] cpl_dw0;
+  logic [31:0] cpl_dw1;
+  logic [2:0] cpl_result;
+  logic [FW_DATA_W-1:0] xfer_handle;
+  logic [31:0] xfer_offset;
+  logic [XLEN_W-1:0] xfer_len;
+  logic xfer_dir;
+  logic xfer_busy;
+  logic xfer_done;
+  logic xfer_rejected;
+  unv_status_t xfer_status;
+  logic [QID_W-1:0] qcfg_qid;
+  logic [HADDR_W-1:0] qcfg_base;
+  logic [QSZ_W-1:0] qcfg_size;
+  logic [31:0] qcfg_attr;
+  unv_qop_e qcfg_op;
+  qcfg_state_e qcfg_state;
+  logic qcfg_done;
+  logic qcfg_error;
+  logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
+  admin_state_e admin_state;
+  logic [15:0] stale_count;
+  logic [15:0] hwrite_err_count;
+  logic [31:0] err_addr;
+  logic [2:0] arb_burst;
+  logic [7:0] arb_lpw;
+  logic [7:0] arb_mpw;
+  logic [7:0] arb_hpw;
+  logic [3:0] mdts;
+  logic [7:0] coal_thr;
+  logic [7:0] coal_time;
+  logic [CD_WORDS-1:0][31:0] coal_dis;
+  logic [CHUNK_W:0] wr_quota;
+  logic [CHUNK_W:0] rd_quota;
+  logic [NUM_NS-1:0][63:0] ns_size;
+  logic [NUM_NS-1:0][5:0] ns_format;
+
+  // EVENT STATE
+  logic stale_pending;
+  logic [31:0] stale_data;
+  logic enable_pending;
+  logic disable_pending;
+  logic shutdown_pending;
+  logic reset_pending;
+  logic reset_was_nssr;
+  logic run_q;
+  logic shutdown_q;
+  logic clear_q;
+  logic local_valid;
+  unv_evt_e local_kind;
+  logic [31:0] local_data;
+  logic local_ready;
+  logic evt_pop;
+  logic [15:0] evt_count;
+  logic evt_overflow;
+  logic evt_head_valid;
+  unv_evt_e evt_head_kind;
+  logic [QID_W-1:0] evt_head_qid;
+  logic [31:0] evt_head_data;
+
+  // MAILBOX STATE
+  logic mbox_pop;
+  logic [15:0] mbox_count;
+  logic mbox_head_valid;
+  unv_handle_t mbox_head_handle;
+  logic [QID_W-1:0] mbox_head_sqid;
+  unv_sqe_t mbox_head_sqe;
+
+  function automatic logic [31:0] merge_bytes(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // AXI4-LITE CHANNELS
+  assign s_fw_awready = !aw_held;
+  assign s_fw_wready = !w_held;
+  assign s_fw_arready = !ar_held;
+  assign s_fw_bresp = 2'b00;
+  assign s_fw_rresp = 2'b00;
+  assign s_fw_bvalid = (bus_state == BUS_BRESP);
+  assign s_fw_rvalid = (bus_state == BUS_RRESP);
+  assign s_fw_rdata = read_data;
+
+  assign in_window_ar = (ar_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
+  assign in_window_aw = (aw_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
+  assign start_read = (bus_state == BUS_IDLE) && ar_held;
+  assign start_write = (bus_state == BUS_IDLE) && !ar_held && aw_held && w_held;
+  assign reg_write = start_write && !in_window_aw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      ar_held <= 1'b0;
+      bus_state <= BUS_IDLE;
+      bus_is_read <= 1'b0;
+    end else begin
+      if (s_fw_awvalid && s_fw_awready) begin
+        aw_held <= 1'b1;
+      end
+      if (s_fw_wvalid && s_fw_wready) begin
+        w_held <= 1'b1;
+      end
+      if (s_fw_arvalid && s_fw_arready) begin
+        ar_held <= 1'b1;
+      end
+
+      case (bus_state)
+        BUS_IDLE: begin
+          if (start_read) begin
+            ar_held <= 1'b0;
+            bus_is_read <= 1'b1;
+            bus_state <= in_window_ar ? BUS_WIN_READ : BUS_RRESP;
+          end else if (start_write) begin
+            aw_held <= 1'b0;
+            w_held <= 1'b0;
+            bus_is_read <= 1'b0;
+            if (!in_window_aw) begin
+              bus_state <= BUS_BRESP;
+            end else if (w_strb == '1) begin
+              bus_state <= BUS_WIN_WRITE;
+            end else begin
+              bus_state <= BUS_WIN_READ;
+            end
+          end
+        end
+        BUS_WIN_READ: begin
+          if (win.ready) begin
+            bus_state <= BUS_WIN_WAIT;
+          end
+        end
+        BUS_WIN_WAIT: begin
+          if (win.rsp_valid) begin
+            bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
+          end
+        end
+        BUS_WIN_WRITE: begin
+          if (win.ready) begin
+            bus_state <= BUS_BRESP;
+          end
+        end
+        BUS_BRESP: begin
+          if (s_fw_bready) begin
+            bus_state <= BUS_IDLE;
+          end
+        end
+        default: begin
+          if (s_fw_rready) begin
+            bus_state <= BUS_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_fw_awvalid && s_fw_awready) begin
+      aw_addr <= s_fw_awaddr[FW_ADDR_W-1:2];
+    end
+    if (s_fw_wvalid && s_fw_wready) begin
+      w_data <= s_fw_wdata;
+      w_strb <= s_fw_wstrb;
+    end
+    if (s_fw_arvalid && s_fw_arready) begin
+      ar_addr <= s_fw_araddr;
+    end
+    if (start_read) begin
+      win_offset <= ar_addr[11:2];
+      read_data  <= reg_rdata;
+    end else if (start_write) begin
+      win_offset <= aw_addr[11:2];
+      bus_wdata  <= w_data;
+    end
+    if ((bus_state == BUS_WIN_WAIT) && win.rsp_valid) begin
+      if (bus_is_read) begin
+        read_data <= win.rsp_rdata;
+      end else begin
+        bus_wdata <= merge_bytes(win.rsp_rdata, bus_wdata, w_strb);
+      end
+    end
+  end
+
+  // FIRMWARE CHUNK WINDOW
+  assign win.valid = (bus_state == BUS_WIN_READ) || (bus_state == BUS_WIN_WRITE);
+  assign win.we = (bus_state == BUS_WIN_WRITE);
+  assign win.addr = {FW_CHUNK, win_offset, 2'b00};
+  assign win.wdata = bus_wdata;
+
+  // REGISTER READS
+  always_comb begin
+    reg_rdata = '0;
+    if (ar_addr[FW_ADDR_W-1:9] == FW_NS_TABLE[FW_ADDR_W-1:9]) begin
+      if (int'(ar_addr[8:4]) < NUM_NS) begin
+        case (ar_addr[3:2])
+          2'd0: reg_rdata = ns_size[ar_addr[8:4]][31:0];
+          2'd1: reg_rdata = ns_size[ar_addr[8:4]][63:32];
+          2'd2: reg_rdata = 32'(ns_format[ar_addr[8:4]]);
+          default: reg_rdata = '0;
+        endcase
+      end
+    end else if ((ar_addr >= FW_MBOX_SQE) && (ar_addr < FW_CPL_HANDLE)) begin
+      reg_rdata = mbox_head_sqe[ar_addr[5:2]*32+:32];
+    end else if ((ar_addr >= FW_FEAT_CD) && (ar_addr < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
+      reg_rdata = coal_dis[3'(ar_addr[4:2])];
+    end else begin
+      case ({
+        ar_addr[FW_ADDR_W-1:2], 2'b00
+      })
+        FW_VERSION: reg_rdata = FW_VERSION_VALUE;
+        FW_IRQ_STATUS: reg_rdata = 32'(irq_status);
+        FW_IRQ_ENABLE: reg_rdata = 32'(irq_enable);
+        FW_CTRL: reg_rdata = 32'(cfs_set);
+        FW_CC_MIRROR: reg_rdata = ctrl.cc;
+        FW_CSTS_MIRROR: reg_rdata = ctrl.csts;
+        FW_GEN: reg_rdata = 32'(ctrl.gen);
+        FW_MBOX_STATUS: reg_rdata = 32'(mbox_count);
+        FW_MBOX_HANDLE: begin
+          reg_rdata = {mbox_head_valid, 11'd0, mbox_head_handle.gen, 6'd0, mbox_head_handle.ctx};
+        end
+        FW_MBOX_SQID: reg_rdata = 32'(mbox_head_sqid);
+        FW_CPL_HANDLE: reg_rdata = cpl_handle;
+        FW_CPL_DW0: reg_rdata = cpl_dw0;
+        FW_CPL_DW1: reg_rdata = cpl_dw1;
+        FW_CPL_RESULT: reg_rdata = 32'(cpl_result);
+        FW_XFER_HANDLE: reg_rdata = xfer_handle;
+        FW_XFER_OFFSET: reg_rdata = xfer_offset;
+        FW_XFER_LEN: reg_rdata = 32'(xfer_len);
+        FW_XFER_CTRL: reg_rdata = 32'(xfer_dir);
+        FW_XFER_STATUS: begin
+          reg_rdata = {1'b0, xfer_status, 13'd0, xfer_rejected, xfer_done, xfer_busy};
+        end
+        FW_QCFG_QID: reg_rdata = 32'(qcfg_qid);
+        FW_QCFG_BASE_LO: reg_rdata = qcfg_base[31:0];
+        FW_QCFG_BASE_HI: reg_rdata = qcfg_base[63:32];
+        FW_QCFG_SIZE: reg_rdata = 32'(qcfg_size);
+        FW_QCFG_ATTR: reg_rdata = qcfg_attr;
+        FW_QCFG_CMD: reg_rdata = 32'(qcfg_op);
+        FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_state != QCFG_IDLE};
+        FW_EVT_STATUS: reg_rdata = {evt_overflow, 15'd0, evt_count};
+        FW_EVT_DATA0: reg_rdata = {evt_head_valid, 15'd0, evt_head_qid, evt_head_kind};
+        FW_EVT_DATA1: reg_rdata = evt_head_data;
+        FW_FEAT_ARB: reg_rdata = {arb_hpw, arb_mpw, arb_lpw, 5'd0, arb_burst};
+        FW_FEAT_MDTS: reg_rdata = 32'(mdts);
+        FW_FEAT_COAL: reg_rdata = {16'd0, coal_time, coal_thr};
+        FW_BUF_QUOTA: reg_rdata = {16'd0, 8'(rd_quota), 8'(wr_quota)};
+        FW_ERR_COUNT: reg_rdata = {hwrite_err_count, stale_count};
+        FW_ERR_ADDR_LO: reg_rdata = err_addr;
+        FW_ERR_ADDR_HI: reg_rdata = '0;
+        FW_BUILD: begin
+          reg_rdata = {16'(NUM_CTX), 8'(NUM_IOQ), 5'd0, WRR_EN, PI_EN, SGL_EN};
+        end
+        default: reg_rdata = '0;
+      endcase
+    end
+  end
+
+  // REGISTER WRITES
+  logic write_hit;
+  logic [FW_ADDR_W-1:0] write_word;
+  logic cpl_post;
+  logic xfer_start;
+  logic qcfg_start;
+  logic cpl_stale;
+  logic xfer_stale;
+  unv_handle_t cpl_hdl;
+  unv_handle_t xfer_hdl;
+
+  assign write_word = {aw_addr, 2'b00};
+  assign write_hit = reg_write && (w_strb != '0);
+  assign cpl_post = write_hit && (write_word == FW_CPL_STATUS);
+  assign xfer_start = write_hit && (write_word == FW_XFER_CTRL);
+  assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD) && (qcfg_state == QCFG_IDLE);
+  assign mbox_pop = write_hit && (write_word == FW_MBOX_POP) && w_data[0];
+  assign evt_pop = write_hit && (write_word == FW_EVT_POP) && w_data[0];
+  assign cpl_hdl.gen = cpl_handle[19:16];
+  assign cpl_hdl.ctx = cpl_handle[CTX_W-1:0];
+  assign xfer_hdl.gen = xfer_handle[19:16];
+  assign xfer_hdl.ctx = xfer_handle[CTX_W-1:0];
+  assign cpl_stale = (cpl_hdl.gen != ctrl.gen) || (int'(cpl_hdl.ctx) >= NUM_CTX);
+  assign xfer_stale = (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
+
+  // Features return to their reset values on a function-level reset or NSSR
+  always_ff @(posedge clk) begin
+    if (!rst_n || (ctrl.clear && ctrl.clear_func)) begin
+      arb_burst <= '0;
+      arb_lpw <= '0;
+      arb_mpw <= '0;
+      arb_hpw <= '0;
+      mdts <= '0;
+      coal_thr <= '0;
+      coal_time <= '0;
+      coal_dis <= '0;
+      wr_quota <= WR_QUOTA_RESET;
+      rd_quota <= RD_QUOTA_RESET;
+      irq_enable <= '0;
+    end else if (write_hit) begin
+      if (write_word == FW_FEAT_ARB) begin
+        arb_burst <= w_strb[0] ? w_data[2:0] : arb_burst;
+        arb_lpw   <= w_strb[1] ? w_data[15:8] : arb_lpw;
+        arb_mpw   <= w_strb[2] ? w_data[23:16] : arb_mpw;
+        arb_hpw   <= w_strb[3] ? w_data[31:24] : arb_hpw;
+      end
+      if (write_word == FW_FEAT_MDTS && w_strb[0]) begin
+        mdts <= w_data[3:0];
+      end
+      if (write_word == FW_FEAT_COAL) begin
+        coal_thr  <= w_strb[0] ? w_data[7:0] : coal_thr;
+        coal_time <= w_strb[1] ? w_data[15:8] : coal_time;
+      end
+      if ((write_word >= FW_FEAT_CD) && (write_word < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
+        coal_dis[3'(write_word[4:2])] <= merge_bytes(coal_dis[3'(write_word[4:2])], w_data, w_strb);
+      end
+      if (write_word == FW_BUF_QUOTA) begin
+        wr_quota <= w_strb[0] ? w_data[CHUNK_W:0] : wr_quota;
+        rd_quota <= w_strb[1] ? w_data[8+:CHUNK_W+1] : rd_quota;
+      end
+      if (write_word == FW_IRQ_ENABLE && w_strb[0]) begin
+        irq_enable <= w_data[IRQ_BITS-1:0];
+      end
+    end
+  end
+
+  // Namespace formats survive every reset but rst_n
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ns_size   <= '0;
+      ns_format <= '0;
+    end else if (write_hit && (write_word[FW_ADDR_W-1:9] == FW_NS_TABLE[FW_ADDR_W-1:9])) begin
+      if (int'(write_word[8:4]) < NUM_NS) begin
+        case (write_word[3:2])
+          2'd0: begin
+            ns_size[write_word[8:4]][31:0] <=
+                merge_bytes(ns_size[write_word[8:4]][31:0], w_data, w_strb);
+          end
+          2'd1: begin
+            ns_size[write_word[8:4]][63:32] <=
+                merge_bytes(ns_size[write_word[8:4]][63:32], w_data, w_strb);
+          end
+          2'd2: begin
+            if (w_strb[0]) begin
+              ns_format[write_word[8:4]] <= w_data[5:0];
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Plain data registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_handle <= '0;
+      cpl_dw0 <= '0;
+      cpl_dw1 <= '0;
+      xfer_handle <= '0;
+      xfer_offset <= '0;
+      xfer_len <= '0;
+      xfer_dir <= 1'b0;
+      qcfg_qid <= '0;
+      qcfg_base <= '0;
+      qcfg_size <= '0;
+      qcfg_attr <= '0;
+    end else if (write_hit) begin
+      case (write_word)
+        FW_CPL_HANDLE: cpl_handle <= merge_bytes(cpl_handle, w_data, w_strb);
+        FW_CPL_DW0: cpl_dw0 <= merge_bytes(cpl_dw0, w_data, w_strb);
+        FW_CPL_DW1: cpl_dw1 <= merge_bytes(cpl_dw1, w_data, w_strb);
+        FW_XFER_HANDLE: xfer_handle <= merge_bytes(xfer_handle, w_data, w_strb);
+        FW_XFER_OFFSET: xfer_offset <= merge_bytes(xfer_offset, w_data, w_strb);
+        FW_XFER_LEN: xfer_len <= XLEN_W'(merge_bytes(32'(xfer_len), w_data, w_strb));
+        FW_XFER_CTRL: begin
+          if (!xfer_busy) begin
+            xfer_dir <= w_data[0];
+          end
+        end
+        FW_QCFG_QID: qcfg_qid <= QID_W'(merge_bytes(32'(qcfg_qid), w_data, w_strb));
+        FW_QCFG_BASE_LO: qcfg_base[31:0] <= merge_bytes(qcfg_base[31:0], w_data, w_strb);
+        FW_QCFG_BASE_HI: qcfg_base[63:32] <= merge_bytes(qcfg_base[63:32], w_data, w_strb);
+        FW_QCFG_SIZE: qcfg_size <= QSZ_W'(merge_bytes(32'(qcfg_size), w_data, w_strb));
+        FW_QCFG_ATTR: qcfg_attr <= merge_bytes(qcfg_attr, w_data, w_strb);
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // COMPLETION POST
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      fwcpl.valid <= 1'b0;
+      cpl_result  <= '0;
+    end else begin
+      if (fwcpl.valid && fwcpl.ready) begin
+        fwcpl.valid <= 1'b0;
+        cpl_result  <= 3'b001;
+      end
+      if (cpl_post) begin
+        if (fwcpl.valid) begin
+          cpl_result <= 3'b100;
+        end else if (cpl_stale) begin
+          cpl_result <= 3'b010;
+        end else begin
+          fwcpl.valid <= 1'b1;
+          cpl_result  <= 3'b100;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_post && !fwcpl.valid) begin
+      fwcpl.ctx <= cpl_hdl.ctx;
+      fwcpl.status <= unv_status_t'(w_data[STATUS_W-1:0]);
+      fwcpl.dw0 <= cpl_dw0;
+      fwcpl.dw1 <= cpl_dw1;
+    end
+  end
+
+  // FIRMWARE TRANSFERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      fwxfer.valid <= 1'b0;
+      xfer_busy <= 1'b0;
+      xfer_done <= 1'b0;
+      xfer_rejected <= 1'b0;
+      xfer_status <= STATUS_OK;
+    end else begin
+      if (fwxfer.valid && fwxfer.ready) begin
+        fwxfer.valid <= 1'b0;
+      end
+      if (xfer_busy && fwxfer.done_valid) begin
+        xfer_busy   <= 1'b0;
+        xfer_done   <= 1'b1;
+        xfer_status <= fwxfer.done_status;
+      end
+      if (xfer_start && !xfer_busy) begin
+        xfer_done   <= 1'b0;
+        xfer_status <= STATUS_OK;
+        if (xfer_stale) begin
+          xfer_rejected <= 1'b1;
+        end else begin
+          xfer_rejected <= 1'b0;
+          xfer_busy <= 1'b1;
+          fwxfer.valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_start && !xfer_busy) begin
+      fwxfer.ctx <= xfer_hdl.ctx;
+      fwxfer.dir <= w_data[0] ? DIR_H2C : DIR_C2H;
+      fwxfer.offset <= xfer_offset;
+      fwxfer.len <= xfer_len;
+    end
+  end
+
+  // QUEUE CONFIGURATION AND ADMIN LOAD
+  logic admin_busy;
+  logic qcfg_valid_fw;
+  logic qid_ok;
+
+  assign admin_busy = (admin_state != ADMIN_IDLE);
+  assign qid_ok = (qcfg_qid != '0) && (int'(qcfg_qid) < NQ);
+  assign qcfg_valid_fw = (qcfg_state == QCFG_ISSUE) && !admin_busy;
+
+  always_comb begin
+    qcfg.valid = admin_busy || qcfg_valid_fw;
+    qcfg.op = qcfg_op;
+    qcfg.qid = qcfg_qid;
+    qcfg.base = qcfg_base;
+    qcfg.qsize = qcfg_size;
+    qcfg.cqid = qcfg_attr[7:0];
+    qcfg.prio = qcfg_attr[9:8];
+    qcfg.vector = qcfg_attr[23:16];
+    qcfg.ien = qcfg_attr[24];
+    if (admin_state == ADMIN_SQ) begin
+      qcfg.op = QOP_CREATE_SQ;
+      qcfg.qid = '0;
+      qcfg.base = ctrl.asq;
+      qcfg.qsize = QSZ_W'(ctrl.aqa_asqs);
+      qcfg.cqid = '0;
+      qcfg.prio = '0;
+      qcfg.vector = '0;
+      qcfg.ien = 1'b1;
+    end else if (admin_state == ADMIN_CQ) begin
+      qcfg.op = QOP_CREATE_CQ;
+      qcfg.qid = '0;
+      qcfg.base = ctrl.acq;
+      qcfg.qsize = QSZ_W'(ctrl.aqa_acqs);
+      qcfg.cqid = '0;
+      qcfg.prio = '0;
+      qcfg.vector = '0;
+      qcfg.ien = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admin_state <= ADMIN_IDLE;
+      ctrl.admin_load_done <= 1'b0;
+    end else begin
+      ctrl.admin_load_done <= 1'b0;
+      case (admin_state)
+        ADMIN_IDLE: begin
+          if (ctrl.admin_load) begin
+            admin_state <= ADMIN_SQ;
+          end
+        end
+        ADMIN_SQ: begin
+          if (qcfg.ready) begin
+            admin_state <= ADMIN_CQ;
+          end
+        end
+        default: begin
+          if (qcfg.ready) begin
+            admin_state <= ADMIN_IDLE;
+            ctrl.admin_load_done <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      qcfg_state <= QCFG_IDLE;
+      qcfg_op <= QOP_NONE;
+      qcfg_done <= 1'b0;
+      qcfg_error <= 1'b0;
+      settle_count <= '0;
+    end else begin
+      case (qcfg_state)
+        QCFG_IDLE: begin
+          if (qcfg_start) begin
+            qcfg_op <= unv_qop_e'(w_data[2:0]);
+            qcfg_done <= 1'b0;
+            qcfg_error <= 1'b0;
+            if (!qid_ok || (w_data[2:0] == QOP_NONE) || (w_data[2:0] > QOP_DELETE_CQ)) begin
+              qcfg_done  <= 1'b1;
+              qcfg_error <= 1'b1;
+            end else begin
+              qcfg_state <= QCFG_ISSUE;
+            end
+          end
+        end
+        QCFG_ISSUE: begin
+          if (qcfg_valid_fw && qcfg.ready) begin
+            settle_count <= '0;
+            if (qcfg_op == QOP_DELETE_SQ) begin
+              qcfg_state <= QCFG_SETTLE;
+            end else begin
+              qcfg_state <= QCFG_IDLE;
+              qcfg_done  <= 1'b1;
+            end
+          end
+        end
+        QCFG_SETTLE: begin
+          settle_count <= settle_count + 1'b1;
+          if (int'(settle_count) == SETTLE_CYCLES - 1) begin
+            qcfg_state <= QCFG_DRAIN;
+          end
+        end
+        default: begin
+          if (!qstate.sq_busy[qcfg_qid]) begin
+            qcfg_state <= QCFG_IDLE;
+            qcfg_done  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // MAILBOX
+  unv_fw_mbox #(
+      .DEPTH(64)
+  ) u_mbox (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl.clear),
+      .gen        (ctrl.gen),
+      .mbox       (mbox),
+      .pop        (mbox_pop),
+      .count      (mbox_count),
+      .head_valid (mbox_head_valid),
+      .head_handle(mbox_head_handle),
+      .head_sqid  (mbox_head_sqid),
+      .head_sqe   (mbox_head_sqe)
+  );
+
+  // LOCAL EVENTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_pending <= 1'b0;
+      stale_data <= '0;
+      enable_pending <= 1'b0;
+      disable_pending <= 1'b0;
+      shutdown_pending <= 1'b0;
+      reset_pending <= 1'b0;
+      reset_was_nssr <= 1'b0;
+      run_q <= 1'b0;
+      shutdown_q <= 1'b0;
+      clear_q <= 1'b0;
+      stale_count <= '0;
+      hwrite_err_count <= '0;
+      err_addr <= '0;
+    end else begin
+      run_q <= ctrl.run;
+      shutdown_q <= ctrl.shutdown;
+      clear_q <= ctrl.clear;
+      if (ctrl.run && !run_q) begin
+        enable_pending <= 1'b1;
+      end
+      if (!ctrl.run && run_q) begin
+        disable_pending <= 1'b1;
+      end
+      if (ctrl.shutdown && !shutdown_q) begin
+        shutdown_pending <= 1'b1;
+      end
+      if (ctrl.clear && !clear_q && ctrl.clear_func) begin
+        reset_pending  <= 1'b1;
+        reset_was_nssr <= ctrl.csts[CSTS_NSSRO];
+      end
+      if ((cpl_post && !fwcpl.valid && cpl_stale) || (xfer_start && !xfer_busy && xfer_stale)) begin
+        stale_pending <= 1'b1;
+        stale_data <= cpl_post ? cpl_handle : xfer_handle;
+        stale_count <= stale_count + 1'b1;
+      end
+
+      if (local_valid && local_ready) begin
+        case (local_kind)
+          EVT_STALE: stale_pending <= 1'b0;
+          EVT_CC_ENABLE: enable_pending <= 1'b0;
+          EVT_CC_DISABLE: disable_pending <= 1'b0;
+          EVT_SHUTDOWN: shutdown_pending <= 1'b0;
+          default: reset_pending <= 1'b0;
+        endcase
+      end
+
+      if (dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR)) begin
+        hwrite_err_count <= hwrite_err_count + 1'b1;
+        err_addr <= dma_evt.data;
+      end
+    end
+  end
+
+  always_comb begin
+    local_valid = 1'b1;
+    local_kind  = EVT_NONE;
+    local_data  = '0;
+    if (stale_pending) begin
+      local_kind = EVT_STALE;
+      local_data = stale_data;
+    end else if (enable_pending) begin
+      local_kind = EVT_CC_ENABLE;
+    end else if (disable_pending) begin
+      local_kind = EVT_CC_DISABLE;
+    end else if (shutdown_pending) begin
+      local_kind = EVT_SHUTDOWN;
+    end else if (reset_pending) begin
+      local_kind = reset_was_nssr ? EVT_NSSR : EVT_FLR;
+    end else begin
+      local_valid = 1'b0;
+    end
+  end
+
+  unv_fw_evtq #(
+      .DEPTH(16)
+  ) u_evtq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .db_evt     (db_evt),
+      .fetch_evt  (fetch_evt),
+      .dma_evt    (dma_evt),
+      .local_valid(local_valid),
+      .local_kind (local_kind),
+      .local_qid  ('0),
+      .local_data (local_data),
+      .local_ready(local_ready),
+      .pop        (evt_pop),
+      .count      (evt_count),
+      .overflow   (evt_overflow),
+      .head_valid (evt_head_valid),
+      .head_kind  (evt_head_kind),
+      .head_qid   (evt_head_qid),
+      .head_data  (evt_head_data)
+  );
+
+  // INTERRUPT AND CFS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_sticky <= '0;
+      cfs_set <= 1'b0;
+      fw_irq <= 1'b0;
+    end else begin
+      if (write_hit && (write_word == FW_IRQ_STATUS) && w_strb[0]) begin
+        irq_sticky <= irq_sticky & ~w_data[IRQ_BITS-1:0];
+      end
+      if (xfer_busy && fwxfer.done_valid) begin
+        irq_sticky[FW_IRQ_XFER] <= 1'b1;
+      end
+      if ((qcfg_start && !qid_ok) || ((qcfg_state == QCFG_ISSUE) && qcfg_valid_fw && qcfg.ready &&
+                                      (qcfg_op != QOP_DELETE_SQ)) ||
+          ((qcfg_state == QCFG_DRAIN) && !qstate.sq_busy[qcfg_qid])) begin
+        irq_sticky[FW_IRQ_QCFG] <= 1'b1;
+      end
+      if (ctrl.clear) begin
+        cfs_set <= 1'b0;
+      end else if (write_hit && (write_word == FW_CTRL) && w_strb[0] && w_data[0]) begin
+        cfs_set <= 1'b1;
+      end
+      fw_irq <= |(irq_status & irq_enable);
+    end
+  end
+
+  always_comb begin
+    irq_status = irq_sticky;
+    irq_status[FW_IRQ_MBOX] = (mbox_count != '0) || mbox_head_valid;
+    irq_status[FW_IRQ_EVENT] = (evt_count != '0);
+  end
+
+  assign ctrl.fw_cfs = cfs_set;
+
+  // FIRMWARE SETTINGS
+  always_comb begin
+    fwcfg.arb_burst = arb_burst;
+    fwcfg.arb_lpw = arb_lpw;
+    fwcfg.arb_mpw = arb_mpw;
+    fwcfg.arb_hpw = arb_hpw;
+    fwcfg.mdts = mdts;
+    fwcfg.coal_thr = coal_thr;
+    fwcfg.coal_time = coal_time;
+    fwcfg.coal_dis = NQ'(coal_dis);
+    fwcfg.wr_quota = wr_quota;
+    fwcfg.rd_quota = rd_quota;
+    fwcfg.ns = '0;
+    for (int index = 0; index < NUM_NS; index++) begin
+      fwcfg.ns[index].active = ns_format[index][0];
+      fwcfg.ns[index].lba4k = ns_format[index][1];
+      fwcfg.ns[index].ms8 = ns_format[index][2];
+      fwcfg.ns[index].ext = ns_format[index][3];
+      fwcfg.ns[index].pit = ns_format[index][5:4];
+      fwcfg.ns[index].nsze = ns_size[index];
+    end
+  end
+
+endmodule

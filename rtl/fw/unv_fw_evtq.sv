@@ -1,0 +1,145 @@
+// Event FIFO for firmware, fed round robin by the event sources.
+module unv_fw_evtq
+  import unv_pkg::*;
+#(
+    parameter int unsigned DEPTH = 16
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+           unv_event_if.fw             db_evt,
+           unv_event_if.fw             fetch_evt,
+           unv_event_if.fw             dma_evt,
+    input  logic                       local_valid,  // events raised inside unv_fw, taken first
+    input  unv_evt_e                   local_kind,
+    input  logic           [QID_W-1:0] local_qid,
+    input  logic           [     31:0] local_data,
+    output logic                       local_ready,
+    input  logic                       pop,
+    output logic           [     15:0] count,
+    output logic                       overflow,
+    output logic                       head_valid,
+    output unv_evt_e                   head_kind,
+    output logic           [QID_W-1:0] head_qid,
+    output logic           [     31:0] head_data
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned SOURCES = 3;
+
+  typedef struct packed {
+    unv_evt_e         kind;
+    logic [QID_W-1:0] qid;
+    logic [31:0]      data;
+  } event_t;
+
+  event_t mem[DEPTH];
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W:0] fill;
+  logic full;
+  logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0] src_grant;
+  logic [$clog2(SOURCES)-1:0] rr_last;
+  event_t src_event[SOURCES];
+  event_t in_event;
+  logic in_valid;
+  logic take;
+
+  assign full = (fill == (PTR_W + 1)'(DEPTH));
+
+  // SOURCE SELECT
+  assign src_valid = {dma_evt.valid, fetch_evt.valid, db_evt.valid};
+  assign src_event[0] = '{kind: db_evt.kind, qid: db_evt.qid, data: db_evt.data};
+  assign src_event[1] = '{kind: fetch_evt.kind, qid: fetch_evt.qid, data: fetch_evt.data};
+  assign src_event[2] = '{kind: dma_evt.kind, qid: dma_evt.qid, data: dma_evt.data};
+
+  // Round robin from the source after the last one taken
+  logic [2*SOURCES-1:0] src_twice;
+  logic [2*SOURCES-1:0] src_rotated;
+  logic [  SOURCES-1:0] src_pick;
+
+  assign src_twice   = {src_valid, src_valid};
+  assign src_rotated = src_twice >> (rr_last + 1'b1);
+
+  always_comb begin
+    src_pick = '0;
+    for (int step = SOURCES - 1; step >= 0; step--) begin
+      if (src_rotated[step]) begin
+        src_pick = '0;
+        src_pick[step] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    src_grant = '0;
+    for (int step = 0; step < SOURCES; step++) begin
+      if (src_pick[step] && !local_valid) begin
+        src_grant[(int'(rr_last) + 1 + step >= SOURCES) ? (int'(rr_last) + 1 + step - SOURCES) :
+                  (int'(rr_last) + 1 + step)] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    in_valid = local_valid || (src_grant != '0);
+    in_event = '{kind: local_kind, qid: local_qid, data: local_data};
+    for (int index = 0; index < SOURCES; index++) begin
+      if (src_grant[index]) begin
+        in_event = src_event[index];
+      end
+    end
+  end
+
+  // A full FIFO still takes the event, drops it and sets the overflow bit
+  assign local_ready = 1'b1;
+  assign db_evt.ready = src_grant[0];
+  assign fetch_evt.ready = src_grant[1];
+  assign dma_evt.ready = src_grant[2];
+  assign take = in_valid && !full;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      mem[wr_ptr] <= in_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      fill <= '0;
+      overflow <= 1'b0;
+      rr_last <= '0;
+      head_valid <= 1'b0;
+      head_kind <= EVT_NONE;
+      head_qid <= '0;
+      head_data <= '0;
+    end else begin
+      for (int index = 0; index < SOURCES; index++) begin
+        if (src_grant[index]) begin
+          rr_last <= ($clog2(SOURCES))'(index);
+        end
+      end
+      if (in_valid && full) begin
+        overflow <= 1'b1;
+      end
+      if (take) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (pop) begin
+        head_valid <= (fill != '0);
+        head_kind  <= mem[rd_ptr].kind;
+        head_qid   <= mem[rd_ptr].qid;
+        head_data  <= mem[rd_ptr].data;
+        if (fill != '0) begin
+          rd_ptr <= rd_ptr + 1'b1;
+        end
+      end
+      fill <= fill + (PTR_W + 1)'(take) - (PTR_W + 1)'(pop && (fill != '0));
+    end
+  end
+
+  assign count = 16'(fill);
+
+endmodule
