@@ -351,6 +351,12 @@ Arbitration is round robin (CC.AMS 000b) or, with ``WRR_EN``, admin first, then 
 strict priority, then weighted round robin over high, medium and low (CC.AMS 001b) with
 the weights and burst set by firmware from Set Features Arbitration.
 
+A fetch is granted to an SQ only while the commands already fetched for its CQ, counting
+grants still inside the arbiter, leave a free slot in that CQ. A fetched command therefore
+rarely waits for a CQ slot. When one does (the CQ was shrunk by a head doorbell race or a
+firmware completion came without a fetch), it joins that CQ's wait list, which resumes
+whenever the CQ has a free slot, not only on the cycle of a head doorbell.
+
 Deleting an SQ stops its fetches at once. Firmware completes the delete only when the
 SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
 host memory or posts a CQE after the delete completes.
@@ -464,7 +470,9 @@ Commands and completions
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Every hardware command goes to the FTL once with its context index as the tag. The FTL
-returns exactly one completion for every command it received, in any order. A tag is not
+returns exactly one completion for every command it received, in any order. For a read it
+sends every data packet before the completion, whatever the status, so a read that fails at
+the FTL still delivers all its units. A tag is not
 reused before its completion has been taken and the CQE has been issued. Compare goes to
 the FTL with its host data like a write, and the FTL returns 2/85h when the data differs.
 
@@ -628,12 +636,27 @@ Events
 Firmware commands
 ^^^^^^^^^^^^^^^^^
 
-Firmware pops a command from the mailbox, executes it and posts its completion with the
+After a write to MBOX_POP, MBOX_HANDLE bit 31 reads 0 until the entry has been latched, a
+few cycles later, and stays 0 when the mailbox was empty. Firmware pops a command from the mailbox, executes it and posts its completion with the
 handle it read. When the command moves data, firmware fills or reads the firmware chunk
 through the window and requests a transfer of up to 4 KiB at a 4 KiB aligned offset of the
 command's data, one transfer at a time. The completion is released to the CQ only after
 every transfer of that command has finished. A handle whose generation is not the current
 one is rejected, counted and raised as ``EVT_STALE``.
+
+Fused commands and abort
+------------------------
+
+In this build fused commands and Abort are handled by firmware, and the hardware lock and
+abort slots are not built yet. They will follow these rules:
+
+- A fused Compare and Write pair waits, before it takes a lock entry or issues its Compare,
+  until no held entry overlaps its range. The pair's own entry never blocks its Write. A
+  write that overlaps a held entry waits before FTL issue.
+- Arming an abort slot records the SQ's tail at that moment. Only commands before that tail
+  can match. When every one of them has been issued to the FTL or completed, the slot
+  disarms and the Abort reports that nothing was aborted. A command that reuses the CID
+  after its CQE never matches.
 
 Where requests meet
 -------------------
@@ -645,13 +668,16 @@ Where requests meet
    * - requests
      - outcome
    * - SQ tail doorbell and a fetch of that SQ in one cycle
-     - The fetch uses the tail before the doorbell. The new tail is fetched by a later
-       grant. No slot beyond a written tail is ever read.
+     - The order is free. The doorbell writes only the tail and the grant only the fetch
+       head, so every published SQE is fetched exactly once and no slot beyond a written
+       tail is ever read.
    * - two doorbells in one 64-bit write
      - applied lower address first
    * - CQ head doorbell and a CQE to that CQ
-     - The CQE's slot was taken against the head seen before the doorbell. The doorbell is
-       checked against the tail including that CQE's slot.
+     - The order is free. The slot stage reads the head when a completion enters it, so a
+       doorbell in the same cycle is seen by the next completion. A CQE never lands on a slot
+       the host has not released. The doorbell is checked against the tail including every
+       slot already taken.
    * - doorbell to a queue being deleted
      - After the delete command is accepted, doorbells of that queue raise
        ``EVT_DB_NO_QUEUE``.
