@@ -630,7 +630,8 @@ Events
 
 ``EVT_DB_SQ_TAIL`` 1, ``EVT_DB_CQ_HEAD`` 2, ``EVT_DB_NO_QUEUE`` 3, ``EVT_FETCH_ERR`` 4,
 ``EVT_HWRITE_ERR`` 5, ``EVT_STALE`` 6, ``EVT_CC_ENABLE`` 7, ``EVT_CC_DISABLE`` 8,
-``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11, ``EVT_LIST_ERR`` 12. The event FIFO holds
+``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11. Kind 12 is reserved for PRP list read errors,
+which are reported in the command's status (0/04h) and raise no event. The event FIFO holds
 16 events. When it is full, new events are counted in the overflow bit and dropped.
 
 Firmware commands
