@@ -1,0 +1,64 @@
+// Grant handshake and masking checks of the arbiter.
+module unv_arb_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clear,
+    input logic             allowed,
+    input logic             grant_valid,
+    input logic             grant_ready,
+    input logic [QID_W-1:0] grant_qid,
+    input logic             grant_reserve,
+    input logic             done_valid,
+    input logic [QID_W-1:0] done_qid
+);
+
+  logic active;
+  assign active = rst_n && !clear;
+
+  // Grants accepted and not yet answered by done
+  logic [NQ-1:0] open_grant;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      open_grant <= '0;
+    end else begin
+      if (done_valid && int'(done_qid) < NQ) begin
+        open_grant[done_qid] <= 1'b0;
+      end
+      if (grant_valid && grant_ready && int'(grant_qid) < NQ) begin
+        open_grant[grant_qid] <= 1'b1;
+      end
+    end
+  end
+
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant_qid
+  ) && $stable(
+      grant_reserve
+  ))
+  else $error("grant dropped or changed before it was taken");
+
+  a_grant_range :
+  assert property (@(posedge clk) disable iff (!active) grant_valid |-> int'(grant_qid) < NQ)
+  else $error("grant names SQ %0d, past the last queue", grant_qid);
+
+  a_no_second_grant :
+  assert property (@(posedge clk) disable iff (!active)
+      grant_valid && grant_ready |-> !open_grant[grant_qid])
+  else $error("SQ %0d granted again before its fetch head was visible", grant_qid);
+
+  a_done_for_grant :
+  assert property (@(posedge clk) disable iff (!active) done_valid |-> open_grant[done_qid])
+  else $error("done for SQ %0d without an open grant", done_qid);
+
+  a_grant_only_allowed :
+  assert property (@(posedge clk) disable iff (!active) $rose(grant_valid) |-> $past(allowed))
+  else $error("grant raised while arbitration was stopped");
+
+endmodule
