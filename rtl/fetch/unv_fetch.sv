@@ -1,0 +1,705 @@
+// SQE fetch with in-order delivery per submission queue.
+module unv_fetch
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129,
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned NUM_TAGS = FTAG_NUM,
+    parameter int unsigned LAND_SQES = 128
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic               [MPS_W-1:0] ep_max_read_req,
+          unv_ctrl_if.fetch               ctrl,
+          unv_fwcfg_if.unit               fwcfg,
+          unv_qstate_if.fetch             qstate,
+          unv_grant_if.fetch              grant,
+          unv_qbase_if.client             sq_base,
+          unv_rd_if.client                rd,
+          unv_sqe_if.fetch                sqe,
+          unv_event_if.src                evt
+);
+
+  // SIZES AND RESERVES
+  localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1;
+  localparam int unsigned TagW = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam int unsigned LandW = (LAND_SQES > 1) ? $clog2(LAND_SQES) : 1;
+  localparam int unsigned BeatW = LandW + 1;
+  localparam int unsigned CtxCntW = $clog2(NUM_CTX + 1);
+  localparam int unsigned MaxBurst = 64;  // SQEs in 4 KiB
+  localparam int unsigned CountW = 7;  // 0 to MaxBurst
+  localparam int unsigned LandReserve = (LAND_SQES >= 2 * MaxBurst) ? MaxBurst : LAND_SQES / 2;
+  localparam int unsigned TagReserve = (NUM_TAGS >= 8) ? 2 : 1;
+  localparam int unsigned CtxReserveAdmin = (NUM_CTX >= 128) ? NUM_CTX / 64 : 1;
+  localparam int unsigned CtxReserveAll = CtxReserveAdmin + ((NUM_CTX >= 32) ? NUM_CTX / 16 : 1);
+  localparam int unsigned BaseDepth = 4;
+  localparam int unsigned IssueDepth = 4;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CreditLag = 3;  // cycles until cq_credit shows a grant
+
+  typedef logic [QSZ_W-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    logic            empty;  // burst came out empty, only its base answer is dropped
+    logic [TagW-1:0] tag;
+    ptr_t            fhead;
+    count_t          count;
+  } issue_t;
+
+  typedef struct packed {
+    logic [HADDR_W-1:12] page;
+    logic [HADDR_W-1:22] upper_inc;  // page bits above the fetch head's reach, plus one
+  } base_t;
+
+  typedef struct packed {
+    logic [QW-1:0]    qid;
+    ptr_t             fhead;
+    logic [LandW-1:0] land;
+    count_t           count;
+    logic [BeatW-1:0] beats;
+    logic             err;
+    logic             done;
+  } tag_t;
+
+  typedef struct packed {
+    logic [QW-1:0] qid;
+    unv_sqe_t      entry;
+  } out_t;
+
+  logic soft_reset;
+  logic allowed;
+
+  assign soft_reset = ctrl.clear;
+  assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear;
+
+  function automatic count_t cap(input logic [QSZ_W:0] value);
+    return (value > (QSZ_W + 1)'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(value);
+  endfunction
+
+  function automatic count_t min2(input count_t a, input count_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // SQ POINTERS
+  ptr_t [NQ-1:0] fhead;
+  ptr_t [NQ-1:0] head;
+  logic [NQ-1:0] stopped;  // a fetch of the SQ failed
+  logic [NQ-1:0] sq_valid_q;
+
+  assign qstate.sq_fhead = fhead;
+  assign qstate.sq_head  = head;
+
+  // RESOURCE COUNTERS
+  logic [ CtxCntW-1:0] ctx_credit;
+  logic [      TagW:0] tag_alloc;
+  logic [      TagW:0] tag_free;
+  logic [      TagW:0] tags_used;
+  logic [   LandW-1:0] land_alloc;
+  logic [     LandW:0] land_used;
+  tag_t [NUM_TAGS-1:0] tags;
+
+  assign tags_used = tag_alloc - tag_free;
+
+  // STAGE 1: GRANT AND BASE REQUEST
+  logic                           grant_accept;
+  logic                           p1_valid;
+  logic [                 QW-1:0] p1_qid;
+  logic                           p1_reserve;
+  logic                           p1_base_sent;
+  logic                           p1_advance;
+  logic                           base_fire;
+  logic [$clog2(BaseDepth+1)-1:0] base_owed;
+  logic                           base_pop;
+  logic                           p2_valid;
+  logic                           p2_advance;
+
+  assign grant_accept = grant.valid && grant.ready;
+  assign base_fire = sq_base.req_valid && sq_base.req_ready;
+  assign p1_advance = p1_valid && (p1_base_sent || base_fire) && (!p2_valid || p2_advance);
+  assign sq_base.req_qid = QID_W'(p1_qid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      p1_valid <= 1'b0;
+      p1_base_sent <= 1'b0;
+      sq_base.req_valid <= 1'b0;
+      grant.ready <= 1'b0;
+    end else begin
+      logic owed_room;
+      logic sent_next;
+      logic p1_next;
+      owed_room = (int'(base_owed) + (base_fire ? 1 : 0)) < BaseDepth;
+      sent_next = p1_base_sent || base_fire;
+      p1_next   = grant_accept || (p1_valid && !p1_advance);
+      if (grant_accept) begin
+        p1_valid <= 1'b1;
+        p1_base_sent <= 1'b0;
+        sq_base.req_valid <= owed_room;
+      end else if (p1_advance) begin
+        p1_valid <= 1'b0;
+        p1_base_sent <= 1'b0;
+        sq_base.req_valid <= 1'b0;
+      end else begin
+        p1_base_sent <= sent_next;
+        sq_base.req_valid <= p1_valid && !sent_next && owed_room;
+      end
+      grant.ready <= allowed && !p1_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_accept) begin
+      p1_qid     <= (int'(grant.qid) < NQ) ? QW'(grant.qid) : '0;
+      p1_reserve <= grant.reserve;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      base_owed <= '0;
+    end else begin
+      base_owed <= base_owed + $bits(base_owed)'(base_fire) - $bits(base_owed)'(base_pop);
+    end
+  end
+
+  // STAGE 2: QUEUE STATE
+  logic [       QW-1:0]         p2_qid;
+  logic                         p2_reserve;
+  ptr_t                         p2_tail;
+  ptr_t                         p2_fhead;
+  ptr_t                         p2_size;
+  logic [       QW-1:0]         p2_cqid;
+  logic                         p2_stopped;
+  logic                         p2_hazard;
+  logic                         p3_valid;
+  logic                         p3_advance;
+  logic                         commit;
+  logic [       QW-1:0]         p3_cqid;
+  logic [CreditLag-2:0]         commit_hist;
+  logic [CreditLag-2:0][QW-1:0] commit_cq_hist;
+
+  // The CQ credit lags a grant by a few cycles, so a burst for a CQ granted just before
+  // waits here instead of reading a credit that does not count it yet.
+  always_comb begin
+    p2_hazard = commit && (p3_cqid == p2_cqid);
+    for (int i = 0; i < CreditLag - 1; i++) begin
+      if (commit_hist[i] && (commit_cq_hist[i] == p2_cqid)) begin
+        p2_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign p2_advance = p2_valid && !p2_hazard && (!p3_valid || p3_advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      p2_valid <= 1'b0;
+    end else if (p1_advance) begin
+      p2_valid <= 1'b1;
+    end else if (p2_advance) begin
+      p2_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_advance) begin
+      p2_qid     <= p1_qid;
+      p2_reserve <= p1_reserve;
+      p2_tail    <= qstate.sq_tail[p1_qid];
+      p2_fhead   <= fhead[p1_qid];
+      p2_size    <= qstate.sq_size[p1_qid];
+      p2_cqid    <= (int'(qstate.sq_cqid[p1_qid]) < NQ) ? QW'(qstate.sq_cqid[p1_qid]) : '0;
+      p2_stopped <= stopped[p1_qid] || !qstate.sq_valid[p1_qid];
+    end
+  end
+
+  // STAGE 3: BURST LIMITS
+  logic   [QW-1:0] p3_qid;
+  logic            p3_admin;
+  logic            p3_reserve;
+  ptr_t            p3_fhead;
+  ptr_t            p3_size;
+  count_t          p3_avail;
+  count_t          p3_wrap;
+  count_t          p3_page;
+  count_t          p3_credit;
+  count_t          burst_max;
+
+  count_t          burst_arb;
+  count_t          burst_mrrs;
+
+  // One grant is one read request: 128 << n bytes hold 2 << n SQEs
+  assign burst_arb = (fwcfg.arb_burst >= 3'd6) ? count_t'(MaxBurst)
+                                               : count_t'(1 << fwcfg.arb_burst);
+  assign burst_mrrs = (ep_max_read_req >= 3'd5) ? count_t'(MaxBurst)
+                                                : count_t'(2 << ep_max_read_req);
+  assign burst_max = (burst_arb < burst_mrrs) ? burst_arb : burst_mrrs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      p3_valid <= 1'b0;
+    end else if (p2_advance) begin
+      p3_valid <= 1'b1;
+    end else if (p3_advance) begin
+      p3_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_advance) begin
+      logic [QSZ_W:0] avail;
+      if (p2_tail >= p2_fhead) begin
+        avail = {1'b0, p2_tail - p2_fhead};
+      end else begin
+        avail = {1'b0, p2_tail} + {1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead};
+      end
+      p3_qid     <= p2_qid;
+      p3_admin   <= (p2_qid == '0);
+      p3_reserve <= p2_reserve || (p2_qid == '0);
+      p3_fhead   <= p2_fhead;
+      p3_size    <= p2_size;
+      p3_cqid    <= p2_cqid;
+      p3_avail   <= p2_stopped ? '0 : cap(avail);
+      p3_wrap    <= cap({1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead});
+      p3_page    <= count_t'(MaxBurst) - count_t'(p2_fhead[5:0]);
+      p3_credit  <= cap({1'b0, qstate.cq_credit[p2_cqid]});
+    end
+  end
+
+  // STAGE 3: COMMIT
+  // Tags, landing space and contexts are taken here in one step, so back-to-back grants
+  // always see each other's reservations.
+  count_t               ctx_avail;
+  count_t               land_avail;
+  logic                 tag_ok;
+  count_t               p3_count;
+  logic                 issue_room;
+  logic   [CtxCntW-1:0] ctx_left;
+  logic   [    LandW:0] land_free;
+
+  assign land_free = (LandW + 1)'(LAND_SQES) - land_used;
+
+  always_comb begin
+    if (p3_admin) begin
+      ctx_left = ctx_credit;
+    end else if (p3_reserve) begin
+      ctx_left = (ctx_credit > CtxCntW'(CtxReserveAdmin)) ? ctx_credit - CtxCntW'(CtxReserveAdmin)
+                                                         : '0;
+    end else begin
+      ctx_left = (ctx_credit > CtxCntW'(CtxReserveAll)) ? ctx_credit - CtxCntW'(CtxReserveAll) : '0;
+    end
+    ctx_avail = (ctx_left > CtxCntW'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(ctx_left);
+
+    if (p3_reserve) begin
+      land_avail = (land_free > (LandW + 1)'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(land_free);
+      tag_ok = (int'(tags_used) < NUM_TAGS);
+    end else begin
+      if (land_free > (LandW + 1)'(LandReserve + MaxBurst)) begin
+        land_avail = count_t'(MaxBurst);
+      end else if (land_free > (LandW + 1)'(LandReserve)) begin
+        land_avail = count_t'(land_free - (LandW + 1)'(LandReserve));
+      end else begin
+        land_avail = '0;
+      end
+      tag_ok = (int'(tags_used) + TagReserve) < NUM_TAGS;
+    end
+
+    p3_count = min2(
+      min2(
+        min2(p3_avail, p3_wrap), min2(p3_page, burst_max)
+      ),
+      min2(
+        min2(p3_credit, ctx_avail), land_avail)
+    );
+    if (!tag_ok) begin
+      p3_count = '0;
+    end
+  end
+
+  assign p3_advance = p3_valid && issue_room;
+  assign commit = p3_advance && (p3_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      commit_hist <= '0;
+      commit_cq_hist <= '0;
+    end else begin
+      commit_hist <= $bits(commit_hist)'({commit_hist, commit});
+      commit_cq_hist <= $bits(commit_cq_hist)'({commit_cq_hist, p3_cqid});
+    end
+  end
+
+  // GRANT FEEDBACK
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      grant.done_valid   <= 1'b0;
+      grant.done_qid     <= '0;
+      qstate.grant_valid <= 1'b0;
+      qstate.grant_sqid  <= '0;
+      qstate.grant_count <= '0;
+    end else begin
+      grant.done_valid   <= p3_advance;
+      grant.done_qid     <= QID_W'(p3_qid);
+      qstate.grant_valid <= commit;
+      qstate.grant_sqid  <= QID_W'(p3_qid);
+      qstate.grant_count <= QSZ_W'(p3_count);
+    end
+  end
+
+  // ISSUE AND BASE FIFOS
+  issue_t [IssueDepth-1:0] issue_fifo;
+  logic [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic [$clog2(IssueDepth)-1:0] issue_rd;
+  logic [$clog2(IssueDepth)-1:0] issue_wr;
+  base_t [BaseDepth-1:0] base_fifo;
+  logic [$clog2(BaseDepth+1)-1:0] base_count;
+  logic [$clog2(BaseDepth)-1:0] base_rd;
+  logic [$clog2(BaseDepth)-1:0] base_wr;
+  issue_t issue_head;
+  base_t base_head;
+  logic issue_pop;
+
+  assign issue_room = int'(issue_count) < IssueDepth;
+  assign issue_head = issue_fifo[issue_rd];
+  assign base_head  = base_fifo[base_rd];
+  assign base_pop   = issue_pop;
+
+  always_ff @(posedge clk) begin
+    if (p3_advance) begin
+      issue_fifo[issue_wr].empty <= !commit;
+      issue_fifo[issue_wr].tag   <= tag_alloc[TagW-1:0];
+      issue_fifo[issue_wr].fhead <= p3_fhead;
+      issue_fifo[issue_wr].count <= p3_count;
+    end
+    if (sq_base.rsp_valid) begin
+      base_fifo[base_wr].page <= sq_base.rsp_base[HADDR_W-1:12];
+      base_fifo[base_wr].upper_inc <= sq_base.rsp_base[HADDR_W-1:22] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      issue_count <= '0;
+      issue_rd <= '0;
+      issue_wr <= '0;
+      base_count <= '0;
+      base_rd <= '0;
+      base_wr <= '0;
+    end else begin
+      issue_count <= issue_count + $bits(issue_count)'(p3_advance) - $bits(issue_count)'(issue_pop);
+      if (p3_advance) begin
+        issue_wr <= issue_wr + 1'b1;
+      end
+      if (issue_pop) begin
+        issue_rd <= issue_rd + 1'b1;
+      end
+      base_count <= base_count + $bits(
+          base_count
+      )'(sq_base.rsp_valid) - $bits(
+          base_count
+      )'(base_pop);
+      if (sq_base.rsp_valid) begin
+        base_wr <= base_wr + 1'b1;
+      end
+      if (base_pop) begin
+        base_rd <= base_rd + 1'b1;
+      end
+    end
+  end
+
+  // READ REQUEST
+  // SQ bases are 4 KiB aligned, so the page number takes the fetch head's high bits and
+  // the low bits of the address are the slot within the page.
+  logic rd_accept;
+
+  assign rd_accept = rd.req_valid && rd.req_ready;
+  assign issue_pop = (issue_count != '0) && (base_count != '0)
+      && (issue_head.empty || ((!rd.req_valid || rd_accept) && !ctrl.quiesce));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      rd.req_valid <= 1'b0;
+    end else if (issue_pop && !issue_head.empty) begin
+      rd.req_valid <= 1'b1;
+    end else if (rd_accept) begin
+      rd.req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_pop && !issue_head.empty) begin
+      logic [10:0] page_low;
+      page_low = {1'b0, base_head.page[21:12]} + {1'b0, issue_head.fhead[15:6]};
+      rd.req_addr <= {
+        page_low[10] ? base_head.upper_inc : base_head.page[HADDR_W-1:22],
+        page_low[9:0],
+        issue_head.fhead[5:0],
+        6'h0
+      };
+      rd.req_len <= XLEN_W'({issue_head.count, 6'h0});
+      rd.req_tag <= FTAG_W'(issue_head.tag);
+    end
+  end
+
+  // LANDING BUFFER
+  // Two beats an SQE. Beats of one tag arrive in address order, so a per-tag beat count
+  // gives each one its place.
+  logic [   TagW-1:0] rsp_tag;
+  logic [  BeatW-1:0] land_waddr;
+  logic               land_re;
+  logic [  BeatW-1:0] land_raddr;
+  logic [HDATA_W-1:0] land_rdata;
+
+  assign rsp_tag = rd.rsp_tag[TagW-1:0];
+  assign land_waddr = {tags[rsp_tag].land, 1'b0} + tags[rsp_tag].beats;
+
+  unv_ram_1r1w #(
+      .DEPTH(2 * LAND_SQES),
+      .WIDTH(HDATA_W)
+  ) u_land (
+      .clk  (clk),
+      .re   (land_re),
+      .raddr(land_raddr),
+      .rdata(land_rdata),
+      .we   (rd.rsp_valid && !rd.rsp_err),
+      .waddr(land_waddr),
+      .wdata(rd.rsp_data)
+  );
+
+  // DELIVERY
+  // Bursts leave in grant order, which keeps every SQ in order and frees tags and landing
+  // space in the order they were taken.
+  // The beat count of the delivered burst is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t                          head_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          head_ready;
+  logic                          head_drop;
+  logic [            CountW-1:0] deliver_index;
+  logic                          deliver_half;
+  logic                          deliver_step;
+  logic                          deliver_last;
+  logic                          drop_step;
+  logic                          evt_busy;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [                   1:0] sqe_building;
+  logic                          half_valid;
+  logic                          half_second;
+  logic [                QW-1:0] half_qid;
+  logic [           HDATA_W-1:0] low_half;
+  logic                          out_push;
+  logic                          out_pop;
+
+  assign head_tag = tags[tag_free[TagW-1:0]];
+  assign head_ready = (tags_used != '0) && head_tag.done;
+  assign head_drop = head_tag.err || stopped[head_tag.qid];
+  assign drop_step = head_ready && head_drop && !(head_tag.err && evt_busy);
+  assign deliver_step = head_ready && !head_drop
+      && (deliver_half || ((int'(out_count) + int'(sqe_building)) < OutDepth));
+  assign deliver_last = deliver_step && deliver_half && (deliver_index + 1'b1 == head_tag.count);
+  assign land_re = deliver_step;
+  assign land_raddr = {head_tag.land + LandW'(deliver_index), deliver_half};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      deliver_index <= '0;
+      deliver_half  <= 1'b0;
+    end else if (deliver_last) begin
+      deliver_index <= '0;
+      deliver_half  <= 1'b0;
+    end else if (deliver_step) begin
+      deliver_half <= !deliver_half;
+      if (deliver_half) begin
+        deliver_index <= deliver_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      half_valid   <= 1'b0;
+      half_second  <= 1'b0;
+      sqe_building <= '0;
+    end else begin
+      half_valid   <= deliver_step;
+      half_second  <= deliver_half;
+      sqe_building <= sqe_building + 2'(deliver_step && !deliver_half) - 2'(out_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver_step) begin
+      half_qid <= head_tag.qid;
+    end
+    if (half_valid && !half_second) begin
+      low_half <= land_rdata;
+    end
+  end
+
+  assign out_push = half_valid && half_second;
+
+  // OUTPUT FIFO
+  out_t [OutDepth-1:0] out_fifo;
+  logic [$clog2(OutDepth)-1:0] out_rd;
+  logic [$clog2(OutDepth)-1:0] out_wr;
+
+  logic [QW-1:0] out_qid;
+
+  assign out_pop   = sqe.valid && sqe.ready;
+  assign out_qid   = out_fifo[out_rd].qid;
+  assign sqe.valid = (out_count != '0);
+  assign sqe.sqid  = QID_W'(out_fifo[out_rd].qid);
+  assign sqe.entry = out_fifo[out_rd].entry;
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      out_fifo[out_wr].qid   <= half_qid;
+      out_fifo[out_wr].entry <= {land_rdata, low_half};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      out_count <= '0;
+      out_rd <= '0;
+      out_wr <= '0;
+    end else begin
+      out_count <= out_count + $bits(out_count)'(out_push) - $bits(out_count)'(out_pop);
+      if (out_push) begin
+        out_wr <= out_wr + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd <= out_rd + 1'b1;
+      end
+    end
+  end
+
+  // TAG TABLE AND COUNTERS
+  logic                 release_tag;
+  count_t               release_count;
+  logic   [CtxCntW-1:0] ctx_return;
+  logic   [ CountW-1:0] sqe_count;
+
+  assign release_tag = deliver_last || drop_step;
+  assign release_count = head_tag.count;
+  assign ctx_return = drop_step ? CtxCntW'(head_tag.count) : '0;
+  assign sqe_count = commit ? p3_count : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      tag_alloc  <= '0;
+      tag_free   <= '0;
+      land_alloc <= '0;
+      land_used  <= '0;
+      ctx_credit <= CtxCntW'(NUM_CTX);
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        tags[t].done  <= 1'b0;
+        tags[t].err   <= 1'b0;
+        tags[t].beats <= '0;
+      end
+    end else begin
+      ctx_credit <= ctx_credit - CtxCntW'(sqe_count) + ctx_return + CtxCntW'(sqe.ctx_free);
+      land_used <= land_used + (LandW + 1)'(sqe_count)
+          - (release_tag ? (LandW + 1)'(release_count) : '0);
+
+      if (commit) begin
+        tags[tag_alloc[TagW-1:0]].qid <= p3_qid;
+        tags[tag_alloc[TagW-1:0]].fhead <= p3_fhead;
+        tags[tag_alloc[TagW-1:0]].land <= land_alloc;
+        tags[tag_alloc[TagW-1:0]].count <= p3_count;
+        tags[tag_alloc[TagW-1:0]].beats <= '0;
+        tags[tag_alloc[TagW-1:0]].err <= 1'b0;
+        tags[tag_alloc[TagW-1:0]].done <= 1'b0;
+        tag_alloc <= tag_alloc + 1'b1;
+        land_alloc <= land_alloc + LandW'(p3_count);
+      end
+
+      if (rd.rsp_valid) begin
+        tags[rsp_tag].beats <= tags[rsp_tag].beats + 1'b1;
+        if (rd.rsp_err) begin
+          tags[rsp_tag].err <= 1'b1;
+        end
+        if (rd.rsp_last) begin
+          tags[rsp_tag].done <= 1'b1;
+        end
+      end
+
+      if (release_tag) begin
+        tags[tag_free[TagW-1:0]].done <= 1'b0;
+        tag_free <= tag_free + 1'b1;
+      end
+    end
+  end
+
+  // SQ POINTER UPDATES
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      fhead <= '0;
+      head <= '0;
+      stopped <= '0;
+      sq_valid_q <= '0;
+    end else begin
+      sq_valid_q <= qstate.sq_valid;
+      if (commit) begin
+        logic [QSZ_W:0] advanced;
+        advanced = {1'b0, p3_fhead} + (QSZ_W + 1)'(p3_count);
+        fhead[p3_qid] <= (advanced > {1'b0, p3_size}) ? ptr_t'(advanced - {1'b0, p3_size} - 1'b1)
+                                                      : ptr_t'(advanced);
+      end
+      if (out_pop) begin
+        head[out_qid] <= (head[out_qid] == qstate.sq_size[out_qid]) ? '0 : head[out_qid] + 1'b1;
+      end
+      if (drop_step && head_tag.err) begin
+        stopped[head_tag.qid] <= 1'b1;
+      end
+      for (int s = 0; s < NQ; s++) begin
+        if (qstate.sq_valid[s] && !sq_valid_q[s]) begin
+          fhead[s] <= '0;
+          head[s] <= '0;
+          stopped[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // FETCH ERRORS
+  assign evt_busy = evt.valid && !evt.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      evt.valid <= 1'b0;
+      evt.kind <= EVT_NONE;
+      evt.qid <= '0;
+      evt.data <= '0;
+      ctrl.fetch_cfs <= 1'b0;
+    end else begin
+      if (drop_step && head_tag.err) begin
+        evt.valid <= 1'b1;
+        evt.kind <= EVT_FETCH_ERR;
+        evt.qid <= QID_W'(head_tag.qid);
+        evt.data <= {9'h0, head_tag.count, head_tag.fhead};
+        ctrl.fetch_cfs <= 1'b1;
+      end else if (evt.ready) begin
+        evt.valid <= 1'b0;
+      end
+    end
+  end
+
+  // RESERVE STATUS
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      grant.res_normal  <= 1'b0;
+      grant.res_reserve <= 1'b0;
+    end else begin
+      grant.res_normal <= ((int'(tags_used) + TagReserve) < NUM_TAGS)
+          && (int'(land_free) >= LandReserve + int'(min2(
+          burst_max, count_t'(LAND_SQES - LandReserve)
+      ))) && (int'(ctx_credit) > CtxReserveAll);
+      grant.res_reserve <= (int'(tags_used) < NUM_TAGS) && (int'(land_free) >= int'(min2(
+          burst_max, count_t'(LAND_SQES - LandReserve)
+      ))) && (ctx_credit != '0);
+    end
+  end
+
+endmodule
