@@ -1,0 +1,113 @@
+// Handshake, slot and ordering checks of the completion unit.
+module unv_cpl_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          clear,
+    input logic                          take,            // a CQ slot is taken this cycle
+    input logic [  QID_W-1:0]            take_cq,
+    input logic [  QSZ_W-1:0]            take_tail_next,
+    input logic                          take_phase,
+    input logic [     NQ-1:0][QSZ_W-1:0] cq_head,
+    input logic [     NQ-1:0][QSZ_W-1:0] cq_tail,
+    input logic [     NQ-1:0]            cq_phase,
+    input logic [     NQ-1:0]            cq_valid,
+    input logic                          cqe_valid,
+    input logic                          cqe_ready,
+    input logic [HADDR_W-1:0]            cqe_addr,
+    input logic [      127:0]            cqe_data,
+    input logic                          irq_valid,
+    input logic                          irq_ready,
+    input logic [  QID_W-1:0]            irq_cqid,
+    input logic                          base_valid,
+    input logic                          base_ready,
+    input logic [  QID_W-1:0]            base_qid,
+    input logic                          done_valid
+);
+
+  logic active;
+  assign active = rst_n && !clear;
+
+  // HANDSHAKES
+  a_cqe_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      cqe_valid && !cqe_ready |=> cqe_valid && $stable(
+      cqe_addr
+  ) && $stable(
+      cqe_data
+  ))
+  else $error("CQE write dropped or changed before it was taken");
+
+  a_irq_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      irq_valid && !irq_ready |=> irq_valid && $stable(
+      irq_cqid
+  ))
+  else $error("interrupt event dropped or changed before it was taken");
+
+  a_base_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      base_valid && !base_ready |=> base_valid && $stable(
+      base_qid
+  ))
+  else $error("CQ base request dropped or changed before it was taken");
+
+  a_done_after_accept :
+  assert property (@(posedge clk) disable iff (!active) done_valid |-> $past(
+      cqe_valid && cqe_ready
+  ))
+  else $error("context done without its CQE accepted");
+
+  // SLOTS
+  // The slot taken never makes the tail meet the host's head, so no CQE lands on it.
+  a_not_head_slot :
+  assert property (@(posedge clk) disable iff (!active) take |-> take_tail_next != cq_head[take_cq])
+  else $error("CQ %0d slot taken with the tail meeting the head", take_cq);
+
+  logic             take_q;
+  logic             created_q;
+  logic [QID_W-1:0] take_cq_q;
+  logic [QSZ_W-1:0] tail_next_q;
+  logic             phase_q;
+
+  always_ff @(posedge clk) begin
+    take_q      <= active && take;
+    created_q   <= cq_valid[take_cq];
+    take_cq_q   <= take_cq;
+    tail_next_q <= take_tail_next;
+    phase_q     <= take_phase;
+  end
+
+  a_tail_advance :
+  assert property (@(posedge clk) disable iff (!active)
+      take_q && created_q |-> cq_tail[take_cq_q] == tail_next_q)
+  else $error("CQ tail did not advance to the slot after the one taken");
+
+  a_phase_on_wrap :
+  assert property (@(posedge clk) disable iff (!active)
+      take_q && created_q |-> cq_phase[take_cq_q] == ((tail_next_q == '0) ? !phase_q : phase_q))
+  else $error("CQ phase did not flip exactly on wrap");
+
+  // INTERRUPT ORDER
+  // Every interrupt event follows the acceptance of its own CQE.
+  int unsigned cqe_count;
+  int unsigned irq_count;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      cqe_count <= 0;
+      irq_count <= 0;
+    end else begin
+      cqe_count <= cqe_count + ((cqe_valid && cqe_ready) ? 1 : 0);
+      irq_count <= irq_count + ((irq_valid && irq_ready) ? 1 : 0);
+    end
+  end
+
+  a_irq_after_cqe :
+  assert property (@(posedge clk) disable iff (!active) irq_valid |-> irq_count < cqe_count)
+  else $error("interrupt event raised before its CQE was accepted");
+
+endmodule
