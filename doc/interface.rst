@@ -574,6 +574,10 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
    * - 0B0h
      - XFER_STATUS
      - 0 busy, 1 done, 2 rejected as stale, 30:16 status
+   * - 0B4h
+     - XFER_TOTAL
+     - bytes of the command's whole data transfer (for example NUMD of Get Log Page), which
+       decides whether PRP2 is a data pointer or a list
    * - 0C0h to 0D0h
      - QCFG_QID, QCFG_BASE_LO, QCFG_BASE_HI, QCFG_SIZE, QCFG_ATTR
      - queue ID, base, entries minus one, attributes (7:0 CQ of an SQ, 9:8 priority, 23:16

@@ -105,6 +105,7 @@ module unv_fw
   logic [FW_DATA_W-1:0] xfer_handle;
   logic [31:0] xfer_offset;
   logic [XLEN_W-1:0] xfer_len;
+  logic [31:0] xfer_total;
   logic xfer_dir;
   logic xfer_busy;
   logic xfer_done;
@@ -330,6 +331,7 @@ module unv_fw
         FW_XFER_HANDLE: reg_rdata = xfer_handle;
         FW_XFER_OFFSET: reg_rdata = xfer_offset;
         FW_XFER_LEN: reg_rdata = 32'(xfer_len);
+        FW_XFER_TOTAL: reg_rdata = xfer_total;
         FW_XFER_CTRL: reg_rdata = 32'(xfer_dir);
         FW_XFER_STATUS: begin
           reg_rdata = {1'b0, xfer_status, 13'd0, xfer_rejected, xfer_done, xfer_busy};
@@ -462,6 +464,7 @@ module unv_fw
       xfer_handle <= '0;
       xfer_offset <= '0;
       xfer_len <= '0;
+      xfer_total <= '0;
       xfer_dir <= 1'b0;
       qcfg_qid <= '0;
       qcfg_base <= '0;
@@ -475,6 +478,7 @@ module unv_fw
         FW_XFER_HANDLE: xfer_handle <= merge_bytes(xfer_handle, w_data, w_strb);
         FW_XFER_OFFSET: xfer_offset <= merge_bytes(xfer_offset, w_data, w_strb);
         FW_XFER_LEN: xfer_len <= XLEN_W'(merge_bytes(32'(xfer_len), w_data, w_strb));
+        FW_XFER_TOTAL: xfer_total <= merge_bytes(xfer_total, w_data, w_strb);
         FW_XFER_CTRL: begin
           if (!xfer_busy) begin
             xfer_dir <= w_data[0];
@@ -560,6 +564,7 @@ module unv_fw
       fwxfer.dir <= w_data[0] ? DIR_H2C : DIR_C2H;
       fwxfer.offset <= xfer_offset;
       fwxfer.len <= xfer_len;
+      fwxfer.total <= xfer_total;
     end
   end
 

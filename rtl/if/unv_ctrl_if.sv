@@ -9,17 +9,17 @@ interface unv_ctrl_if;
   logic             clear;  // soft state being cleared
   logic             clear_func;  // with clear: function-level reset, features and MSI-X table too
   logic [GEN_W-1:0] gen;  // reset generation
-  logic [3:0]       iosqes;
-  logic [3:0]       iocqes;
-  logic [2:0]       ams;
+  logic [      3:0] iosqes;
+  logic [      3:0] iocqes;
+  logic [      2:0] ams;
   logic             shutdown;  // CC.SHN set, flush when idle
   logic             admin_load;  // pulse, load the admin queue context
-  logic [11:0]      aqa_asqs;
-  logic [11:0]      aqa_acqs;
-  logic [63:0]      asq;
-  logic [63:0]      acq;
-  logic [31:0]      cc;  // register images for firmware
-  logic [31:0]      csts;
+  logic [     11:0] aqa_asqs;
+  logic [     11:0] aqa_acqs;
+  logic [     63:0] asq;
+  logic [     63:0] acq;
+  logic [     31:0] cc;  // register images for firmware
+  logic [     31:0] csts;
 
   // UNIT STATUS
   logic             admin_load_done;  // pulse
@@ -35,18 +35,29 @@ interface unv_ctrl_if;
       output admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
   );
-  modport unit(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown);
+  modport unit(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown
+  );
   modport fw(
       input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
       input admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       output admin_load_done, fw_cfs
   );
-  modport fetch(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
-                output fetch_cfs);
-  modport dma(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
-              output dma_busy);
-  modport pi(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
-             output pi_busy);
-  modport cmd(input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
-              output cmd_busy, flush_done);
+  modport fetch(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      output fetch_cfs
+  );
+  modport dma(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      output dma_busy
+  );
+  modport pi(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      output pi_busy
+  );
+  modport cmd(
+      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input dma_busy,
+      output cmd_busy, flush_done
+  );
 endinterface

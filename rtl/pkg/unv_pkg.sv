@@ -138,6 +138,7 @@ package unv_pkg;
   localparam logic [FW_ADDR_W-1:0] FW_XFER_LEN = 16'h00A8;
   localparam logic [FW_ADDR_W-1:0] FW_XFER_CTRL = 16'h00AC;
   localparam logic [FW_ADDR_W-1:0] FW_XFER_STATUS = 16'h00B0;
+  localparam logic [FW_ADDR_W-1:0] FW_XFER_TOTAL = 16'h00B4;
   localparam logic [FW_ADDR_W-1:0] FW_QCFG_QID = 16'h00C0;
   localparam logic [FW_ADDR_W-1:0] FW_QCFG_BASE_LO = 16'h00C4;
   localparam logic [FW_ADDR_W-1:0] FW_QCFG_BASE_HI = 16'h00C8;
