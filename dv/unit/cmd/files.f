@@ -1,0 +1,32 @@
+// Command unit with its checker and smoke testbench
+-f rtl/unv_models.f
+rtl/pkg/unv_pkg.sv
+rtl/ram/unv_ram_pkg.sv
+rtl/ram/unv_ram_sp_macro.sv
+rtl/ram/unv_ram_1r1w_macro.sv
+rtl/ram/unv_ram_sp.sv
+rtl/ram/unv_ram_1r1w.sv
+rtl/if/unv_ctrl_if.sv
+rtl/if/unv_fwcfg_if.sv
+rtl/if/unv_sqe_if.sv
+rtl/if/unv_mbox_if.sv
+rtl/if/unv_fwcpl_if.sv
+rtl/if/unv_fwxfer_if.sv
+rtl/if/unv_xreq_if.sv
+rtl/if/unv_xdone_if.sv
+rtl/if/unv_chunk_if.sv
+rtl/if/unv_egr_if.sv
+rtl/if/unv_ing_if.sv
+rtl/if/unv_cplreq_if.sv
+rtl/cmd/unv_cmd_pkg.sv
+rtl/cmd/unv_cmd_fifo.sv
+rtl/cmd/unv_cmd_decode.sv
+rtl/cmd/unv_cmd_xreq.sv
+rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_gate.sv
+rtl/cmd/unv_cmd.sv
+rtl/chk/unv_cmd_chk.sv
+rtl/chk/unv_cmd_bind.sv
+
+// TESTBENCH
+dv/unit/cmd/tb_unv_cmd.sv

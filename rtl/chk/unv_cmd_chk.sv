@@ -1,0 +1,221 @@
+// Handshake, chunk and completion checks of the command unit.
+module unv_cmd_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = 1024,
+    localparam int unsigned NumChunks = 1 << CHUNK_W,
+    localparam int unsigned FreeCountW = $clog2(NUM_CTX + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic ftl_discard,
+    input logic quiesce,
+
+    // Ports
+    input logic                   sqe_valid,
+    input logic                   sqe_ready,
+    input logic                   mbox_valid,
+    input logic                   mbox_ready,
+    input logic [      CTX_W-1:0] mbox_ctx,
+    input logic                   ftl_cmd_valid,
+    input logic                   ftl_cmd_ready,
+    input logic [      CTX_W-1:0] ftl_cmd_tag,
+    input logic [     NSID_W-1:0] ftl_cmd_nsid,
+    input logic [      LBA_W-1:0] ftl_cmd_slba,
+    input logic [  FTL_OPC_W-1:0] ftl_cmd_opc,
+    input logic                   ftl_cpl_ready,
+    input logic                   xreq_valid,
+    input logic                   xreq_ready,
+    input logic [      CTX_W-1:0] xreq_ctx,
+    input logic [    CHUNK_W-1:0] xreq_chunk,
+    input logic [           31:0] xreq_byte_off,
+    input logic [     XLEN_W-1:0] xreq_nbytes,
+    input logic                   xdone_valid,
+    input logic [    CHUNK_W-1:0] xdone_chunk,
+    input logic                   alloc_valid,
+    input logic                   alloc_ready,
+    input logic [    CHUNK_W-1:0] alloc_chunk,
+    input logic                   free_valid,
+    input logic [    CHUNK_W-1:0] free_chunk,
+    input logic                   egr_valid,
+    input logic                   egr_ready,
+    input logic [      CTX_W-1:0] egr_ctx,
+    input logic [    CHUNK_W-1:0] egr_chunk,
+    input logic                   egr_abandon,
+    input logic [BLK_IN_UNIT_W:0] egr_nblk,
+    input logic                   egr_done_valid,
+    input logic [    CHUNK_W-1:0] egr_done_chunk,
+    input logic                   blk_valid,
+    input logic                   blk_ready,
+    input logic                   cplreq_valid,
+    input logic                   cplreq_ready,
+    input logic [      CTX_W-1:0] cplreq_ctx,
+    input logic [           15:0] cplreq_cid,
+    input logic                   fwxfer_valid,
+    input logic                   fwxfer_ready,
+    input logic                   fwcpl_valid,
+    input logic                   fwcpl_ready,
+
+    // Internal state
+    input logic [FreeCountW-1:0] free_stored,
+    input logic [           1:0] pref_count,
+    input logic [ NumChunks-1:0] ch_held,
+    input logic [ NumChunks-1:0] ch_read,
+    input logic [ NumChunks-1:0] ch_landed,
+    input logic                  order_push,
+    input logic                  order_full,
+    input logic                  release_take,
+    input logic [   CHUNK_W-1:0] release_chunk,
+    input logic                  gate_open,
+    input logic [     CTX_W-1:0] gate_ctx,
+    input logic [   NUM_CTX-1:0] gate_sent,
+    input logic                  fwxfer_busy,
+    input logic                  fw_release
+);
+
+  logic active;
+  assign active = rst_n && !clear;
+
+  // HANDSHAKES
+  a_mbox_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      mbox_valid && !mbox_ready |=> mbox_valid && $stable(
+      mbox_ctx
+  ))
+  else $error("mailbox entry dropped or changed before it was taken");
+
+  a_ftl_cmd_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      ftl_cmd_valid && !ftl_cmd_ready |=> ftl_cmd_valid
+          && $stable(
+      {ftl_cmd_tag, ftl_cmd_nsid, ftl_cmd_slba, ftl_cmd_opc}
+  ))
+  else $error("FTL command dropped or changed before it was taken");
+
+  a_xreq_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      xreq_valid && !xreq_ready |=> xreq_valid
+          && $stable(
+      {xreq_ctx, xreq_chunk, xreq_byte_off, xreq_nbytes}
+  ))
+  else $error("segment request dropped or changed before it was taken");
+
+  a_egr_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_valid && !egr_ready |=> egr_valid && $stable(
+      {egr_ctx, egr_chunk, egr_abandon, egr_nblk}
+  ))
+  else $error("egress unit dropped or changed before it was taken");
+
+  a_cplreq_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      cplreq_valid && !cplreq_ready |=> cplreq_valid && $stable(
+      {cplreq_ctx, cplreq_cid}
+  ))
+  else $error("completion request dropped or changed before it was taken");
+
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (!active) alloc_valid && !alloc_ready |=> alloc_valid)
+  else $error("chunk request withdrawn before a grant");
+
+  // CLEAR
+  // Outputs registered before clear rose may show for its first cycle only
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) clear && $past(
+      clear
+  ) |-> !(ftl_cmd_valid || mbox_valid || xreq_valid || egr_valid || cplreq_valid || alloc_valid ||
+          free_valid || sqe_ready || blk_ready || fwxfer_ready || fwcpl_ready))
+  else $error("a port is active during clear");
+
+  a_quiesce_no_ftl :
+  assert property (@(posedge clk) disable iff (!active)
+      quiesce && !ftl_cmd_valid |=> !ftl_cmd_valid)
+  else $error("FTL command issued during quiesce");
+
+  a_discard_takes_all :
+  assert property (@(posedge clk) disable iff (!rst_n) ftl_discard |-> ftl_cpl_ready)
+  else $error("FTL completion not taken during the FTL abort");
+
+  // REQUEST FIELDS
+  a_xreq_length :
+  assert property (@(posedge clk) disable iff (!active)
+      xreq_valid |-> xreq_nbytes != '0 && xreq_nbytes <= XLEN_W'(CHUNK_BYTES))
+  else $error("segment request of %0d bytes", xreq_nbytes);
+
+  a_abandon_no_chunk :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_valid && egr_abandon |-> egr_chunk == FW_CHUNK)
+  else $error("abandon beat names a data chunk");
+
+  a_egr_landed :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_valid && !egr_abandon |-> ch_held[egr_chunk] && !ch_read[egr_chunk]
+          && ch_landed[egr_chunk])
+  else $error("egress of chunk %0d that is not a landed write unit", egr_chunk);
+
+  a_egr_nblk :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_valid && !egr_abandon |-> egr_nblk != '0 && egr_nblk <= (BLK_IN_UNIT_W + 1)'(8))
+  else $error("egress unit of %0d blocks", egr_nblk);
+
+  // CHUNKS
+  a_grant_not_fw :
+  assert property (@(posedge clk) disable iff (!active)
+      alloc_valid && alloc_ready |-> alloc_chunk != FW_CHUNK && !ch_held[alloc_chunk])
+  else $error("chunk %0d granted while held or reserved", alloc_chunk);
+
+  a_xdone_held :
+  assert property (@(posedge clk) disable iff (!active)
+      xdone_valid && xdone_chunk != FW_CHUNK |-> ch_held[xdone_chunk])
+  else $error("host transfer report for chunk %0d that is not held", xdone_chunk);
+
+  a_egr_done_held :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_done_valid && egr_done_chunk != FW_CHUNK |-> ch_held[egr_done_chunk])
+  else $error("egress done for chunk %0d that is not held", egr_done_chunk);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!active)
+      release_take |-> ch_held[release_chunk] ##1 free_valid && free_chunk == $past(
+      release_chunk
+  ))
+  else $error("chunk release out of step with the free port");
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!active) order_push |-> !order_full)
+  else $error("egress order queue overflow");
+
+  // CONTEXTS
+  a_free_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_stored <= FreeCountW'(NUM_CTX) && pref_count <= 2'd2)
+  else $error("free list holds more contexts than exist");
+
+  a_one_completion :
+  assert property (@(posedge clk) disable iff (!active) gate_open |-> !gate_sent[gate_ctx[$clog2(
+      NUM_CTX
+  )-1:0]])
+  else $error("second completion for context %0d", gate_ctx);
+
+  a_fwcpl_after_xfer :
+  assert property (@(posedge clk) disable iff (!active) fw_release |-> !fwxfer_busy)
+  else $error("firmware completion released while a transfer is open");
+
+  // COVERAGE
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!active) egr_valid && egr_ready && egr_abandon);
+
+  c_read_block :
+  cover property (@(posedge clk) disable iff (!active) blk_valid && blk_ready);
+
+  c_fw_transfer :
+  cover property (@(posedge clk) disable iff (!active) fwxfer_valid && fwxfer_ready);
+
+  c_fw_completion :
+  cover property (@(posedge clk) disable iff (!active) fwcpl_valid && fwcpl_ready && fwxfer_busy);
+
+  c_sqe :
+  cover property (@(posedge clk) disable iff (!active) sqe_valid && sqe_ready);
+
+endmodule

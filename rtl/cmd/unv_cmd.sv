@@ -1,0 +1,297 @@
+// Command context table, decode, FTL command issue and data-unit scheduling.
+module unv_cmd
+  import unv_pkg::*;
+  import unv_cmd_pkg::*;
+#(
+    parameter int unsigned NQ = 129,
+    parameter int unsigned NUM_CTX = 1024,
+    parameter bit SGL_EN = 1'b1,
+    parameter bit PI_EN = 1'b1
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+           unv_ctrl_if.cmd                     ctrl,
+           unv_fwcfg_if.unit                   fwcfg,
+           unv_sqe_if.cmd                      sqe,
+           unv_mbox_if.cmd                     mbox,
+           unv_fwcpl_if.cmd                    fwcpl,
+           unv_fwxfer_if.cmd                   fwxfer,
+           unv_xreq_if.cmd                     xreq,
+           unv_xdone_if.cmd                    xdone,
+           unv_chunk_if.client                 chunk,
+           unv_egr_if.cmd                      egr,
+           unv_ing_if.cmd                      ing,
+           unv_cplreq_if.cmd                   cplreq,
+    output logic                               ftl_cmd_valid,
+    input  logic                               ftl_cmd_ready,
+    output logic               [    CTX_W-1:0] ftl_cmd_tag,
+    output logic               [   NSID_W-1:0] ftl_cmd_nsid,
+    output logic               [    LBA_W-1:0] ftl_cmd_slba,
+    output logic               [    NLB_W-1:0] ftl_cmd_nlb,
+    output logic               [FTL_OPC_W-1:0] ftl_cmd_opc,
+    output logic                               ftl_cmd_fua,
+    output logic                               ftl_cmd_pi,
+    input  logic                               ftl_cpl_valid,
+    output logic                               ftl_cpl_ready,
+    input  logic               [    CTX_W-1:0] ftl_cpl_tag,
+    input  logic               [ STATUS_W-1:0] ftl_cpl_status
+);
+
+  localparam int unsigned WqDepth = 2;
+  localparam int unsigned WqCountW = $clog2(WqDepth + 1);
+
+  // INTERNAL CONNECTIONS
+  logic alloc_valid;
+  logic [CTX_W-1:0] alloc_ctx;
+  logic [QID_W-1:0] alloc_sqid;
+  logic [15:0] alloc_cid;
+  logic alloc_is_read;
+  logic alloc_uncounted;
+  unv_cmd_data_t alloc_data;
+  logic fail_valid;
+  logic fail_ready;
+  logic [CTX_W-1:0] fail_ctx;
+  unv_status_t fail_status;
+  logic wq_push;
+  unv_cmd_wcmd_t wq_cmd;
+  logic [WqCountW-1:0] wq_free;
+  logic ret_valid;
+  logic [CTX_W-1:0] ret_ctx;
+  logic ret_credit;
+  logic decode_busy;
+  logic flush_active;
+  logic [CTX_W-1:0] flush_ctx;
+  logic release_valid;
+  logic release_ready;
+  logic [CTX_W-1:0] release_ctx;
+  logic [CHUNK_W-1:0] release_chunk;
+  logic release_err;
+  unv_status_t release_status;
+  logic term_valid;
+  logic term_ready;
+  logic [CTX_W-1:0] term_ctx;
+  logic [CTX_W-1:0] query_ctx;
+  logic query_exclude;
+  logic [CHUNK_W-1:0] query_chunk;
+  logic query_busy;
+  logic query_rd_all;
+  logic ftl_evt_valid;
+  logic [CTX_W-1:0] ftl_evt_ctx;
+  logic ftl_evt_err;
+  logic fwxfer_busy;
+  unv_cmd_xreq_t xreq_out;
+  unv_cmd_blk_t blk_in;
+
+  // DECODE AND FTL ISSUE
+  unv_cmd_decode #(
+      .NUM_CTX (NUM_CTX),
+      .PI_EN   (PI_EN),
+      .WQ_DEPTH(WqDepth)
+  ) u_decode (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ctrl.clear),
+      .quiesce        (ctrl.quiesce),
+      .shutdown       (ctrl.shutdown),
+      .cmd_busy       (ctrl.cmd_busy || ctrl.dma_busy),
+      .mdts           (fwcfg.mdts),
+      .ns             (fwcfg.ns),
+      .sqe_valid      (sqe.valid),
+      .sqe_ready      (sqe.ready),
+      .sqe_sqid       (sqe.sqid),
+      .sqe_entry      (sqe.entry),
+      .sqe_ctx_free   (sqe.ctx_free),
+      .mbox_valid     (mbox.valid),
+      .mbox_ready     (mbox.ready),
+      .mbox_ctx       (mbox.ctx),
+      .mbox_sqid      (mbox.sqid),
+      .mbox_sqe       (mbox.sqe),
+      .cfg_valid      (ing.cfg_valid),
+      .cfg_ctx        (ing.cfg_ctx),
+      .cfg_lba4k      (ing.cfg_lba4k),
+      .cfg_pi_en      (ing.cfg_pi_en),
+      .cfg_picfg      (ing.cfg_picfg),
+      .ftl_cmd_valid  (ftl_cmd_valid),
+      .ftl_cmd_ready  (ftl_cmd_ready),
+      .ftl_cmd_tag    (ftl_cmd_tag),
+      .ftl_cmd_nsid   (ftl_cmd_nsid),
+      .ftl_cmd_slba   (ftl_cmd_slba),
+      .ftl_cmd_nlb    (ftl_cmd_nlb),
+      .ftl_cmd_opc    (ftl_cmd_opc),
+      .ftl_cmd_fua    (ftl_cmd_fua),
+      .ftl_cmd_pi     (ftl_cmd_pi),
+      .alloc_valid    (alloc_valid),
+      .alloc_ctx      (alloc_ctx),
+      .alloc_sqid     (alloc_sqid),
+      .alloc_cid      (alloc_cid),
+      .alloc_is_read  (alloc_is_read),
+      .alloc_uncounted(alloc_uncounted),
+      .alloc_data     (alloc_data),
+      .fail_valid     (fail_valid),
+      .fail_ready     (fail_ready),
+      .fail_ctx       (fail_ctx),
+      .fail_status    (fail_status),
+      .wq_push        (wq_push),
+      .wq_cmd         (wq_cmd),
+      .wq_free        (wq_free),
+      .ret_valid      (ret_valid),
+      .ret_ctx        (ret_ctx),
+      .ret_credit     (ret_credit),
+      .decode_busy    (decode_busy),
+      .flush_active   (flush_active),
+      .flush_ctx      (flush_ctx)
+  );
+
+  // DATA UNITS
+  assign blk_in.ctx = ing.blk_ctx;
+  assign blk_in.chunk = ing.blk_chunk;
+  assign blk_in.idx = ing.blk_idx;
+  assign blk_in.last = ing.blk_last;
+  assign blk_in.status = ing.blk_status;
+
+  unv_cmd_data #(
+      .NUM_CTX (NUM_CTX),
+      .WQ_DEPTH(WqDepth)
+  ) u_data (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (ctrl.clear),
+      .alloc_valid       (alloc_valid),
+      .alloc_ctx         (alloc_ctx),
+      .alloc_data        (alloc_data),
+      .wq_push           (wq_push),
+      .wq_cmd            (wq_cmd),
+      .wq_free           (wq_free),
+      .xreq_valid        (xreq.valid),
+      .xreq_ready        (xreq.ready),
+      .xreq_out          (xreq_out),
+      .xdone_valid       (xdone.valid),
+      .xdone_ctx         (xdone.ctx),
+      .xdone_dir         (xdone.dir),
+      .xdone_chunk       (xdone.chunk),
+      .xdone_status      (xdone.status),
+      .chunk_alloc_valid (chunk.alloc_valid),
+      .chunk_alloc_ready (chunk.alloc_ready),
+      .chunk_alloc_chunk (chunk.alloc_chunk),
+      .chunk_free_valid  (chunk.free_valid),
+      .chunk_free_dir    (chunk.free_dir),
+      .chunk_free_chunk  (chunk.free_chunk),
+      .egr_valid         (egr.valid),
+      .egr_ready         (egr.ready),
+      .egr_ctx           (egr.ctx),
+      .egr_chunk         (egr.chunk),
+      .egr_nblk          (egr.nblk),
+      .egr_lba4k         (egr.lba4k),
+      .egr_pi_en         (egr.pi_en),
+      .egr_picfg         (egr.picfg),
+      .egr_abandon       (egr.abandon),
+      .egr_done_valid    (egr.done_valid),
+      .egr_done_ctx      (egr.done_ctx),
+      .egr_done_chunk    (egr.done_chunk),
+      .egr_done_status   (egr.done_status),
+      .blk_valid         (ing.blk_valid),
+      .blk_ready         (ing.blk_ready),
+      .blk_in            (blk_in),
+      .fwxfer_valid      (fwxfer.valid),
+      .fwxfer_ready      (fwxfer.ready),
+      .fwxfer_ctx        (fwxfer.ctx),
+      .fwxfer_dir        (fwxfer.dir),
+      .fwxfer_offset     (fwxfer.offset),
+      .fwxfer_len        (fwxfer.len),
+      .fwxfer_total      (fwxfer.total),
+      .fwxfer_done_valid (fwxfer.done_valid),
+      .fwxfer_done_ctx   (fwxfer.done_ctx),
+      .fwxfer_done_status(fwxfer.done_status),
+      .fwxfer_busy       (fwxfer_busy),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_ctx       (release_ctx),
+      .release_chunk     (release_chunk),
+      .release_err       (release_err),
+      .release_status    (release_status),
+      .term_valid        (term_valid),
+      .term_ready        (term_ready),
+      .term_ctx          (term_ctx),
+      .query_ctx         (query_ctx),
+      .query_exclude     (query_exclude),
+      .query_chunk       (query_chunk),
+      .query_busy        (query_busy),
+      .query_rd_all      (query_rd_all),
+      .ftl_evt_valid     (ftl_evt_valid),
+      .ftl_evt_ctx       (ftl_evt_ctx),
+      .ftl_evt_err       (ftl_evt_err)
+  );
+
+  assign xreq.ctx = xreq_out.ctx;
+  assign xreq.dir = xreq_out.dir;
+  assign xreq.first = xreq_out.first;
+  assign xreq.chunk = xreq_out.chunk;
+  assign xreq.byte_off = xreq_out.byte_off;
+  assign xreq.nbytes = xreq_out.nbytes;
+  assign xreq.total_bytes = xreq_out.total_bytes;
+  assign xreq.prp1 = xreq_out.prp1;
+  assign xreq.prp2 = xreq_out.prp2;
+  assign xreq.layout = xreq_out.layout;
+
+  // COMPLETION GATE
+  unv_cmd_gate #(
+      .NUM_CTX(NUM_CTX)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (ctrl.clear),
+      .ftl_discard      (ctrl.ftl_discard),
+      .ftl_cpl_valid    (ftl_cpl_valid),
+      .ftl_cpl_ready    (ftl_cpl_ready),
+      .ftl_cpl_tag      (ftl_cpl_tag),
+      .ftl_cpl_status   (ftl_cpl_status),
+      .fwcpl_valid      (fwcpl.valid),
+      .fwcpl_ready      (fwcpl.ready),
+      .fwcpl_ctx        (fwcpl.ctx),
+      .fwcpl_status     (fwcpl.status),
+      .fwcpl_dw0        (fwcpl.dw0),
+      .fwcpl_dw1        (fwcpl.dw1),
+      .fwxfer_busy      (fwxfer_busy),
+      .cplreq_valid     (cplreq.valid),
+      .cplreq_ready     (cplreq.ready),
+      .cplreq_req       (cplreq.req),
+      .cplreq_done_valid(cplreq.done_valid),
+      .cplreq_done_ctx  (cplreq.done_ctx),
+      .alloc_valid      (alloc_valid),
+      .alloc_ctx        (alloc_ctx),
+      .alloc_sqid       (alloc_sqid),
+      .alloc_cid        (alloc_cid),
+      .alloc_is_read    (alloc_is_read),
+      .alloc_uncounted  (alloc_uncounted),
+      .fail_valid       (fail_valid),
+      .fail_ready       (fail_ready),
+      .fail_ctx         (fail_ctx),
+      .fail_status      (fail_status),
+      .release_valid    (release_valid),
+      .release_ready    (release_ready),
+      .release_ctx      (release_ctx),
+      .release_chunk    (release_chunk),
+      .release_err      (release_err),
+      .release_status   (release_status),
+      .term_valid       (term_valid),
+      .term_ready       (term_ready),
+      .term_ctx         (term_ctx),
+      .query_ctx        (query_ctx),
+      .query_exclude    (query_exclude),
+      .query_chunk      (query_chunk),
+      .query_busy       (query_busy),
+      .query_rd_all     (query_rd_all),
+      .ftl_evt_valid    (ftl_evt_valid),
+      .ftl_evt_ctx      (ftl_evt_ctx),
+      .ftl_evt_err      (ftl_evt_err),
+      .ret_valid        (ret_valid),
+      .ret_ctx          (ret_ctx),
+      .ret_credit       (ret_credit),
+      .flush_active     (flush_active),
+      .flush_ctx        (flush_ctx),
+      .decode_busy      (decode_busy),
+      .cmd_busy         (ctrl.cmd_busy),
+      .flush_done       (ctrl.flush_done)
+  );
+
+endmodule

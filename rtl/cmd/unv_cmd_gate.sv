@@ -1,0 +1,473 @@
+// Per-context completion gate, completion requests and context release.
+module unv_cmd_gate
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic ftl_discard,
+
+    // FTL completions
+    input  logic                ftl_cpl_valid,
+    output logic                ftl_cpl_ready,
+    input  logic [   CTX_W-1:0] ftl_cpl_tag,
+    input  logic [STATUS_W-1:0] ftl_cpl_status,
+
+    // Firmware completions
+    input  logic                    fwcpl_valid,
+    output logic                    fwcpl_ready,
+    input  logic        [CTX_W-1:0] fwcpl_ctx,
+    input  unv_status_t             fwcpl_status,
+    input  logic        [     31:0] fwcpl_dw0,
+    input  logic        [     31:0] fwcpl_dw1,
+    input  logic                    fwxfer_busy,
+
+    // Completion requests to the CQ path
+    output logic                    cplreq_valid,
+    input  logic                    cplreq_ready,
+    output unv_cplreq_t             cplreq_req,
+    input  logic                    cplreq_done_valid,
+    input  logic        [CTX_W-1:0] cplreq_done_ctx,
+
+    // Context allocation
+    input logic             alloc_valid,
+    input logic [CTX_W-1:0] alloc_ctx,
+    input logic [QID_W-1:0] alloc_sqid,
+    input logic [     15:0] alloc_cid,
+    input logic             alloc_is_read,
+    input logic             alloc_uncounted,
+
+    // Decode failures
+    input  logic                    fail_valid,
+    output logic                    fail_ready,
+    input  logic        [CTX_W-1:0] fail_ctx,
+    input  unv_status_t             fail_status,
+
+    // Chunk release from the data path
+    input  logic                      release_valid,
+    output logic                      release_ready,
+    input  logic        [  CTX_W-1:0] release_ctx,
+    input  logic        [CHUNK_W-1:0] release_chunk,
+    input  logic                      release_err,
+    input  unv_status_t               release_status,
+
+    // Unit generator gave up a failed command
+    input  logic             term_valid,
+    output logic             term_ready,
+    input  logic [CTX_W-1:0] term_ctx,
+
+    // Data path query
+    output logic [  CTX_W-1:0] query_ctx,
+    output logic               query_exclude,
+    output logic [CHUNK_W-1:0] query_chunk,
+    input  logic               query_busy,
+    input  logic               query_rd_all,
+
+    // FTL completion seen, for the data path
+    output logic             ftl_evt_valid,
+    output logic [CTX_W-1:0] ftl_evt_ctx,
+    output logic             ftl_evt_err,
+
+    // Contexts back to the free list
+    output logic             ret_valid,
+    output logic [CTX_W-1:0] ret_ctx,
+    output logic             ret_credit,
+
+    // Shutdown
+    input  logic             flush_active,
+    input  logic [CTX_W-1:0] flush_ctx,
+    input  logic             decode_busy,
+    output logic             cmd_busy,
+    output logic             flush_done
+);
+
+  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int unsigned BusyW = $clog2(NUM_CTX + 1);
+
+  typedef enum logic [1:0] {
+    SRC_EVENT,
+    SRC_DATA,
+    SRC_FTL
+  } status_source_e;
+
+  typedef enum logic [2:0] {
+    EV_NONE,
+    EV_RELEASE,
+    EV_FTL,
+    EV_TERM,
+    EV_FW,
+    EV_FAIL
+  } event_e;
+
+  // PER-CONTEXT FLAGS
+  logic [NUM_CTX-1:0] ftl_done_q;  // FTL completion taken
+  logic [NUM_CTX-1:0] ftl_err_q;  // FTL completion carried an error
+  logic [NUM_CTX-1:0] stored_q;  // an error status is held in the status table
+  logic [NUM_CTX-1:0] sent_q;  // completion released
+  logic [NUM_CTX-1:0] is_read_q;
+  logic [NUM_CTX-1:0] uncounted_q;  // held by firmware, shutdown does not wait for it
+
+  // FTL COMPLETION INTAKE
+  logic ftl_in_valid;
+  logic [CTX_W-1:0] ftl_in_tag;
+  unv_status_t ftl_in_status;
+  logic ftl_in_take;
+
+  // One completion is held at a time; the port is dropped whole during an FTL abort
+  assign ftl_cpl_ready = ftl_discard || (!clear && !ftl_in_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ftl_in_valid <= 1'b0;
+    end else if (ftl_cpl_valid && ftl_cpl_ready && !ftl_discard) begin
+      ftl_in_valid <= 1'b1;
+    end else if (ftl_in_take) begin
+      ftl_in_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftl_cpl_valid && ftl_cpl_ready) begin
+      ftl_in_tag <= ftl_cpl_tag;
+      ftl_in_status <= unv_status_t'(ftl_cpl_status);
+    end
+  end
+
+  // FIRMWARE COMPLETION INTAKE
+  // A posted completion waits here until every transfer firmware asked for has finished.
+  logic fw_in_valid;
+  logic [CTX_W-1:0] fw_in_ctx;
+  unv_status_t fw_in_status;
+  logic [31:0] fw_in_dw0;
+  logic [31:0] fw_in_dw1;
+  logic fw_in_take;
+
+  assign fwcpl_ready = !clear && !fw_in_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fw_in_valid <= 1'b0;
+    end else if (fwcpl_valid && fwcpl_ready) begin
+      fw_in_valid <= 1'b1;
+    end else if (fw_in_take) begin
+      fw_in_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwcpl_valid && fwcpl_ready) begin
+      fw_in_ctx <= fwcpl_ctx;
+      fw_in_status <= fwcpl_status;
+      fw_in_dw0 <= fwcpl_dw0;
+      fw_in_dw1 <= fwcpl_dw1;
+    end
+  end
+
+  // EVENT SELECTION
+  // Chunk releases go first, so the buffer gets chunks back while completions wait.
+  event_e ev;
+  logic [CTX_W-1:0] ev_ctx;
+  logic ev_open;
+  logic ev_take;
+  logic ev_flush;
+  logic ev_err;
+  unv_status_t ev_status;
+  logic [31:0] ev_dw0;
+  logic [31:0] ev_dw1;
+  logic [CtxAddrW-1:0] ev_addr;
+  logic ev_ftl_done;
+  logic ev_ftl_err;
+  logic pipe_free;
+
+  always_comb begin
+    ev = EV_NONE;
+    ev_ctx = '0;
+    ev_err = 1'b0;
+    ev_status = STATUS_OK;
+    ev_dw0 = '0;
+    ev_dw1 = '0;
+    if (release_valid) begin
+      ev = EV_RELEASE;
+      ev_ctx = release_ctx;
+      ev_err = release_err;
+      ev_status = release_status;
+    end else if (ftl_in_valid) begin
+      ev = EV_FTL;
+      ev_ctx = ftl_in_tag;
+      ev_err = (ftl_in_status != STATUS_OK);
+      ev_status = ftl_in_status;
+    end else if (term_valid) begin
+      ev = EV_TERM;
+      ev_ctx = term_ctx;
+    end else if (fw_in_valid && !fwxfer_busy) begin
+      ev = EV_FW;
+      ev_ctx = fw_in_ctx;
+      ev_status = fw_in_status;
+      ev_dw0 = fw_in_dw0;
+      ev_dw1 = fw_in_dw1;
+    end else if (fail_valid) begin
+      ev = EV_FAIL;
+      ev_ctx = fail_ctx;
+      ev_status = fail_status;
+    end
+    if (clear) begin
+      ev = EV_NONE;
+    end
+  end
+
+  assign ev_addr = CtxAddrW'(ev_ctx);
+  assign ev_flush = (ev == EV_FTL) && flush_active && (ev_ctx == flush_ctx);
+  assign ev_ftl_done = ftl_done_q[ev_addr] || (ev == EV_FTL);
+  assign ev_ftl_err = ftl_err_q[ev_addr] || ((ev == EV_FTL) && ev_err);
+
+  assign query_ctx = ev_ctx;
+  assign query_exclude = (ev == EV_RELEASE);
+  assign query_chunk = release_chunk;
+
+  // The gate: FTL done, nothing left in the data path, and a read has reported every block
+  always_comb begin
+    ev_open = 1'b0;
+    unique case (ev)
+      EV_RELEASE, EV_FTL, EV_TERM: begin
+        ev_open = !ev_flush && !sent_q[ev_addr] && ev_ftl_done && !query_busy
+            && (!is_read_q[ev_addr] || query_rd_all || ev_ftl_err);
+      end
+      EV_FW, EV_FAIL: ev_open = 1'b1;
+      default: ev_open = 1'b0;
+    endcase
+  end
+
+  // Every event waits for room in the completion pipeline, so the take does not hang on the
+  // gate's own lookup, which is the longest path here.
+  assign ev_take = (ev != EV_NONE) && pipe_free;
+  assign release_ready = ev_take && (ev == EV_RELEASE);
+  assign ftl_in_take = ev_take && (ev == EV_FTL);
+  assign term_ready = ev_take && (ev == EV_TERM);
+  assign fw_in_take = ev_take && (ev == EV_FW);
+  assign fail_ready = ev_take && (ev == EV_FAIL);
+
+  // STATUS TABLES
+  // The first data-path error of a context wins over the FTL status. A write that fails in
+  // its data ends at the FTL through the abandon bit, so its FTL completion can overtake the
+  // report of the error that caused it.
+  logic data_write;
+  logic ftl_write;
+  logic [CtxAddrW-1:0] read_addr;
+  logic read_enable;
+  unv_status_t data_rdata;
+  unv_status_t ftl_rdata;
+  logic [QID_W+16-1:0] ident_rdata;
+
+  assign data_write  = ev_take && (ev == EV_RELEASE) && ev_err && !stored_q[ev_addr];
+  assign ftl_write   = ev_take && (ev == EV_FTL) && ev_err;
+  assign read_enable = ev_take && ev_open;
+  assign read_addr   = ev_addr;
+
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(STATUS_W)
+  ) u_data_status (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_addr),
+      .rdata(data_rdata),
+      .we   (data_write),
+      .waddr(ev_addr),
+      .wdata(ev_status)
+  );
+
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(STATUS_W)
+  ) u_ftl_status (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_addr),
+      .rdata(ftl_rdata),
+      .we   (ftl_write),
+      .waddr(ev_addr),
+      .wdata(ev_status)
+  );
+
+  // CQE identity of each context
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(QID_W + 16)
+  ) u_ident (
+      .clk  (clk),
+      .re   (read_enable),
+      .raddr(read_addr),
+      .rdata(ident_rdata),
+      .we   (alloc_valid),
+      .waddr(CtxAddrW'(alloc_ctx)),
+      .wdata({alloc_sqid, alloc_cid})
+  );
+
+  // FLAG UPDATES
+  logic [NUM_CTX-1:0] alloc_bits;
+  logic [NUM_CTX-1:0] ev_bits;
+
+  always_comb begin
+    alloc_bits = '0;
+    ev_bits = '0;
+    if (alloc_valid) begin
+      alloc_bits[CtxAddrW'(alloc_ctx)] = 1'b1;
+    end
+    if (ev_take) begin
+      ev_bits[ev_addr] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ftl_done_q <= '0;
+      ftl_err_q <= '0;
+      stored_q <= '0;
+      sent_q <= '0;
+      is_read_q <= '0;
+      uncounted_q <= '0;
+    end else begin
+      ftl_done_q <= (ftl_done_q & ~alloc_bits) | ((ev == EV_FTL) ? ev_bits : '0);
+      ftl_err_q <= (ftl_err_q & ~alloc_bits) | ((ev == EV_FTL && ev_err) ? ev_bits : '0);
+      stored_q <= (stored_q & ~alloc_bits) | (data_write ? ev_bits : '0);
+      sent_q <= (sent_q & ~alloc_bits) | (ev_open ? ev_bits : '0);
+      is_read_q <= (is_read_q & ~alloc_bits) | (alloc_is_read ? alloc_bits : '0);
+      uncounted_q <= (uncounted_q & ~alloc_bits) | (alloc_uncounted ? alloc_bits : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ftl_evt_valid <= 1'b0;
+    end else begin
+      ftl_evt_valid <= ftl_in_take && !ev_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftl_in_take) begin
+      ftl_evt_ctx <= ev_ctx;
+      ftl_evt_err <= ev_err;
+    end
+  end
+
+  // COMPLETION PIPELINE
+  // Stage one waits for the tables; stage two is the request register.
+  logic p1_valid;
+  logic [CTX_W-1:0] p1_ctx;
+  status_source_e p1_source;
+  unv_status_t p1_status;
+  logic [31:0] p1_dw0;
+  logic [31:0] p1_dw1;
+  logic p1_move;
+
+  assign p1_move   = p1_valid && (!cplreq_valid || cplreq_ready);
+  assign pipe_free = !p1_valid || p1_move;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      p1_valid <= 1'b0;
+      cplreq_valid <= 1'b0;
+    end else begin
+      if (read_enable) begin
+        p1_valid <= 1'b1;
+      end else if (p1_move) begin
+        p1_valid <= 1'b0;
+      end
+      if (p1_move) begin
+        cplreq_valid <= 1'b1;
+      end else if (cplreq_ready) begin
+        cplreq_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Where the status comes from, decided while the tables are read
+  status_source_e ev_source;
+
+  always_comb begin
+    ev_source = SRC_EVENT;
+    if (ev != EV_FW && ev != EV_FAIL) begin
+      if (stored_q[ev_addr]) begin
+        ev_source = SRC_DATA;
+      end else if (!(ev == EV_RELEASE && ev_err) && ftl_err_q[ev_addr]) begin
+        ev_source = SRC_FTL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_enable) begin
+      p1_ctx <= ev_ctx;
+      p1_source <= ev_source;
+      p1_status <= (ev == EV_FW || ev == EV_FAIL || ev_err) ? ev_status : STATUS_OK;
+      p1_dw0 <= ev_dw0;
+      p1_dw1 <= ev_dw1;
+    end
+    if (p1_move) begin
+      cplreq_req.ctx  <= p1_ctx;
+      cplreq_req.sqid <= ident_rdata[16+:QID_W];
+      cplreq_req.cid  <= ident_rdata[15:0];
+      unique case (p1_source)
+        SRC_DATA: cplreq_req.status <= data_rdata;
+        SRC_FTL:  cplreq_req.status <= ftl_rdata;
+        default:  cplreq_req.status <= p1_status;
+      endcase
+      cplreq_req.dw0 <= p1_dw0;
+      cplreq_req.dw1 <= p1_dw1;
+    end
+  end
+
+  // CONTEXT RETURN
+  // The CQE write pulse always wins; the flush context waits a cycle if both come together.
+  logic flush_ret_pending;
+  logic [CTX_W-1:0] flush_ret_ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      flush_ret_pending <= 1'b0;
+      ret_valid <= 1'b0;
+      ret_credit <= 1'b0;
+      flush_done <= 1'b0;
+    end else begin
+      flush_done <= ev_take && ev_flush;
+      ret_valid  <= cplreq_done_valid || flush_ret_pending;
+      ret_credit <= cplreq_done_valid;
+      if (ev_take && ev_flush) begin
+        flush_ret_pending <= 1'b1;
+      end else if (!cplreq_done_valid) begin
+        flush_ret_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ret_ctx <= cplreq_done_valid ? cplreq_done_ctx : flush_ret_ctx;
+    if (ev_take && ev_flush) begin
+      flush_ret_ctx <= ev_ctx;
+    end
+  end
+
+  // SHUTDOWN WAIT
+  // Contexts held by firmware for an AER, and completions already taken by the CQ path, do
+  // not count.
+  logic [BusyW-1:0] busy_count;
+  logic busy_inc;
+  logic busy_dec;
+
+  assign busy_inc = alloc_valid && !alloc_uncounted;
+  assign busy_dec = cplreq_valid && cplreq_ready && !uncounted_q[CtxAddrW'(cplreq_req.ctx)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      busy_count <= '0;
+      cmd_busy   <= 1'b0;
+    end else begin
+      busy_count <= busy_count + BusyW'(busy_inc) - BusyW'(busy_dec);
+      cmd_busy   <= (busy_count != '0) || busy_inc || decode_busy;
+    end
+  end
+
+endmodule

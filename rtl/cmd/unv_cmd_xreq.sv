@@ -1,0 +1,160 @@
+// Segment request port: firmware transfers and the choice among the three request sources.
+module unv_cmd_xreq
+  import unv_pkg::*;
+  import unv_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Firmware transfers, one at a time
+    input  logic                      fwxfer_valid,
+    output logic                      fwxfer_ready,
+    input  logic        [  CTX_W-1:0] fwxfer_ctx,
+    input  unv_dir_e                  fwxfer_dir,
+    input  logic        [       31:0] fwxfer_offset,
+    input  logic        [ XLEN_W-1:0] fwxfer_len,
+    input  logic        [       31:0] fwxfer_total,
+    output logic                      fwxfer_done_valid,
+    output logic        [  CTX_W-1:0] fwxfer_done_ctx,
+    output unv_status_t               fwxfer_done_status,
+    output logic                      fwxfer_busy,
+    input  logic                      xdone_valid,
+    input  logic        [  CTX_W-1:0] xdone_ctx,
+    input  logic        [CHUNK_W-1:0] xdone_chunk,
+    input  unv_status_t               xdone_status,
+
+    // Context table read port, shared with the read blocks, which go first
+    input  logic               table_busy,
+    output logic               table_read,
+    output logic [  CTX_W-1:0] table_ctx,
+    input  logic [HADDR_W-1:0] table_prp1,
+    input  logic [HADDR_W-1:0] table_prp2,
+
+    // Pending requests of the read blocks and the write units
+    input  logic          rpend_valid,
+    input  unv_cmd_xreq_t rpend,
+    output logic          rpend_taken,
+    input  logic          wpend_valid,
+    input  unv_cmd_xreq_t wpend,
+    output logic          wpend_taken,
+
+    output logic          xreq_valid,
+    input  logic          xreq_ready,
+    output unv_cmd_xreq_t xreq_out
+);
+
+  // FIRMWARE TRANSFERS
+  typedef enum logic [1:0] {
+    FX_IDLE,
+    FX_READ,
+    FX_DATA,
+    FX_WAIT
+  } fx_state_e;
+
+  fx_state_e fx_state;
+  unv_dir_e fx_dir;
+  logic [31:0] fx_offset;
+  logic [XLEN_W-1:0] fx_len;
+  logic [31:0] fx_end;
+  logic fpend_valid;
+  unv_cmd_xreq_t fpend;
+  logic fpend_taken;
+  logic fx_done;
+
+  assign table_read = (fx_state == FX_READ) && !table_busy;
+  assign fx_done = xdone_valid && (xdone_chunk == FW_CHUNK) && (fx_state == FX_WAIT);
+  assign fwxfer_busy = (fx_state != FX_IDLE) || fwxfer_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fx_state <= FX_IDLE;
+      fwxfer_ready <= 1'b0;
+      fpend_valid <= 1'b0;
+      fwxfer_done_valid <= 1'b0;
+    end else begin
+      fwxfer_done_valid <= fx_done;
+      unique case (fx_state)
+        FX_IDLE: begin
+          fwxfer_ready <= !(fwxfer_valid && fwxfer_ready);
+          if (fwxfer_valid && fwxfer_ready) begin
+            fx_state <= FX_READ;
+          end
+        end
+        FX_READ: begin
+          if (table_read) begin
+            fx_state <= FX_DATA;
+          end
+        end
+        FX_DATA: begin
+          fpend_valid <= 1'b1;
+          fx_state <= FX_WAIT;
+        end
+        default: begin
+          if (fpend_taken) begin
+            fpend_valid <= 1'b0;
+          end
+          if (fx_done) begin
+            fx_state <= FX_IDLE;
+            fwxfer_ready <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwxfer_valid && fwxfer_ready) begin
+      table_ctx <= fwxfer_ctx;
+      fx_dir <= fwxfer_dir;
+      fx_offset <= fwxfer_offset;
+      fx_len <= fwxfer_len;
+      fx_end <= fwxfer_total;
+    end
+    if (fx_state == FX_DATA) begin
+      fpend.ctx <= table_ctx;
+      fpend.dir <= fx_dir;
+      fpend.first <= (fx_offset == '0);
+      fpend.chunk <= FW_CHUNK;
+      fpend.byte_off <= fx_offset;
+      fpend.nbytes <= fx_len;
+      fpend.total_bytes <= fx_end;
+      fpend.prp1 <= table_prp1;
+      fpend.prp2 <= table_prp2;
+      fpend.layout <= '0;
+    end
+    if (fx_done) begin
+      fwxfer_done_ctx <= xdone_ctx;
+      fwxfer_done_status <= xdone_status;
+    end
+  end
+
+
+  // SEGMENT REQUEST PORT
+  // Read blocks first: they hold chunks that the FTL read stream is waiting on.
+  logic xreq_load;
+
+  assign xreq_load   = !xreq_valid || xreq_ready;
+  assign rpend_taken = xreq_load && rpend_valid;
+  assign wpend_taken = xreq_load && !rpend_valid && wpend_valid;
+  assign fpend_taken = xreq_load && !rpend_valid && !wpend_valid && fpend_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      xreq_valid <= 1'b0;
+    end else if (xreq_load) begin
+      xreq_valid <= rpend_valid || wpend_valid || fpend_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rpend_taken) begin
+      xreq_out <= rpend;
+    end else if (wpend_taken) begin
+      xreq_out <= wpend;
+    end else if (fpend_taken) begin
+      xreq_out <= fpend;
+    end
+  end
+
+endmodule
