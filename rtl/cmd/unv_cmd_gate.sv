@@ -178,7 +178,6 @@ module unv_cmd_gate
   logic [31:0] ev_dw1;
   logic [CtxAddrW-1:0] ev_addr;
   logic ev_ftl_done;
-  logic ev_ftl_err;
   logic pipe_free;
 
   always_comb begin
@@ -220,7 +219,6 @@ module unv_cmd_gate
   assign ev_addr = CtxAddrW'(ev_ctx);
   assign ev_flush = (ev == EV_FTL) && flush_active && (ev_ctx == flush_ctx);
   assign ev_ftl_done = ftl_done_q[ev_addr] || (ev == EV_FTL);
-  assign ev_ftl_err = ftl_err_q[ev_addr] || ((ev == EV_FTL) && ev_err);
 
   assign query_ctx = ev_ctx;
   assign query_exclude = (ev == EV_RELEASE);
@@ -232,7 +230,7 @@ module unv_cmd_gate
     unique case (ev)
       EV_RELEASE, EV_FTL, EV_TERM: begin
         ev_open = !ev_flush && !sent_q[ev_addr] && ev_ftl_done && !query_busy
-            && (!is_read_q[ev_addr] || query_rd_all || ev_ftl_err);
+            && (!is_read_q[ev_addr] || query_rd_all);
       end
       EV_FW, EV_FAIL: ev_open = 1'b1;
       default: ev_open = 1'b0;
