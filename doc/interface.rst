@@ -587,7 +587,8 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 1 create SQ, 2 create CQ, 3 delete SQ, 4 delete CQ; the write starts it
    * - 0D8h
      - QCFG_STATUS
-     - 0 busy, 1 done, 2 error (queue ID out of range)
+     - 0 busy, 1 done, 2 error (queue ID 0 or out of range, a base that is not 4 KiB
+       aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
    * - 0E0h
      - EVT_STATUS
      - 15:0 events waiting, 31 overflow

@@ -539,7 +539,7 @@ module unv_fw
       if (fwxfer.valid && fwxfer.ready) begin
         fwxfer.valid <= 1'b0;
       end
-      if (xfer_busy && fwxfer.done_valid) begin
+      if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
         xfer_busy   <= 1'b0;
         xfer_done   <= 1'b1;
         xfer_status <= fwxfer.done_status;
@@ -572,9 +572,22 @@ module unv_fw
   logic admin_busy;
   logic qcfg_valid_fw;
   logic qid_ok;
+  logic qcfg_args_ok;
+  unv_qop_e qcfg_new_op;
 
   assign admin_busy = (admin_state != ADMIN_IDLE);
   assign qid_ok = (qcfg_qid != '0) && (int'(qcfg_qid) < NQ);
+  assign qcfg_new_op = unv_qop_e'(w_data[2:0]);
+
+  // Creates need the entry sizes of CC and a page-aligned base
+  always_comb begin
+    qcfg_args_ok = qid_ok;
+    if (qcfg_new_op == QOP_CREATE_SQ) begin
+      qcfg_args_ok = qid_ok && (ctrl.iosqes == 4'd6) && (qcfg_base[11:0] == '0);
+    end else if (qcfg_new_op == QOP_CREATE_CQ) begin
+      qcfg_args_ok = qid_ok && (ctrl.iocqes == 4'd4) && (qcfg_base[11:0] == '0);
+    end
+  end
   assign qcfg_valid_fw = (qcfg_state == QCFG_ISSUE) && !admin_busy;
 
   always_comb begin
@@ -646,10 +659,10 @@ module unv_fw
       case (qcfg_state)
         QCFG_IDLE: begin
           if (qcfg_start) begin
-            qcfg_op <= unv_qop_e'(w_data[2:0]);
+            qcfg_op <= qcfg_new_op;
             qcfg_done <= 1'b0;
             qcfg_error <= 1'b0;
-            if (!qid_ok || (w_data[2:0] == QOP_NONE) || (w_data[2:0] > QOP_DELETE_CQ)) begin
+            if (!qcfg_args_ok || (qcfg_new_op == QOP_NONE) || (w_data[2:0] > QOP_DELETE_CQ)) begin
               qcfg_done  <= 1'b1;
               qcfg_error <= 1'b1;
             end else begin
@@ -809,10 +822,10 @@ module unv_fw
       if (write_hit && (write_word == FW_IRQ_STATUS) && w_strb[0]) begin
         irq_sticky <= irq_sticky & ~w_data[IRQ_BITS-1:0];
       end
-      if (xfer_busy && fwxfer.done_valid) begin
+      if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
         irq_sticky[FW_IRQ_XFER] <= 1'b1;
       end
-      if ((qcfg_start && !qid_ok) || ((qcfg_state == QCFG_ISSUE) && qcfg_valid_fw && qcfg.ready &&
+      if ((qcfg_start && !qcfg_args_ok) || ((qcfg_state == QCFG_ISSUE) && qcfg_valid_fw && qcfg.ready &&
                                       (qcfg_op != QOP_DELETE_SQ)) ||
           ((qcfg_state == QCFG_DRAIN) && !qstate.sq_busy[qcfg_qid])) begin
         irq_sticky[FW_IRQ_QCFG] <= 1'b1;
