@@ -1,0 +1,992 @@
+// Unit testbench of unv_dma with byte-level host memory and buffer models.
+module tb_unv_dma;
+  import unv_pkg::*;
+
+  localparam int unsigned NumTags = 128;
+  localparam int unsigned NumChunks = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic [HID_W-1:0] awid;
+  logic [HADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [HDATA_W-1:0] wdata;
+  logic [HSTRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [HID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [HID_W-1:0] arid;
+  logic [HADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [HID_W-1:0] rid;
+  logic [HDATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic [MPS_W-1:0] max_payload;
+  logic [MPS_W-1:0] max_read_req;
+  logic bus_master_en;
+
+  unv_ctrl_if ctrl ();
+  unv_rd_if #(.TAG_W(FTAG_W)) fetch_rd ();
+  unv_rd_if #(.TAG_W(LTAG_W)) list_rd ();
+  unv_seg_if seg ();
+  unv_xdone_if xdone ();
+  unv_bufwr_if land_wr ();
+  unv_bufrd_if src_rd ();
+  unv_hwr_if cqe_wr ();
+  unv_hwr_if irq_wr ();
+  unv_event_if evt ();
+
+  unv_dma #(
+      .NUM_RTAGS(NumTags)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_host_awid     (awid),
+      .m_host_awaddr   (awaddr),
+      .m_host_awlen    (awlen),
+      .m_host_awsize   (awsize),
+      .m_host_awburst  (awburst),
+      .m_host_awvalid  (awvalid),
+      .m_host_awready  (awready),
+      .m_host_wdata    (wdata),
+      .m_host_wstrb    (wstrb),
+      .m_host_wlast    (wlast),
+      .m_host_wvalid   (wvalid),
+      .m_host_wready   (wready),
+      .m_host_bid      (bid),
+      .m_host_bresp    (bresp),
+      .m_host_bvalid   (bvalid),
+      .m_host_bready   (bready),
+      .m_host_arid     (arid),
+      .m_host_araddr   (araddr),
+      .m_host_arlen    (arlen),
+      .m_host_arsize   (arsize),
+      .m_host_arburst  (arburst),
+      .m_host_arvalid  (arvalid),
+      .m_host_arready  (arready),
+      .m_host_rid      (rid),
+      .m_host_rdata    (rdata),
+      .m_host_rresp    (rresp),
+      .m_host_rlast    (rlast),
+      .m_host_rvalid   (rvalid),
+      .m_host_rready   (rready),
+      .ep_max_payload  (max_payload),
+      .ep_max_read_req (max_read_req),
+      .ep_bus_master_en(bus_master_en),
+      .ctrl            (ctrl.dma),
+      .fetch_rd        (fetch_rd.dma),
+      .list_rd         (list_rd.dma),
+      .seg             (seg.dma),
+      .xdone           (xdone.dma),
+      .land_wr         (land_wr.src),
+      .src_rd          (src_rd.src),
+      .cqe_wr          (cqe_wr.dma),
+      .irq_wr          (irq_wr.dma),
+      .evt             (evt.src)
+  );
+
+  // SETTINGS
+  int unsigned seed;
+  longint unsigned max_cycles;
+  longint unsigned cycle = 0;
+  int unsigned num_requests;
+  int unsigned errors = 0;
+  int unsigned failed_reports = 0;
+  int unsigned events_seen = 0;
+  int unsigned inject_errors;
+  int unsigned perf;  // throughput run: no backpressure, 600-cycle host latency
+  longint unsigned perf_start = 0;
+  longint unsigned perf_end = 0;
+  longint unsigned h2c_bytes = 0;
+  longint unsigned c2h_bytes = 0;
+
+  function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  task automatic fail(string text);
+    $error("%s", text);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // HOST MEMORY: reads see a fixed pattern, writes go to an image
+  function automatic logic [7:0] pattern(longint unsigned addr);
+    logic [63:0] x;
+    x = addr * 64'h9E37_79B9_7F4A_7C15;
+    return x[47:40] ^ x[15:8];
+  endfunction
+
+  logic [7:0] host_image[longint unsigned];
+  int unsigned host_seq[longint unsigned];  // W beat number of the last write to a byte
+  bit poisoned[longint unsigned];  // 4 KiB pages whose reads fail
+  logic [7:0] expect_host[longint unsigned];
+
+  // BUFFER MODEL
+  logic [7:0] buf_data[NumChunks*4096];
+  logic [7:0] buf_pi[NumChunks*64];
+
+  // REQUESTS
+  typedef struct {
+    int unsigned id;
+    unv_dir_e dir;
+    int unsigned ctx;
+    int unsigned chunk;
+    bit err;
+    unv_status_t err_status;
+    longint unsigned haddr[$];
+    int unsigned len[$];
+    bit pi[$];
+    bit discard[$];  // bit bucket, controller-to-host only
+    int unsigned boff[$];
+  } request_t;
+
+  request_t pending[$];
+  bit cut_word[NumChunks][128];  // words holding a segment's first or last byte
+  request_t to_send[$];
+  bit chunk_busy[NumChunks];
+  int unsigned next_id = 0;
+  int unsigned done_count = 0;
+  int unsigned sent_count = 0;
+  int unsigned data_last_seq[int unsigned];  // request id to last W beat of its data
+
+  // Before the request: fill the chunk, remember what must stay
+  logic [7:0] chunk_before[NumChunks][4096];
+  logic [7:0] pi_before[NumChunks][64];
+
+  function automatic unv_status_t read_status(request_t r);
+    if (r.err) return r.err_status;
+    foreach (r.haddr[i]) begin
+      if (poisoned.exists(
+              r.haddr[i] >> 12
+          ) || poisoned.exists(
+              (r.haddr[i] + r.len[i] - 1) >> 12
+          )) begin
+        return mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+      end
+    end
+    return STATUS_OK;
+  endfunction
+
+  // Segment shapes: extended LBA blocks, separate metadata, or scattered pieces
+  longint unsigned host_cursor = 64'h0000_0100_0000_0000;
+
+  function automatic longint unsigned host_region(int unsigned bytes);
+    longint unsigned base;
+    base = host_cursor + rnd(0, 1023) * 4;
+    host_cursor = (base + bytes + 8192) & ~64'hFFF;
+    if (rnd(0, 7) == 0) host_cursor += 64'h0000_0040_0000_0000;
+    return base;
+  endfunction
+
+  // Add host range to the request, cut at host pages as the walker does
+  function automatic void add_piece(inout request_t r, input longint unsigned haddr,
+                                    input int unsigned len, input bit pi, input int unsigned boff);
+    while (len > 0) begin
+      int unsigned part;
+      part = 4096 - int'(haddr & 64'hFFF);
+      if (part > len) part = len;
+      r.haddr.push_back(haddr);
+      r.len.push_back(part);
+      r.pi.push_back(pi);
+      r.discard.push_back(1'b0);
+      r.boff.push_back(boff);
+      haddr += part;
+      boff += part;
+      len -= part;
+    end
+  endfunction
+
+  function automatic request_t make_request(int unsigned chunk);
+    request_t r;
+    int unsigned shape;
+    int unsigned blocks;
+    longint unsigned h;
+    r.id = next_id++;
+    r.dir = perf ? unv_dir_e'(r.id % 2) : unv_dir_e'(rnd(0, 1));
+    r.ctx = rnd(0, 1023);
+    r.chunk = chunk;
+    r.err = !perf && (rnd(0, 40) == 0);
+    r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
+    shape = perf ? 0 : rnd(0, 3);
+    if (r.err) return r;
+    case (shape)
+      0: begin
+        // Extended LBA: each block's data, its PI, then the next block
+        blocks = perf ? 8 : rnd(1, 8);
+        h = host_region(blocks * 520);
+        for (int unsigned b = 0; b < blocks; b++) begin
+          add_piece(r, h + b * 520, 512, 1'b0, b * 512);
+          add_piece(r, h + b * 520 + 512, 8, 1'b1, b * 8);
+        end
+      end
+      1: begin
+        // Separate metadata after the data
+        blocks = rnd(1, 8);
+        h = host_region(blocks * 512);
+        add_piece(r, h, blocks * 512, 1'b0, 0);
+        h = host_region(blocks * 8);
+        add_piece(r, h, blocks * 8, 1'b1, 0);
+      end
+      2: begin
+        // One 4 KiB block, PI not carried
+        h = host_region(4096);
+        add_piece(r, h, 4096, 1'b0, 0);
+      end
+      default: begin
+        // Scattered misaligned pieces at rising buffer offsets
+        int unsigned boff;
+        boff = rnd(0, 64);
+        while (boff < 4000 && r.haddr.size() < 12) begin
+          int unsigned len;
+          len = rnd(1, 700);
+          if (boff + len > 4096) len = 4096 - boff;
+          h = host_region(len);
+          h = h + rnd(0, 3);
+          add_piece(r, h, len, 1'b0, boff);
+          if (r.dir == DIR_C2H && rnd(0, 4) == 0) r.discard[$] = 1'b1;
+          boff += len + rnd(0, 100);
+        end
+      end
+    endcase
+    return r;
+  endfunction
+
+  // SEGMENT DRIVER
+  task automatic drive_segments();
+    forever begin
+      request_t r;
+      while (to_send.size() == 0) @(negedge clk);
+      r = to_send.pop_front();
+      for (int i = 0; i < (r.err ? 1 : r.haddr.size()); i++) begin
+        seg.valid = 1'b1;
+        seg.ctx = CTX_W'(r.ctx);
+        seg.dir = r.dir;
+        seg.chunk = CHUNK_W'(r.chunk);
+        seg.err = r.err;
+        seg.status = r.err ? r.err_status : STATUS_OK;
+        seg.last = r.err || (i == r.haddr.size() - 1);
+        seg.haddr = r.err ? 64'd0 : r.haddr[i];
+        seg.len = r.err ? '0 : XLEN_W'(r.len[i]);
+        seg.target = r.err ? SEG_DATA : r.discard[i] ? SEG_DISCARD : r.pi[i] ? SEG_PI : SEG_DATA;
+        seg.boff = r.err ? '0 : 12'(r.boff[i]);
+        forever begin
+          bit taken;
+          @(posedge clk);
+          taken = seg.ready;
+          @(negedge clk);
+          if (taken) break;
+        end
+        seg.valid = 1'b0;
+        if (!perf && rnd(0, 3) == 0) repeat (rnd(1, 3)) @(negedge clk);
+      end
+      sent_count++;
+    end
+  endtask
+
+  // Issue a request: prepare the chunk and the expectations
+  task automatic issue_request();
+    request_t r;
+    int unsigned chunk;
+    forever begin
+      int unsigned start;
+      bit found;
+      start = rnd(0, NumChunks - 1);
+      found = 1'b0;
+      for (int k = 0; k < NumChunks && !found; k++) begin
+        chunk = (start + k) % NumChunks;
+        found = !chunk_busy[chunk];
+      end
+      if (found) break;
+      @(negedge clk);
+    end
+    chunk_busy[chunk] = 1'b1;
+    r = make_request(chunk);
+    for (int i = 0; i < 4096; i++) begin
+      buf_data[chunk*4096+i] = 8'($urandom);
+      chunk_before[chunk][i] = buf_data[chunk*4096+i];
+    end
+    for (int i = 0; i < 64; i++) begin
+      buf_pi[chunk*64+i]  = 8'($urandom);
+      pi_before[chunk][i] = buf_pi[chunk*64+i];
+    end
+    if (r.dir == DIR_C2H && !r.err) begin
+      foreach (r.haddr[s]) begin
+        for (int unsigned i = 0; i < (r.discard[s] ? 0 : r.len[s]); i++) begin
+          expect_host[r.haddr[s]+i] = r.pi[s] ? buf_pi[chunk*64+r.boff[s]+i] :
+              buf_data[chunk*4096+r.boff[s]+i];
+        end
+      end
+    end
+    for (int w = 0; w < 128; w++) cut_word[chunk][w] = 1'b0;
+    foreach (r.haddr[s]) begin
+      if (!r.pi[s]) begin
+        cut_word[chunk][r.boff[s]/32] = 1'b1;
+        cut_word[chunk][(r.boff[s]+r.len[s]-1)/32] = 1'b1;
+      end
+    end
+    pending.push_back(r);
+    to_send.push_back(r);
+  endtask
+
+  // XDONE CHECKER
+  always @(posedge clk) begin
+    if (rst_n && xdone.valid) begin
+      int found;
+      found = -1;
+      foreach (pending[i]) begin
+        if (pending[i].chunk == xdone.chunk && pending[i].dir == xdone.dir) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("xdone for chunk %0d dir %0d with no request", xdone.chunk, xdone.dir));
+      end else begin
+        request_t r;
+        unv_status_t want;
+        r = pending[found];
+        want = read_status(r);
+        if (r.dir == DIR_C2H) want = r.err ? r.err_status : STATUS_OK;
+        if (xdone.ctx != r.ctx) fail($sformatf("xdone ctx %0d, expected %0d", xdone.ctx, r.ctx));
+        if (xdone.status != want) begin
+          fail($sformatf("request %0d xdone status %h, expected %h", r.id, xdone.status, want));
+        end
+        if (r.dir == DIR_H2C && want == STATUS_OK) check_landed(r);
+        if (want != STATUS_OK) failed_reports++;
+        foreach (r.len[s]) begin
+          if (r.dir == DIR_H2C) h2c_bytes += r.len[s];
+          else c2h_bytes += r.len[s];
+        end
+        perf_end = cycle;
+        chunk_busy[r.chunk] = 1'b0;
+        pending.delete(found);
+        done_count++;
+      end
+    end
+  end
+
+  // Every targeted byte holds host data, every other byte of the chunk is unchanged
+  task automatic check_landed(request_t r);
+    logic [7:0] want_data[4096];
+    logic [7:0] want_pi[64];
+    int bad;
+    bad = 0;
+    for (int i = 0; i < 4096; i++) want_data[i] = chunk_before[r.chunk][i];
+    for (int i = 0; i < 64; i++) want_pi[i] = pi_before[r.chunk][i];
+    foreach (r.haddr[s]) begin
+      for (int unsigned i = 0; i < r.len[s]; i++) begin
+        if (r.pi[s]) want_pi[r.boff[s]+i] = pattern(r.haddr[s] + i);
+        else want_data[r.boff[s]+i] = pattern(r.haddr[s] + i);
+      end
+    end
+    for (int i = 0; i < 4096; i++) begin
+      if (buf_data[r.chunk*4096+i] != want_data[i] && bad == 0) begin
+        foreach (r.haddr[s]) begin
+          $display("  segment %0d: host %h len %0d pi %0d boff %0d", s, r.haddr[s], r.len[s],
+                   r.pi[s], r.boff[s]);
+        end
+      end
+      if (buf_data[r.chunk*4096+i] != want_data[i] && bad < 4) begin
+        fail($sformatf(
+             "request %0d chunk %0d byte %0d is %h, expected %h",
+             r.id,
+             r.chunk,
+             i,
+             buf_data[r.chunk*4096+i],
+             want_data[i]
+             ));
+        bad++;
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (buf_pi[r.chunk*64+i] != want_pi[i] && bad < 4) begin
+        fail($sformatf(
+             "request %0d chunk %0d PI byte %0d is %h, expected %h",
+             r.id,
+             r.chunk,
+             i,
+             buf_pi[r.chunk*64+i],
+             want_pi[i]
+             ));
+        bad++;
+      end
+    end
+  endtask
+
+  // BUFFER PORTS
+  typedef struct {
+    longint unsigned due;
+    logic [HDATA_W-1:0] data;
+  } word_t;
+  word_t src_pending[$];
+
+  always @(posedge clk) begin
+    land_wr.ready <= perf || ($urandom % 4) != 0;
+    src_rd.req_ready <= perf || ($urandom % 4) != 0;
+    src_rd.rsp_valid <= 1'b0;
+    if (rst_n && land_wr.valid && land_wr.ready) begin
+      int unsigned chunk;
+      int unsigned word;
+      if (land_wr.pi) begin
+        chunk = land_wr.addr[PI_WADDR_W-1:1];
+        word  = land_wr.addr[0];
+        for (int b = 0; b < 32; b++) begin
+          if (land_wr.be[b]) buf_pi[chunk*64+word*32+b] = land_wr.data[b*8+:8];
+        end
+      end else begin
+        chunk = land_wr.addr[BUF_WADDR_W-1:WORD_OFF_W];
+        word  = land_wr.addr[WORD_OFF_W-1:0];
+        if (land_wr.be != '1 && !cut_word[chunk][word]) begin
+          fail($sformatf("partial write to chunk %0d word %0d away from a segment cut", chunk, word
+               ));
+        end
+        for (int b = 0; b < 32; b++) begin
+          if (land_wr.be[b]) buf_data[chunk*4096+word*32+b] = land_wr.data[b*8+:8];
+        end
+      end
+    end
+    if (rst_n && src_rd.req_valid && src_rd.req_ready) begin
+      word_t w;
+      int unsigned chunk;
+      int unsigned word;
+      w.due = cycle + rnd(1, 4);
+      if (src_pending.size() > 0 && src_pending[$].due > w.due) w.due = src_pending[$].due;
+      if (src_rd.req_pi) begin
+        chunk = src_rd.req_addr[PI_WADDR_W-1:1];
+        word  = src_rd.req_addr[0];
+        for (int b = 0; b < 32; b++) w.data[b*8+:8] = buf_pi[chunk*64+word*32+b];
+      end else begin
+        chunk = src_rd.req_addr[BUF_WADDR_W-1:WORD_OFF_W];
+        word  = src_rd.req_addr[WORD_OFF_W-1:0];
+        for (int b = 0; b < 32; b++) w.data[b*8+:8] = buf_data[chunk*4096+word*32+b];
+      end
+      src_pending.push_back(w);
+    end
+    if (src_pending.size() > 0 && src_pending[0].due <= cycle) begin
+      src_rd.rsp_valid <= 1'b1;
+      src_rd.rsp_data  <= src_pending[0].data;
+      void'(src_pending.pop_front());
+    end
+  end
+
+  // AXI READ SLAVE: random latency, out of order, interleaved IDs
+  typedef struct {
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+    bit err;
+  } read_t;
+
+  read_t reads[$];
+  bit id_busy[256];
+  bit hold_seen;
+  int unsigned reads_per_id[256];
+
+  function automatic int unsigned bytes_of(int unsigned code);
+    return 128 << ((code > 5) ? 5 : code);
+  endfunction
+
+  always @(posedge clk) begin
+    arready <= perf || ($urandom % 3) != 0;
+    if (rst_n && arvalid && arready) begin
+      read_t r;
+      if (arsize != 3'd5 || arburst != 2'b01) fail("AR size or burst type is wrong");
+      if ((araddr & 64'hFFF) + (arlen + 1) * 32 - (araddr & 64'h1F) > 4096) begin
+        fail($sformatf("AR %h len %0d crosses 4 KiB", araddr, arlen));
+      end
+      if (arid < 8'h80 && (arlen + 1) * 32 - (araddr & 64'h1F) > bytes_of(max_read_req) + 31) begin
+        fail($sformatf("AR %h len %0d is above the max read request", araddr, arlen));
+      end
+      if (id_busy[arid]) fail($sformatf("ARID %h reused while busy", arid));
+      id_busy[arid] = 1'b1;
+      r.id = arid;
+      r.addr = araddr;
+      r.beats = arlen + 1;
+      r.sent = 0;
+      r.due = perf ? cycle + 600 : cycle + rnd(4, 120);
+      r.err = poisoned.exists(araddr >> 12);
+      reads.push_back(r);
+    end
+  end
+
+  int read_pick = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && rvalid && rready) begin
+      reads[read_pick].sent++;
+      if (reads[read_pick].sent == reads[read_pick].beats) begin
+        id_busy[reads[read_pick].id] = 1'b0;
+        reads.delete(read_pick);
+      end
+      read_pick = -1;
+      rvalid <= 1'b0;
+    end
+    if (rst_n && (read_pick < 0) && reads.size() > 0 && (perf || ($urandom % 4) != 0)) begin
+      int pick;
+      pick = rnd(0, reads.size() - 1);
+      if (perf) pick = 0;
+      if (reads[pick].due <= cycle) begin
+        longint unsigned window;
+        read_pick = pick;
+        window = (reads[pick].addr & ~64'h1F) + 32 * reads[pick].sent;
+        rvalid <= 1'b1;
+        rid <= HID_W'(reads[pick].id);
+        for (int b = 0; b < 32; b++) rdata[b*8+:8] <= pattern(window + b);
+        rresp <= reads[pick].err ? 2'b10 : 2'b00;
+        rlast <= (reads[pick].sent + 1 == reads[pick].beats);
+      end
+    end
+  end
+
+  // Data reads issued, for the requests-per-block figure
+  longint unsigned data_reads = 0;
+  always @(posedge clk) if (rst_n && arvalid && arready && arid < 8'h80) data_reads++;
+
+  // CQE ADDRESS LATENCY: cycles from the CQE handshake to its AW valid
+  longint unsigned cqe_hs_cycle;
+  longint unsigned cqe_hs_addr;
+  bit cqe_waiting = 1'b0;
+  int unsigned cqe_latency_min = 1000;
+  int unsigned cqe_latency_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cqe_waiting && awvalid && awaddr == cqe_hs_addr) begin
+      int unsigned latency;
+      latency = int'(cycle - cqe_hs_cycle);
+      if (latency < cqe_latency_min) cqe_latency_min = latency;
+      if (latency > cqe_latency_max) cqe_latency_max = latency;
+      cqe_waiting = 1'b0;
+    end
+    if (rst_n && cqe_wr.valid && cqe_wr.ready) begin
+      cqe_hs_cycle = cycle;
+      cqe_hs_addr  = cqe_wr.addr;
+      cqe_waiting  = 1'b1;
+    end
+  end
+
+  // AXI WRITE SLAVE: bursts applied in AW order
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+  } write_t;
+
+  write_t writes[$];
+  int unsigned w_beat = 0;
+  int unsigned w_seq = 0;
+  int unsigned b_owed = 0;
+  longint unsigned b_addr[$];
+  longint unsigned b_due[$];
+  logic [31:0] evt_expected[$];
+
+  always @(posedge clk) begin
+    awready <= perf || ($urandom % 3) != 0;
+    wready  <= perf || ($urandom % 5) != 0;
+    if (rst_n && awvalid && awready) begin
+      write_t w;
+      if (awid != AWID_ORDERED || awsize != 3'd5 || awburst != 2'b01) begin
+        fail("AW ID, size or burst type is wrong");
+      end
+      if ((awaddr & 64'hFFF) + (awlen + 1) * 32 - (awaddr & 64'h1F) > 4096) begin
+        fail($sformatf("AW %h len %0d crosses 4 KiB", awaddr, awlen));
+      end
+      if ((awlen + 1) * 32 - (awaddr & 64'h1F) > bytes_of(max_payload) + 31) begin
+        fail($sformatf("AW %h len %0d is above the max payload", awaddr, awlen));
+      end
+      w.addr  = awaddr;
+      w.beats = awlen + 1;
+      writes.push_back(w);
+    end
+    if (rst_n && wvalid && wready) begin
+      if (writes.size() == 0) begin
+        fail("W beat before its AW");
+      end else begin
+        longint unsigned window;
+        window = (writes[0].addr & ~64'h1F) + 32 * w_beat;
+        if (w_beat == 0 && (wstrb & ((32'd1 << writes[0].addr[4:0]) - 1)) != 0) begin
+          fail("W strobe below the start address");
+        end
+        for (int b = 0; b < 32; b++) begin
+          if (wstrb[b]) begin
+            host_image[window+b] = wdata[b*8+:8];
+            host_seq[window+b]   = w_seq;
+          end
+        end
+        w_seq++;
+        w_beat++;
+        if (wlast != (w_beat == writes[0].beats)) fail("WLAST misplaced");
+        if (w_beat == writes[0].beats) begin
+          b_addr.push_back(writes[0].addr);
+          b_due.push_back(cycle + rnd(1, 40));
+          void'(writes.pop_front());
+          w_beat = 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready) begin
+      bvalid <= 1'b0;
+      if (bresp[1]) evt_expected.push_back(b_addr[0][31:0]);
+      void'(b_addr.pop_front());
+      void'(b_due.pop_front());
+    end else if (rst_n && !bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
+      bvalid <= 1'b1;
+      bid <= AWID_ORDERED;
+      bresp <= (inject_errors && rnd(0, 30) == 0) ? 2'b10 : 2'b00;
+    end
+  end
+
+  always @(posedge clk) begin
+    evt.ready <= ($urandom % 2) != 0;
+    if (rst_n && evt.valid && evt.ready) begin
+      if (evt_expected.size() == 0) begin
+        fail("event with no write error");
+      end else begin
+        if (evt.kind != EVT_HWRITE_ERR || evt.data != evt_expected[0]) begin
+          fail($sformatf("event %0d data %h, expected %h", evt.kind, evt.data, evt_expected[0]));
+        end
+        void'(evt_expected.pop_front());
+        events_seen++;
+      end
+    end
+  end
+
+  // NO NEW REQUEST WHILE HELD
+  logic arvalid_q;
+  logic awvalid_q;
+  always @(posedge clk) begin
+    arvalid_q <= arvalid && !(arvalid && arready);
+    awvalid_q <= awvalid && !(awvalid && awready);
+    if (rst_n && hold_seen && arvalid && !arvalid_q) fail("AR issued while quiesced");
+    if (rst_n && hold_seen && awvalid && !awvalid_q) fail("AW issued while quiesced");
+    hold_seen = ctrl.quiesce || !bus_master_en;
+  end
+
+  // FETCH AND LIST CLIENTS
+  typedef struct {
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned beat;
+    bit busy;
+  } client_read_t;
+
+  client_read_t fetch_reads[FTAG_NUM];
+  client_read_t list_reads[LTAG_NUM];
+  int unsigned client_reads = 0;
+  int unsigned client_done = 0;
+  bit clients_on = 1'b0;
+
+  task automatic check_client_beat(inout client_read_t r, input logic [HDATA_W-1:0] data,
+                                   input bit last, input bit err, input string name);
+    longint unsigned window;
+    bit want_err;
+    window   = (r.addr & ~64'h1F) + 32 * r.beat;
+    want_err = poisoned.exists(r.addr >> 12);
+    if (!r.busy) fail($sformatf("%s response for an idle tag", name));
+    if (!want_err) begin
+      for (int b = 0; b < 32; b++) begin
+        if (data[b*8+:8] != pattern(window + b)) begin
+          fail($sformatf("%s beat %0d byte %0d wrong", name, r.beat, b));
+          break;
+        end
+      end
+    end
+    r.beat++;
+    if (last != (r.beat == (int'(r.addr & 31) + r.len + 31) / 32))
+      fail($sformatf("%s last misplaced", name));
+    if (last && err != want_err)
+      fail($sformatf("%s error flag %0d, expected %0d", name, err, want_err));
+    if (last) begin
+      r.busy = 1'b0;
+      client_done++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && fetch_rd.rsp_valid) begin
+      check_client_beat(fetch_reads[fetch_rd.rsp_tag], fetch_rd.rsp_data, fetch_rd.rsp_last,
+                        fetch_rd.rsp_err, "fetch");
+    end
+    if (rst_n && list_rd.rsp_valid) begin
+      check_client_beat(list_reads[list_rd.rsp_tag], list_rd.rsp_data, list_rd.rsp_last,
+                        list_rd.rsp_err, "list");
+    end
+  end
+
+  task automatic drive_clients();
+    while (clients_on) begin
+      int unsigned tag;
+      bit is_list;
+      longint unsigned addr;
+      int unsigned len;
+      @(negedge clk);
+      if (rnd(0, 15) != 0) continue;
+      is_list = rnd(0, 1);
+      tag = is_list ? rnd(0, LTAG_NUM - 1) : rnd(0, FTAG_NUM - 1);
+      if (is_list ? list_reads[tag].busy : fetch_reads[tag].busy) continue;
+      addr = host_region(1024) & ~64'h7;
+      len  = rnd(1, 64) * (is_list ? 8 : 64);
+      if ((addr & 64'hFFF) + len > 4096) len = 4096 - int'(addr & 64'hFFF);
+      if (is_list) begin
+        list_reads[tag]   = '{addr, len, 0, 1'b1};
+        list_rd.req_valid = 1'b1;
+        list_rd.req_addr  = addr;
+        list_rd.req_len   = XLEN_W'(len);
+        list_rd.req_tag   = LTAG_W'(tag);
+        forever begin
+          bit taken;
+          @(posedge clk);
+          taken = list_rd.req_ready;
+          @(negedge clk);
+          if (taken) break;
+        end
+        list_rd.req_valid = 1'b0;
+      end else begin
+        fetch_reads[tag]   = '{addr, len, 0, 1'b1};
+        fetch_rd.req_valid = 1'b1;
+        fetch_rd.req_addr  = addr;
+        fetch_rd.req_len   = XLEN_W'(len);
+        fetch_rd.req_tag   = FTAG_W'(tag);
+        forever begin
+          bit taken;
+          @(posedge clk);
+          taken = fetch_rd.req_ready;
+          @(negedge clk);
+          if (taken) break;
+        end
+        fetch_rd.req_valid = 1'b0;
+      end
+      client_reads++;
+    end
+  endtask
+
+  // CQE AND INTERRUPT ORDER: after a C2H request reports, its CQE then its MSI-X
+  int unsigned single_seq[longint unsigned];
+  int unsigned ordering_checks = 0;
+
+  task automatic completion_writes(request_t r);
+    longint unsigned cqe_addr;
+    longint unsigned irq_addr;
+    logic [127:0] cqe;
+    cqe_addr = host_region(16) & ~64'hF;
+    irq_addr = host_region(4) & ~64'h3;
+    cqe = {$urandom, $urandom, $urandom, $urandom};
+    cqe_wr.valid = 1'b1;
+    cqe_wr.addr = cqe_addr;
+    cqe_wr.data = cqe;
+    cqe_wr.len = 5'd16;
+    forever begin
+      bit taken;
+      @(posedge clk);
+      taken = cqe_wr.ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    cqe_wr.valid = 1'b0;
+    for (int b = 0; b < 16; b++) expect_host[cqe_addr+b] = cqe[b*8+:8];
+    while (!cqe_wr.beat_done) @(negedge clk);
+    irq_wr.valid = 1'b1;
+    irq_wr.addr  = irq_addr;
+    irq_wr.data  = 128'h1234_5678;
+    irq_wr.len   = 5'd4;
+    forever begin
+      bit taken;
+      @(posedge clk);
+      taken = irq_wr.ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    irq_wr.valid = 1'b0;
+    for (int b = 0; b < 4; b++) expect_host[irq_addr+b] = 8'(32'h1234_5678 >> (8 * b));
+    while (!irq_wr.beat_done) @(negedge clk);
+    // Data beats of the request, then the CQE, then the interrupt
+    foreach (r.haddr[s]) begin
+      for (int unsigned i = 0; i < (r.discard[s] ? 0 : r.len[s]); i++) begin
+        if (!host_seq.exists(r.haddr[s] + i) || host_seq[r.haddr[s]+i] >= host_seq[cqe_addr]) begin
+          fail($sformatf("request %0d data at %h not written before its CQE", r.id, r.haddr[s] + i
+               ));
+          return;
+        end
+      end
+    end
+    if (host_seq[cqe_addr] >= host_seq[irq_addr]) fail("MSI-X write passed its CQE");
+    ordering_checks++;
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // QUIESCE WINDOWS
+  bit hold_windows = 1'b0;
+  always @(negedge clk) begin
+    if (hold_windows && rnd(0, 300) == 0) begin
+      if (rnd(0, 1)) ctrl.quiesce = 1'b1;
+      else bus_master_en = 1'b0;
+    end else if (rnd(0, 20) == 0) begin
+      ctrl.quiesce  = 1'b0;
+      bus_master_en = 1'b1;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("requests=%d", num_requests)) num_requests = 400;
+    if (!$value$plusargs("errors=%d", inject_errors)) inject_errors = 1'b1;
+    if (!$value$plusargs("perf=%d", perf)) perf = 0;
+    if (perf) inject_errors = 0;
+    void'($urandom(seed));
+    max_payload  = 3'(rnd(0, 2));
+    max_read_req = 3'(rnd(0, 5));
+    if (perf) begin
+      max_payload  = 3'd2;
+      max_read_req = 3'd2;
+    end
+    $display("max payload %0d B, max read request %0d B", bytes_of(max_payload), bytes_of(
+             max_read_req));
+
+    ctrl.run = 1'b0;
+    ctrl.quiesce = 1'b0;
+    ctrl.ftl_discard = 1'b0;
+    ctrl.clear = 1'b0;
+    ctrl.clear_func = 1'b0;
+    ctrl.gen = '0;
+    ctrl.iosqes = 4'd6;
+    ctrl.iocqes = 4'd4;
+    ctrl.ams = '0;
+    ctrl.shutdown = 1'b0;
+    bus_master_en = 1'b1;
+    seg.valid = 1'b0;
+    fetch_rd.req_valid = 1'b0;
+    list_rd.req_valid = 1'b0;
+    cqe_wr.valid = 1'b0;
+    irq_wr.valid = 1'b0;
+    rvalid = 1'b0;
+    bvalid = 1'b0;
+    if (inject_errors) begin
+      for (int p = 0; p < 64; p++) poisoned[64'h0000_0100_0000_0+p*97+13] = 1'b1;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    ctrl.clear <= 1'b1;
+    repeat (20) @(posedge clk);
+    ctrl.clear <= 1'b0;
+    @(negedge clk);
+
+    clients_on   = !perf;
+    hold_windows = !perf;
+    perf_start   = cycle;
+    fork
+      drive_segments();
+      drive_clients();
+    join_none
+
+    for (int unsigned n = 0; n < num_requests; n++) begin
+      issue_request();
+      // Every tenth C2H request is followed by its CQE and interrupt
+      if (!perf && pending[$].dir == DIR_C2H && !pending[$].err && rnd(0, 9) == 0) begin
+        request_t r;
+        int unsigned id;
+        r  = pending[$];
+        id = r.id;
+        begin
+          bit still;
+          still = 1'b1;
+          while (still) begin
+            still = 1'b0;
+            foreach (pending[i]) if (pending[i].id == id) still = 1'b1;
+            if (still) @(negedge clk);
+          end
+        end
+        completion_writes(r);
+      end
+      if (!perf && rnd(0, 3) == 0) repeat (rnd(1, 20)) @(negedge clk);
+    end
+
+    while (pending.size() != 0) @(negedge clk);
+    clients_on = 1'b0;
+    hold_windows = 1'b0;
+    ctrl.quiesce = 1'b0;
+    bus_master_en = 1'b1;
+    repeat (10) @(negedge clk);
+    while (client_done != client_reads || ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+
+    // Soft clear once drained, then traffic again, with a segment offered in the first cycle
+    if (!perf) begin
+      ctrl.clear = 1'b1;
+      repeat (64 + 16) begin
+        @(negedge clk);
+        if (seg.ready || cqe_wr.ready || irq_wr.ready || fetch_rd.req_ready ||
+            list_rd.req_ready) begin
+          fail("a port is ready during clear");
+        end
+      end
+      ctrl.clear = 1'b0;
+      for (int unsigned n = 0; n < 40; n++) issue_request();
+      while (pending.size() != 0) @(negedge clk);
+      while (ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
+      repeat (20) @(negedge clk);
+    end
+
+    // Host image after every C2H request
+    foreach (expect_host[a]) begin
+      if (!host_image.exists(a)) begin
+        fail($sformatf("host byte %h never written", a));
+      end else if (host_image[a] != expect_host[a]) begin
+        fail($sformatf("host byte %h is %h, expected %h", a, host_image[a], expect_host[a]));
+      end
+    end
+    foreach (host_image[a]) begin
+      if (!expect_host.exists(a)) fail($sformatf("host byte %h written by no request", a));
+    end
+    if (evt_expected.size() != 0)
+      fail($sformatf("%0d write errors not reported", evt_expected.size()));
+
+    if (perf) begin
+      real h2c_rate;
+      real c2h_rate;
+      h2c_rate = 0.6 * real'(h2c_bytes) / real'(perf_end - perf_start);
+      c2h_rate = 0.6 * real'(c2h_bytes) / real'(perf_end - perf_start);
+      $display(
+          "throughput at 600 MHz: host to controller %0.2f GB/s, controller to host %0.2f GB/s",
+          h2c_rate, c2h_rate);
+      $display("data read requests per 512 B block: %0.2f",
+               real'(data_reads) * 512.0 / real'(h2c_bytes - h2c_bytes / 65));
+      if (h2c_rate < 13.5 || c2h_rate < 13.5) fail("throughput below 13.5 GB/s each way");
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d requests (%0d failed), %0d client reads, %0d ordering checks", done_count,
+             failed_reports, client_reads, ordering_checks);
+    $display("%0d write errors reported, %0d cycles", events_seen, cycle);
+    if (ordering_checks != 0) begin
+      $display("CQE handshake to AW valid: %0d to %0d cycles", cqe_latency_min, cqe_latency_max);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+// AXI, buffer port and ordering rules of the host DMA.
+module unv_dma_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_RTAGS = 128
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    input logic                   hold_new,
+    input logic                   dma_busy,
+    input logic [      HID_W-1:0] arid,
+    input logic [    HADDR_W-1:0] araddr,
+    input logic [            7:0] arlen,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic [      HID_W-1:0] rid,
+    input logic                   rlast,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic [    HADDR_W-1:0] awaddr,
+    input logic [            7:0] awlen,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [    HDATA_W-1:0] wdata,
+    input logic [    HSTRB_W-1:0] wstrb,
+    input logic                   wlast,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic                   land_valid,
+    input logic                   land_ready,
+    input logic                   land_pi,
+    input logic [BUF_WADDR_W-1:0] land_addr,
+    input logic [    HSTRB_W-1:0] land_be,
+    input logic                   src_req_valid,
+    input logic                   src_req_ready,
+    input logic [BUF_WADDR_W-1:0] src_req_addr,
+    input logic                   src_rsp_valid,
+    input logic                   seg_valid,
+    input logic                   seg_ready,
+    input logic                   seg_err,
+    input logic [    HADDR_W-1:0] seg_haddr,
+    input logic [     XLEN_W-1:0] seg_len
+);
+
+  logic active;
+  assign active = rst_n && !clear;
+
+  // AXI HANDSHAKES
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen}
+  ))
+  else $error("AR changed before it was taken");
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awlen}
+  ))
+  else $error("AW changed before it was taken");
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else $error("W changed before it was taken");
+
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> (13'(araddr[11:5]) + 13'(arlen)) < 13'd128)
+  else $error("AR %h of %0d beats crosses 4 KiB", araddr, arlen + 1);
+
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> (13'(awaddr[11:5]) + 13'(awlen)) < 13'd128)
+  else $error("AW %h of %0d beats crosses 4 KiB", awaddr, awlen + 1);
+
+  // No new address while quiesced or with bus mastering off
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_new && (!arvalid || arready) |=> !arvalid)
+  else $error("AR issued while held");
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_new && (!awvalid || awready) |=> !awvalid)
+  else $error("AW issued while held");
+
+  // READ IDS
+  logic [255:0] id_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_open <= '0;
+    end else begin
+      if (rvalid && rready && rlast) begin
+        id_open[rid] <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        id_open[arid] <= 1'b1;
+      end
+    end
+  end
+
+  a_arid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> (int'(arid) < NUM_RTAGS) ||
+      (arid[HID_W-1:FTAG_W] == ARID_FETCH_BASE[HID_W-1:FTAG_W]) ||
+      (arid[HID_W-1:LTAG_W] == ARID_LIST_BASE[HID_W-1:LTAG_W]))
+  else $error("ARID %h outside every range", arid);
+
+  a_arid_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> !id_open[arid])
+  else $error("ARID %h reused while outstanding", arid);
+
+  // WRITE BURSTS: W never runs ahead of AW, WLAST closes each burst
+  logic [8:0] aw_bursts[$];
+  logic [8:0] w_beats;
+  int unsigned aw_count;
+  int unsigned w_bursts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_bursts.delete();
+      w_beats  <= '0;
+      aw_count <= 0;
+      w_bursts <= 0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_bursts.push_back(9'(awlen) + 9'd1);
+        aw_count <= aw_count + 1;
+      end
+      if (wvalid && wready) begin
+        if (aw_bursts.size() == 0) begin
+          $error("W beat with no AW sent");
+        end else begin
+          if (wlast != (w_beats + 9'd1 == aw_bursts[0])) begin
+            $error("WLAST misplaced in a burst of %0d beats", aw_bursts[0]);
+          end
+          if (wlast) begin
+            void'(aw_bursts.pop_front());
+            w_beats  <= '0;
+            w_bursts <= w_bursts + 1;
+          end else begin
+            w_beats <= w_beats + 9'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // Every B answers a write whose address has left
+  int unsigned b_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_count <= 0;
+    end else if (bvalid && bready) begin
+      b_count <= b_count + 1;
+    end
+  end
+
+  a_b_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> aw_count > b_count)
+  else $error("write response with no write outstanding");
+
+  // BUFFER PORTS
+  a_land_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      land_valid && !land_ready |=> land_valid && $stable(
+      {land_pi, land_addr, land_be}
+  ))
+  else $error("buffer write changed before it was taken");
+
+  a_land_bytes :
+  assert property (@(posedge clk) disable iff (!active) land_valid |-> land_be != '0)
+  else $error("buffer write with no byte enabled");
+
+  a_src_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      src_req_valid && !src_req_ready |=> src_req_valid && $stable(
+      src_req_addr
+  ))
+  else $error("buffer read changed before it was taken");
+
+  int src_open;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      src_open <= 0;
+    end else begin
+      src_open <= src_open + int'(src_req_valid && src_req_ready) - int'(src_rsp_valid);
+    end
+  end
+
+  a_src_rsp :
+  assert property (@(posedge clk) disable iff (!active) src_rsp_valid |-> src_open > 0)
+  else $error("buffer read data with no read open");
+
+  // SEGMENTS AND DRAIN
+  a_seg_page :
+  assert property (@(posedge clk) disable iff (!active)
+      seg_valid && seg_ready && !seg_err |-> (13'(seg_haddr[11:0]) + 13'(seg_len)) <= 13'd4096)
+  else $error("segment %h of %0d bytes crosses a host page", seg_haddr, seg_len);
+
+  a_idle_means_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !dma_busy && !$past(
+      arvalid
+  ) |-> id_open == '0)
+  else $error("dma_busy low with reads outstanding");
+
+endmodule

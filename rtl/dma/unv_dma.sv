@@ -1,0 +1,279 @@
+// Host AXI4 master: read tags and landing, ordered writes and splitting.
+module unv_dma
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_RTAGS = 128
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output logic            [  HID_W-1:0] m_host_awid,
+    output logic            [HADDR_W-1:0] m_host_awaddr,
+    output logic            [        7:0] m_host_awlen,
+    output logic            [        2:0] m_host_awsize,
+    output logic            [        1:0] m_host_awburst,
+    output logic                          m_host_awvalid,
+    input  logic                          m_host_awready,
+    output logic            [HDATA_W-1:0] m_host_wdata,
+    output logic            [HSTRB_W-1:0] m_host_wstrb,
+    output logic                          m_host_wlast,
+    output logic                          m_host_wvalid,
+    input  logic                          m_host_wready,
+    input  logic            [  HID_W-1:0] m_host_bid,
+    input  logic            [        1:0] m_host_bresp,
+    input  logic                          m_host_bvalid,
+    output logic                          m_host_bready,
+    output logic            [  HID_W-1:0] m_host_arid,
+    output logic            [HADDR_W-1:0] m_host_araddr,
+    output logic            [        7:0] m_host_arlen,
+    output logic            [        2:0] m_host_arsize,
+    output logic            [        1:0] m_host_arburst,
+    output logic                          m_host_arvalid,
+    input  logic                          m_host_arready,
+    input  logic            [  HID_W-1:0] m_host_rid,
+    input  logic            [HDATA_W-1:0] m_host_rdata,
+    input  logic            [        1:0] m_host_rresp,
+    input  logic                          m_host_rlast,
+    input  logic                          m_host_rvalid,
+    output logic                          m_host_rready,
+    input  logic            [  MPS_W-1:0] ep_max_payload,
+    input  logic            [  MPS_W-1:0] ep_max_read_req,
+    input  logic                          ep_bus_master_en,
+           unv_ctrl_if.dma                ctrl,
+           unv_rd_if.dma                  fetch_rd,
+           unv_rd_if.dma                  list_rd,
+           unv_seg_if.dma                 seg,
+           unv_xdone_if.dma               xdone,
+           unv_bufwr_if.src               land_wr,
+           unv_bufrd_if.src               src_rd,
+           unv_hwr_if.dma                 cqe_wr,
+           unv_hwr_if.dma                 irq_wr,
+           unv_event_if.src               evt
+);
+
+  localparam logic [2:0] SizeBeat = 3'd5;  // 32 bytes a beat
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  logic clear;
+  logic hold_new;
+
+  assign clear = ctrl.clear;
+  assign hold_new = ctrl.quiesce || !ep_bus_master_en;
+
+  // SEGMENT INPUT
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic [HADDR_W-1:0] haddr;
+    logic [XLEN_W-1:0]  len;
+    unv_seg_target_e    target;
+    logic [CHUNK_W-1:0] chunk;
+    logic [11:0]        boff;
+    logic               last;
+    logic               err;
+    unv_status_t        status;
+  } seg_t;
+
+  seg_t seg_in;
+  seg_t seg_head;
+  logic seg_full;
+  logic seg_empty;
+  logic seg_pop;
+  logic rd_seg_ready;
+  logic wr_seg_ready;
+
+  assign seg_in = '{
+          ctx: seg.ctx,
+          dir: seg.dir,
+          haddr: seg.haddr,
+          len: seg.len,
+          target: seg.target,
+          chunk: seg.chunk,
+          boff: seg.boff,
+          last: seg.last,
+          err: seg.err,
+          status: seg.status
+      };
+  assign seg.ready = !seg_full && !clear;
+
+  unv_dma_fifo #(
+      .WIDTH($bits(seg_t)),
+      .DEPTH(2)
+  ) u_seg_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (seg.valid && seg.ready),
+      .wdata(seg_in),
+      .pop  (seg_pop),
+      .rdata(seg_head),
+      .empty(seg_empty),
+      .full (seg_full)
+  );
+
+  assign seg_pop = !seg_empty && ((seg_head.dir == DIR_H2C) ? rd_seg_ready : wr_seg_ready);
+
+  // READ SIDE
+  logic rd_done_valid;
+  logic rd_done_ready;
+  logic [CTX_W-1:0] rd_done_ctx;
+  logic [CHUNK_W-1:0] rd_done_chunk;
+  unv_status_t rd_done_status;
+  logic rd_busy;
+
+  unv_dma_rd #(
+      .NUM_RTAGS(NUM_RTAGS)
+  ) u_rd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .hold_new    (hold_new),
+      .max_read_req(ep_max_read_req),
+      .seg_valid   (!seg_empty && (seg_head.dir == DIR_H2C)),
+      .seg_ready   (rd_seg_ready),
+      .seg_ctx     (seg_head.ctx),
+      .seg_haddr   (seg_head.haddr),
+      .seg_len     (seg_head.len),
+      .seg_target  (seg_head.target),
+      .seg_chunk   (seg_head.chunk),
+      .seg_boff    (seg_head.boff),
+      .seg_last    (seg_head.last),
+      .seg_err     (seg_head.err),
+      .seg_status  (seg_head.status),
+      .done_valid  (rd_done_valid),
+      .done_ready  (rd_done_ready),
+      .done_ctx    (rd_done_ctx),
+      .done_chunk  (rd_done_chunk),
+      .done_status (rd_done_status),
+      .fetch_rd    (fetch_rd),
+      .list_rd     (list_rd),
+      .arid        (m_host_arid),
+      .araddr      (m_host_araddr),
+      .arlen       (m_host_arlen),
+      .arvalid     (m_host_arvalid),
+      .arready     (m_host_arready),
+      .rid         (m_host_rid),
+      .rdata       (m_host_rdata),
+      .rresp       (m_host_rresp),
+      .rlast       (m_host_rlast),
+      .rvalid      (m_host_rvalid),
+      .rready      (m_host_rready),
+      .land_valid  (land_wr.valid),
+      .land_ready  (land_wr.ready),
+      .land_pi     (land_wr.pi),
+      .land_addr   (land_wr.addr),
+      .land_data   (land_wr.data),
+      .land_be     (land_wr.be),
+      .busy        (rd_busy)
+  );
+
+  assign m_host_arsize  = SizeBeat;
+  assign m_host_arburst = BurstIncr;
+
+  // WRITE SIDE
+  logic wr_done_valid;
+  logic wr_done_ready;
+  logic [CTX_W-1:0] wr_done_ctx;
+  logic [CHUNK_W-1:0] wr_done_chunk;
+  unv_status_t wr_done_status;
+  logic wr_busy;
+
+  unv_dma_wr u_wr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .hold_new   (hold_new),
+      .max_payload(ep_max_payload),
+      .seg_valid  (!seg_empty && (seg_head.dir == DIR_C2H)),
+      .seg_ready  (wr_seg_ready),
+      .seg_ctx    (seg_head.ctx),
+      .seg_haddr  (seg_head.haddr),
+      .seg_len    (seg_head.len),
+      .seg_target (seg_head.target),
+      .seg_chunk  (seg_head.chunk),
+      .seg_boff   (seg_head.boff),
+      .seg_last   (seg_head.last),
+      .seg_err    (seg_head.err),
+      .seg_status (seg_head.status),
+      .done_valid (wr_done_valid),
+      .done_ready (wr_done_ready),
+      .done_ctx   (wr_done_ctx),
+      .done_chunk (wr_done_chunk),
+      .done_status(wr_done_status),
+      .cqe_wr     (cqe_wr),
+      .irq_wr     (irq_wr),
+      .src_rd     (src_rd),
+      .evt        (evt),
+      .awaddr     (m_host_awaddr),
+      .awlen      (m_host_awlen),
+      .awvalid    (m_host_awvalid),
+      .awready    (m_host_awready),
+      .wdata      (m_host_wdata),
+      .wstrb      (m_host_wstrb),
+      .wlast      (m_host_wlast),
+      .wvalid     (m_host_wvalid),
+      .wready     (m_host_wready),
+      .bresp      (m_host_bresp),
+      .bvalid     (m_host_bvalid),
+      .bready     (m_host_bready),
+      .busy       (wr_busy)
+  );
+
+  assign m_host_awid = AWID_ORDERED;
+  assign m_host_awsize = SizeBeat;
+  assign m_host_awburst = BurstIncr;
+
+  // One write ID, so every B is for the oldest write and the ID needs no check
+  logic unused_bid;
+  assign unused_bid = ^m_host_bid;
+
+  // REQUEST REPORTS: the two directions take turns when both wait
+  logic turn_write;
+
+  always_comb begin
+    rd_done_ready = 1'b0;
+    wr_done_ready = 1'b0;
+    if (rd_done_valid && (!wr_done_valid || !turn_write)) begin
+      rd_done_ready = 1'b1;
+    end else if (wr_done_valid) begin
+      wr_done_ready = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      xdone.valid <= 1'b0;
+      turn_write  <= 1'b0;
+    end else begin
+      xdone.valid <= rd_done_ready || wr_done_ready;
+      if (rd_done_ready) begin
+        turn_write <= 1'b1;
+      end else if (wr_done_ready) begin
+        turn_write <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_done_ready) begin
+      xdone.ctx <= rd_done_ctx;
+      xdone.dir <= DIR_H2C;
+      xdone.chunk <= rd_done_chunk;
+      xdone.status <= rd_done_status;
+    end else if (wr_done_ready) begin
+      xdone.ctx <= wr_done_ctx;
+      xdone.dir <= DIR_C2H;
+      xdone.chunk <= wr_done_chunk;
+      xdone.status <= wr_done_status;
+    end
+  end
+
+  // DRAIN STATUS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl.dma_busy <= 1'b0;
+    end else begin
+      ctrl.dma_busy <= rd_busy || wr_busy || !seg_empty;
+    end
+  end
+
+endmodule

@@ -1,0 +1,635 @@
+// Host write side: one ordered queue for data, CQE and interrupt writes on a single AXI ID.
+module unv_dma_wr
+  import unv_pkg::*;
+#(
+    parameter int unsigned DATA_DEPTH = 8,  // buffer words in flight, a power of two
+    parameter int unsigned WRITES_MAX = 64  // writes awaiting B, a power of two
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clear,
+    input logic             hold_new,
+    input logic [MPS_W-1:0] max_payload,
+
+    // SEGMENTS, CONTROLLER TO HOST
+    input  logic                          seg_valid,
+    output logic                          seg_ready,
+    input  logic            [  CTX_W-1:0] seg_ctx,
+    input  logic            [HADDR_W-1:0] seg_haddr,
+    input  logic            [ XLEN_W-1:0] seg_len,
+    input  unv_seg_target_e               seg_target,
+    input  logic            [CHUNK_W-1:0] seg_chunk,
+    input  logic            [       11:0] seg_boff,
+    input  logic                          seg_last,
+    input  logic                          seg_err,
+    input  unv_status_t                   seg_status,
+
+    // REQUEST DONE
+    output logic                      done_valid,
+    input  logic                      done_ready,
+    output logic        [  CTX_W-1:0] done_ctx,
+    output logic        [CHUNK_W-1:0] done_chunk,
+    output unv_status_t               done_status,
+
+    unv_hwr_if.dma   cqe_wr,
+    unv_hwr_if.dma   irq_wr,
+    unv_bufrd_if.src src_rd,
+    unv_event_if.src evt,
+
+    // AXI WRITE CHANNELS
+    output logic [HADDR_W-1:0] awaddr,
+    output logic [        7:0] awlen,
+    output logic               awvalid,
+    input  logic               awready,
+    output logic [HDATA_W-1:0] wdata,
+    output logic [HSTRB_W-1:0] wstrb,
+    output logic               wlast,
+    output logic               wvalid,
+    input  logic               wready,
+    input  logic [        1:0] bresp,
+    input  logic               bvalid,
+    output logic               bready,
+
+    output logic busy
+);
+
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned CountW = $clog2(DATA_DEPTH) + 1;
+  localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1;
+
+  // SINGLE-BEAT CLIENTS
+  // A CQE enters the ordered queue in the cycle it is offered, to keep its address path short.
+  // The interrupt write goes through a holding register.
+  logic irq_held;
+  logic [HADDR_W-1:0] irq_addr;
+  logic [127:0] irq_data;
+  logic [4:0] irq_len;
+  logic take_cqe;
+  logic take_irq;
+
+  assign irq_wr.ready = !irq_held && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      irq_held <= 1'b0;
+    end else if (irq_wr.valid && irq_wr.ready) begin
+      irq_held <= 1'b1;
+    end else if (take_irq) begin
+      irq_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (irq_wr.valid && irq_wr.ready) begin
+      irq_addr <= irq_wr.addr;
+      irq_data <= irq_wr.data;
+      irq_len  <= irq_wr.len;
+    end
+  end
+
+  // SEGMENT SPLITTER
+  logic cur_active;
+  logic [CTX_W-1:0] cur_ctx;
+  logic [HADDR_W-1:0] cur_haddr;
+  logic [XLEN_W-1:0] cur_left;
+  logic cur_pi;
+  logic [CHUNK_W-1:0] cur_chunk;
+  logic [11:0] cur_boff;
+  logic cur_last;
+  logic cur_err;
+  logic cur_skip;  // failed or bit bucket: no host write
+  unv_status_t cur_status;
+  logic [XLEN_W-1:0] mps_bytes;
+  logic [XLEN_W-1:0] piece_len;
+  logic piece_final;
+  logic take_piece;
+  logic take_close;  // error or empty segment: no write, only its report
+  logic queues_room;
+
+  // The endpoint sizes change only while the bus is idle, so they are taken a cycle late
+  always_ff @(posedge clk) begin
+    mps_bytes <= XLEN_W'(13'd128 << ((max_payload > 3'd5) ? 3'd5 : max_payload));
+  end
+  assign seg_ready = !cur_active && !clear;
+
+  always_comb begin
+    piece_len = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
+    if (cur_left < piece_len) begin
+      piece_len = cur_left;
+    end
+  end
+
+  assign piece_final = (piece_len == cur_left);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cur_active <= 1'b0;
+    end else if (seg_valid && seg_ready) begin
+      cur_active <= 1'b1;
+    end else if ((take_piece && piece_final) || take_close) begin
+      cur_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_valid && seg_ready) begin
+      cur_ctx <= seg_ctx;
+      cur_haddr <= seg_haddr;
+      cur_left <= seg_len;
+      cur_pi <= (seg_target == SEG_PI);
+      cur_chunk <= seg_chunk;
+      cur_boff <= seg_boff;
+      cur_last <= seg_last;
+      cur_err <= seg_err;
+      cur_skip <= seg_err || (seg_target == SEG_DISCARD);
+      cur_status <= seg_status;
+    end else if (take_piece) begin
+      cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
+      cur_left <= cur_left - piece_len;
+      cur_boff <= cur_boff + piece_len[11:0];
+    end
+  end
+
+  // ORDERED QUEUE ENTRIES
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [7:0]         len;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic         single;     // CQE or interrupt beat
+    logic         irq;
+    logic [127:0] data;
+    logic [4:0]   bytes;
+    logic [4:0]   host_lane;
+    logic [4:0]   src_lane;
+    logic [4:0]   end_lane;
+    logic [7:0]   last_beat;
+    logic [7:0]   last_word;
+  } w_entry_t;
+
+  typedef struct packed {
+    logic                   words;      // buffer reads to make, else only the report
+    logic                   pi;
+    logic [BUF_WADDR_W-1:0] addr;
+    logic [7:0]             last_word;
+    logic                   done;
+    logic [CTX_W-1:0]       ctx;
+    logic [CHUNK_W-1:0]     chunk;
+    unv_status_t            status;
+  } r_entry_t;
+
+  aw_entry_t aw_in;
+  aw_entry_t aw_head;
+  w_entry_t w_in;
+  w_entry_t w_head;
+  r_entry_t r_in;
+  r_entry_t r_head;
+  logic aw_full;
+  logic aw_empty;
+  logic w_full;
+  logic w_empty;
+  logic r_full;
+  logic r_empty;
+  logic aw_push;
+  logic w_push;
+  logic r_push;
+  logic aw_pop;
+  logic aw_load_ok;
+  logic aw_direct;
+  logic w_pop;
+  logic r_pop;
+
+  assign queues_room = !aw_full && !w_full && !r_full && !clear;
+  assign cqe_wr.ready = queues_room;
+  assign take_cqe = cqe_wr.valid && queues_room;
+  assign take_irq = queues_room && !cqe_wr.valid && irq_held;
+  assign take_piece = queues_room && !cqe_wr.valid && !irq_held && cur_active && !cur_skip &&
+      (cur_left != '0);
+  assign take_close = queues_room && !cqe_wr.valid && !irq_held && cur_active &&
+      (cur_skip || (cur_left == '0));
+
+  logic [12:0] host_end;
+  logic [7:0] src_last_word;
+  logic [4:0] single_end;
+  logic [HADDR_W-1:0] single_addr;
+  logic [4:0] single_len;
+
+  assign single_addr = take_cqe ? cqe_wr.addr : irq_addr;
+  assign single_len = take_cqe ? cqe_wr.len : irq_len;
+  assign host_end = 13'(cur_haddr[4:0]) + 13'(piece_len) - 13'd1;
+  assign src_last_word = 8'((13'(cur_boff[4:0]) + 13'(piece_len) - 13'd1) >> 5);
+  assign single_end = single_addr[4:0] + single_len - 5'd1;
+
+  always_comb begin
+    aw_push = take_cqe || take_irq || take_piece;
+    w_push = aw_push;
+    r_push = take_piece || (take_close && cur_last);
+
+    aw_in.addr = (take_cqe || take_irq) ? single_addr : cur_haddr;
+    aw_in.len = (take_cqe || take_irq) ? 8'd0 : host_end[12:5];
+
+    w_in.single = take_cqe || take_irq;
+    w_in.irq = !take_cqe;
+    w_in.data = take_cqe ? cqe_wr.data : irq_data;
+    w_in.bytes = single_len;
+    w_in.host_lane = (take_cqe || take_irq) ? single_addr[4:0] : cur_haddr[4:0];
+    w_in.src_lane = cur_boff[4:0];
+    w_in.end_lane = (take_cqe || take_irq) ? single_end : host_end[4:0];
+    w_in.last_beat = (take_cqe || take_irq) ? 8'd0 : host_end[12:5];
+    w_in.last_word = src_last_word;
+
+    r_in.words = take_piece;
+    r_in.pi = cur_pi;
+    r_in.addr = cur_pi ? BUF_WADDR_W'({cur_chunk, cur_boff[5]}) : {cur_chunk, cur_boff[11:5]};
+    r_in.last_word = src_last_word;
+    r_in.done = take_close || (piece_final && cur_last);
+    r_in.ctx = cur_ctx;
+    r_in.chunk = cur_chunk;
+    r_in.status = cur_err ? cur_status : STATUS_OK;
+  end
+
+  unv_dma_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(QueueDepth)
+  ) u_aw_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (aw_push && !aw_direct),
+      .wdata(aw_in),
+      .pop  (aw_pop),
+      .rdata(aw_head),
+      .empty(aw_empty),
+      .full (aw_full)
+  );
+
+  unv_dma_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(QueueDepth)
+  ) u_w_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (w_push),
+      .wdata(w_in),
+      .pop  (w_pop),
+      .rdata(w_head),
+      .empty(w_empty),
+      .full (w_full)
+  );
+
+  unv_dma_fifo #(
+      .WIDTH($bits(r_entry_t)),
+      .DEPTH(QueueDepth)
+  ) u_r_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (r_push),
+      .wdata(r_in),
+      .pop  (r_pop),
+      .rdata(r_head),
+      .empty(r_empty),
+      .full (r_full)
+  );
+
+  // WRITE ADDRESS
+  logic [WritesW-1:0] writes_out;
+  logic aw_take;
+  logic b_take;
+
+  assign aw_take = awvalid && awready;
+  assign b_take = bvalid && bready;
+  assign aw_load_ok = (!awvalid || awready) && !hold_new && !clear &&
+      (writes_out < WritesW'(WRITES_MAX - 1));
+  assign aw_pop = !aw_empty && aw_load_ok;
+
+  // An address offered to an empty queue goes straight to the AW register
+  assign aw_direct = aw_push && aw_empty && aw_load_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+    end else if (!awvalid || awready) begin
+      awvalid <= aw_pop || aw_direct;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_pop) begin
+      awaddr <= aw_head.addr;
+      awlen  <= aw_head.len;
+    end else if (aw_direct) begin
+      awaddr <= aw_in.addr;
+      awlen  <= aw_in.len;
+    end
+  end
+
+  // BUFFER READS
+  logic rq_busy;
+  logic [7:0] rq_word;
+  logic [CountW-1:0] credit_used;
+  logic [CountW-1:0] done_pending;
+  logic data_pop;
+  logic req_load;
+  logic req_done_flag;
+  logic side_empty;
+  logic side_full;
+  logic side_done;
+  logic [CTX_W+CHUNK_W+STATUS_W-1:0] side_info;
+  logic report_direct;
+  logic done_push;
+  logic [CTX_W+CHUNK_W+STATUS_W-1:0] done_in;
+  logic done_empty;
+  logic unused_done_full;
+  logic [CTX_W+CHUNK_W+STATUS_W-1:0] done_head;
+
+  assign rq_busy = !r_empty;
+  assign req_done_flag = r_head.done && (rq_word == r_head.last_word);
+  assign req_load = rq_busy && r_head.words && (!src_rd.req_valid || src_rd.req_ready) &&
+      (credit_used < CountW'(DATA_DEPTH)) && !side_full && !clear &&
+      (!req_done_flag || (done_pending < CountW'(4)));
+
+  // A report with no reads waits for every earlier read so reports stay in order
+  assign report_direct = rq_busy && !r_head.words && side_empty && !src_rd.req_valid &&
+      (done_pending < CountW'(4)) && !clear;
+  assign r_pop = report_direct || (req_load && (rq_word == r_head.last_word));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rq_word <= '0;
+      src_rd.req_valid <= 1'b0;
+      credit_used <= '0;
+      done_pending <= '0;
+    end else begin
+      if (req_load) begin
+        rq_word <= (rq_word == r_head.last_word) ? 8'd0 : rq_word + 8'd1;
+      end
+      if (!src_rd.req_valid || src_rd.req_ready) begin
+        src_rd.req_valid <= req_load;
+      end
+      credit_used <= credit_used + CountW'(req_load) - CountW'(data_pop);
+      done_pending <= done_pending + CountW'((req_load && req_done_flag) || report_direct) -
+          CountW'(done_valid && done_ready);
+    end
+  end
+
+  logic req_flag_q;
+  logic [CTX_W+CHUNK_W+STATUS_W-1:0] req_info_q;
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      src_rd.req_pi <= r_head.pi;
+      src_rd.req_addr <= r_head.addr + BUF_WADDR_W'(rq_word);
+      req_flag_q <= req_done_flag;
+      req_info_q <= {r_head.ctx, r_head.chunk, r_head.status};
+    end
+  end
+
+  unv_dma_fifo #(
+      .WIDTH(1 + CTX_W + CHUNK_W + STATUS_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_side (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (src_rd.req_valid && src_rd.req_ready),
+      .wdata({req_flag_q, req_info_q}),
+      .pop  (src_rd.rsp_valid),
+      .rdata({side_done, side_info}),
+      .empty(side_empty),
+      .full (side_full)
+  );
+
+  assign done_push = (src_rd.rsp_valid && side_done) || report_direct;
+  assign done_in   = report_direct ? {r_head.ctx, r_head.chunk, r_head.status} : side_info;
+
+  unv_dma_fifo #(
+      .WIDTH(CTX_W + CHUNK_W + STATUS_W),
+      .DEPTH(4)
+  ) u_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (done_push),
+      .wdata(done_in),
+      .pop  (done_valid && done_ready),
+      .rdata(done_head),
+      .empty(done_empty),
+      .full (unused_done_full)
+  );
+
+  assign done_valid = !done_empty;
+  assign {done_ctx, done_chunk, done_status} = done_head;
+
+  // Buffer words waiting for the W beats
+  logic data_empty;
+  logic unused_data_full;
+  logic [HDATA_W-1:0] data_head;
+
+  unv_dma_fifo #(
+      .WIDTH(HDATA_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (src_rd.rsp_valid),
+      .wdata(src_rd.rsp_data),
+      .pop  (data_pop),
+      .rdata(data_head),
+      .empty(data_empty),
+      .full (unused_data_full)
+  );
+
+  // W BEATS
+  logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started
+  logic w_active;
+  w_entry_t burst;
+  logic [7:0] beat;
+  logic [8:0] words_used;
+  logic [HDATA_W-1:0] prev_word;
+  logic preload;
+  logic [4:0] shift;
+  logic out_free;
+  logic start_burst;
+  logic burst_end;
+  logic [8:0] words_needed;
+  logic need_pop;
+  logic emit;
+  logic preload_step;
+  logic [HDATA_W-1:0] cur_word;
+  logic [HDATA_W-1:0] beat_data;
+  logic [HSTRB_W-1:0] strobe;
+
+  assign out_free = !wvalid || wready;
+  // The next burst starts with the last beat of the one before
+  assign burst_end = emit && (burst.single || beat == burst.last_beat);
+  assign start_burst = (!w_active || burst_end) && !w_empty && (aw_ahead != '0) && !clear;
+  assign w_pop = start_burst;
+  assign preload = (burst.src_lane >= burst.host_lane);
+  assign shift = burst.src_lane - burst.host_lane;
+
+  always_comb begin
+    words_needed = 9'(beat) + (preload ? 9'd2 : 9'd1);
+    if (words_needed > 9'(burst.last_word) + 9'd1) begin
+      words_needed = 9'(burst.last_word) + 9'd1;
+    end
+  end
+
+  assign preload_step = w_active && !burst.single && preload && (words_used == '0) && !data_empty;
+  assign need_pop = (words_used < words_needed);
+  assign emit = w_active && out_free && (burst.single ||
+      (!(preload && words_used == '0) && (!need_pop || !data_empty)));
+  assign data_pop = preload_step || (emit && !burst.single && need_pop);
+  assign cur_word = need_pop ? data_head : '0;
+  assign beat_data = HDATA_W'({cur_word, prev_word} >> (8 * shift));
+
+  always_comb begin
+    for (int lane = 0; lane < HSTRB_W; lane++) begin
+      strobe[lane] = !((beat == 8'd0) && (5'(lane) < burst.host_lane)) &&
+          !((beat == burst.last_beat) && (5'(lane) > burst.end_lane));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      w_active <= 1'b0;
+      beat <= '0;
+      words_used <= '0;
+    end else begin
+      if (start_burst) begin
+        w_active <= 1'b1;
+        beat <= '0;
+        words_used <= '0;
+      end else begin
+        if (preload_step) begin
+          words_used <= 9'd1;
+        end
+        if (emit) begin
+          beat <= beat + 8'd1;
+          words_used <= words_used + 9'(data_pop);
+          if (burst_end) begin
+            w_active <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_burst) begin
+      burst <= w_head;
+    end
+    if (data_pop) begin
+      prev_word <= data_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ahead <= '0;
+    end else begin
+      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(start_burst);
+    end
+  end
+
+  logic w_single;
+  logic w_irq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wvalid <= 1'b0;
+    end else if (out_free) begin
+      wvalid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      w_single <= burst.single;
+      w_irq <= burst.irq;
+      if (burst.single) begin
+        wdata <= HDATA_W'(burst.data) << (8 * burst.host_lane);
+        wstrb <= HSTRB_W'((33'd1 << burst.bytes) - 33'd1) << burst.host_lane;
+        wlast <= 1'b1;
+      end else begin
+        wdata <= beat_data;
+        wstrb <= strobe;
+        wlast <= (beat == burst.last_beat);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cqe_wr.beat_done <= 1'b0;
+      irq_wr.beat_done <= 1'b0;
+    end else begin
+      cqe_wr.beat_done <= wvalid && wready && w_single && !w_irq;
+      irq_wr.beat_done <= wvalid && wready && w_single && w_irq;
+    end
+  end
+
+  // WRITE RESPONSES
+  logic [31:0] b_addr;
+  logic unused_b_empty;
+  logic unused_b_full;
+  logic unused_bresp;
+  logic evt_empty;
+  logic evt_full;
+  logic [31:0] evt_head;
+
+  assign bready = 1'b1;
+  assign unused_bresp = bresp[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_out <= '0;
+    end else begin
+      writes_out <= writes_out + WritesW'(aw_take) - WritesW'(b_take);
+    end
+  end
+
+  unv_dma_fifo #(
+      .WIDTH(32),
+      .DEPTH(WRITES_MAX)
+  ) u_b_addr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push (aw_take),
+      .wdata(awaddr[31:0]),
+      .pop  (b_take),
+      .rdata(b_addr),
+      .empty(unused_b_empty),
+      .full (unused_b_full)
+  );
+
+  // Error responses beyond four unread events are dropped
+  unv_dma_fifo #(
+      .WIDTH(32),
+      .DEPTH(4)
+  ) u_evt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push (b_take && bresp[1] && !evt_full),
+      .wdata(b_addr),
+      .pop  (evt.valid && evt.ready),
+      .rdata(evt_head),
+      .empty(evt_empty),
+      .full (evt_full)
+  );
+
+  assign evt.valid = !evt_empty;
+  assign evt.kind = EVT_HWRITE_ERR;
+  assign evt.qid = '0;
+  assign evt.data = evt_head;
+
+  assign busy = (writes_out != '0) || awvalid || wvalid || w_active || cur_active ||
+      irq_held || !aw_empty || !w_empty || !r_empty || src_rd.req_valid || !side_empty ||
+      !done_empty;
+
+endmodule
