@@ -386,7 +386,8 @@ without an FTL command:
    * - SLBA + NLB beyond the namespace size
      - 0/80h
      - decode
-   * - PRP1 not dword aligned, a PRP2 or list entry with a page offset
+   * - PRP1 not dword aligned, a data page pointer after PRP1 with a page offset, a list
+       pointer not qword aligned
      - 0/13h
      - data transfer
    * - host read error on data or a PRP list
@@ -410,7 +411,7 @@ Data transfer
 Data moves in units of 4 KiB of block data (eight 512 B blocks or one 4 KiB block) with
 their metadata. PRP1 may carry a page offset and then covers the rest of its page. PRP2 is
 the second data page when the transfer ends within two pages, and otherwise points to a PRP
-list. The last entry of a list page is a pointer to the next list page only when more than
+list, at any qword-aligned offset in its page. The last entry of a list page is a pointer to the next list page only when more than
 one page of data remains after it. Otherwise it is the last data pointer. Memory page size
 is 4 KiB.
 
@@ -437,8 +438,8 @@ Host memory master
      - PRP list reads
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
-beats and never cross a 4 KiB boundary, the max read request size (reads) or the max
-payload size (writes). Writes are issued in the order the events happen: a command's data
+beats, never cross a 4 KiB boundary, and are never longer than the max read request size
+(reads) or the max payload size (writes). These limits are lengths, not aligned windows. Writes are issued in the order the events happen: a command's data
 writes, then its CQE, then the interrupt. Nothing waits for a write response. A write
 error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
