@@ -1,0 +1,332 @@
+// Staging buffer: four banks, PI store, chunk allocation and the firmware window.
+module unv_buf
+  import unv_pkg::*;
+#(
+    parameter int unsigned BUF_KIB = 128
+) (
+    input logic              clk,
+    input logic              rst_n,
+          unv_ctrl_if.unit   ctrl,
+          unv_fwcfg_if.unit  fwcfg,
+          unv_bufwr_if.buf_  land_wr,
+          unv_bufrd_if.buf_  src_rd,
+          unv_bufrd_if.buf_  egr_rd,
+          unv_bufwr_if.buf_  ing_wr,
+          unv_bufwin_if.buf_ win,
+          unv_chunk_if.buf_  cmd_chunk,
+          unv_chunk_if.buf_  pi_chunk
+);
+
+  // SIZES
+  localparam int unsigned NumChunks = BUF_KIB * 1024 / CHUNK_BYTES;
+  localparam int unsigned BankDepth = BUF_KIB * 1024 / WORD_BYTES / BUF_BANKS;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned PiDepth = NumChunks * 2;
+  localparam int unsigned PiAddrW = $clog2(PiDepth);
+  localparam int unsigned NumPorts = 5;
+  localparam int unsigned NumTargets = BUF_BANKS + 1;
+  localparam int unsigned PiTarget = BUF_BANKS;
+  localparam int unsigned ReadDelay = 3;  // accept to bank read data register
+
+  typedef enum int unsigned {
+    PortLand = 0,
+    PortSrc  = 1,
+    PortEgr  = 2,
+    PortIng  = 3,
+    PortWin  = 4
+  } port_e;
+
+  // PORT REQUESTS
+  logic [   NumPorts-1:0] req;
+  logic [   NumPorts-1:0] req_write;
+  logic [   NumPorts-1:0] req_pi;
+  logic [BUF_WADDR_W-1:0] req_addr  [NumPorts];
+  logic [    HDATA_W-1:0] req_wdata [NumPorts];
+  logic [    HSTRB_W-1:0] req_be    [NumPorts];
+  logic [            2:0] req_target[NumPorts];
+  logic [  BankAddrW-1:0] req_row   [NumPorts];
+  logic [    PiAddrW-1:0] req_pi_row[NumPorts];
+  logic [            2:0] win_dword;
+  logic [   NumPorts-1:0] accept;
+
+  assign win_dword = win.addr[4:2];
+
+  always_comb begin
+    req[PortLand]       = land_wr.valid;
+    req_write[PortLand] = 1'b1;
+    req_pi[PortLand]    = land_wr.pi;
+    req_addr[PortLand]  = land_wr.addr;
+    req_wdata[PortLand] = land_wr.data;
+    req_be[PortLand]    = land_wr.be;
+
+    req[PortSrc]        = src_rd.req_valid;
+    req_write[PortSrc]  = 1'b0;
+    req_pi[PortSrc]     = src_rd.req_pi;
+    req_addr[PortSrc]   = src_rd.req_addr;
+    req_wdata[PortSrc]  = '0;
+    req_be[PortSrc]     = '0;
+
+    req[PortEgr]        = egr_rd.req_valid;
+    req_write[PortEgr]  = 1'b0;
+    req_pi[PortEgr]     = egr_rd.req_pi;
+    req_addr[PortEgr]   = egr_rd.req_addr;
+    req_wdata[PortEgr]  = '0;
+    req_be[PortEgr]     = '0;
+
+    req[PortIng]        = ing_wr.valid;
+    req_write[PortIng]  = 1'b1;
+    req_pi[PortIng]     = ing_wr.pi;
+    req_addr[PortIng]   = ing_wr.addr;
+    req_wdata[PortIng]  = ing_wr.data;
+    req_be[PortIng]     = ing_wr.be;
+
+    req[PortWin]        = win.valid;
+    req_write[PortWin]  = win.we;
+    req_pi[PortWin]     = 1'b0;
+    req_addr[PortWin]   = win.addr[CHUNK_W+11:5];
+    req_wdata[PortWin]  = {(HDATA_W / FW_DATA_W) {win.wdata}};
+    req_be[PortWin]     = HSTRB_W'(4'hF) << {win_dword, 2'b00};
+
+    for (int port = 0; port < NumPorts; port++) begin
+      req_target[port] = req_pi[port] ? 3'(PiTarget) : {1'b0, req_addr[port][1:0]};
+      req_row[port]    = req_addr[port][2+:BankAddrW];
+      req_pi_row[port] = req_addr[port][0+:PiAddrW];
+    end
+  end
+
+  // BANK STATUS
+  logic [NumTargets-1:0] busy;
+  logic [           2:0] bank_merge_valid[ BUF_BANKS];
+  logic [ BankAddrW-1:0] bank_merge_addr [ BUF_BANKS] [3];
+  logic [           2:0] pi_merge_valid;
+  logic [   PiAddrW-1:0] pi_merge_addr   [         3];
+  logic [   HDATA_W-1:0] target_rdata    [NumTargets];
+
+  // Nothing reaches a word while a partial write to it is between its read and its write-back
+  logic [  NumPorts-1:0] hazard;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      hazard[port] = 1'b0;
+      for (int stage = 0; stage < 3; stage++) begin
+        if (req_pi[port]) begin
+          if (pi_merge_valid[stage] && (pi_merge_addr[stage] == req_pi_row[port])) begin
+            hazard[port] = 1'b1;
+          end
+        end else begin
+          for (int bank = 0; bank < BUF_BANKS; bank++) begin
+            if ((req_addr[port][1:0] == 2'(bank)) && bank_merge_valid[bank][stage] &&
+                (bank_merge_addr[bank][stage] == req_row[port])) begin
+              hazard[port] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ARBITRATION
+  // Round robin per bank. A port waits only for its own bank, so streams of consecutive
+  // words settle into a rotation with no conflicts.
+  logic [NumPorts-1:0] eligible;
+  logic [NumPorts-1:0] target_req  [NumTargets];
+  logic [NumPorts-1:0] target_grant[NumTargets];
+  logic [         2:0] last_grant  [NumTargets];
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      eligible[port] = req[port] && !hazard[port] && !ctrl.clear;
+      for (int target = 0; target < NumTargets; target++) begin
+        if (busy[target] && (req_target[port] == 3'(target))) eligible[port] = 1'b0;
+      end
+    end
+    for (int target = 0; target < NumTargets; target++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        target_req[target][port] = eligible[port] && (req_target[port] == 3'(target));
+      end
+    end
+  end
+
+  // Ports after the last granted one first, then the rest, lowest index first
+  always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      logic found;
+      found = 1'b0;
+      target_grant[target] = '0;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (!found && target_req[target][port] && (3'(port) > last_grant[target])) begin
+          target_grant[target][port] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        if (!found && target_req[target][port]) begin
+          target_grant[target][port] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    accept = '0;
+    for (int target = 0; target < NumTargets; target++) begin
+      accept = accept | target_grant[target];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int target = 0; target < NumTargets; target++) begin
+        last_grant[target] <= 3'(NumPorts - 1);
+      end
+    end else begin
+      for (int target = 0; target < NumTargets; target++) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (target_grant[target][port]) last_grant[target] <= 3'(port);
+        end
+      end
+    end
+  end
+
+  assign land_wr.ready    = accept[PortLand];
+  assign src_rd.req_ready = accept[PortSrc];
+  assign egr_rd.req_ready = accept[PortEgr];
+  assign ing_wr.ready     = accept[PortIng];
+  assign win.ready        = accept[PortWin];
+
+  // BANK OPERATIONS
+  logic [NumTargets-1:0] op_valid;
+  logic [NumTargets-1:0] op_write;
+  logic [HSTRB_W-1:0]    op_be   [NumTargets];
+  logic [HDATA_W-1:0]    op_wdata[NumTargets];
+  logic [BankAddrW-1:0]  op_row  [BUF_BANKS];
+  logic [PiAddrW-1:0]    op_pi_row;
+
+  always_comb begin
+    op_pi_row = '0;
+    for (int target = 0; target < NumTargets; target++) begin
+      op_valid[target] = |target_grant[target];
+      op_write[target] = 1'b0;
+      op_be[target]    = '0;
+      op_wdata[target] = '0;
+      if (target < BUF_BANKS) op_row[target] = '0;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (target_grant[target][port]) begin
+          op_write[target] = req_write[port];
+          op_be[target]    = req_be[port];
+          op_wdata[target] = req_wdata[port];
+          if (target < BUF_BANKS) op_row[target] = req_row[port];
+          else op_pi_row = req_pi_row[port];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
+    unv_buf_bank #(
+        .DEPTH(BankDepth)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .op_valid   (op_valid[bank]),
+        .op_write   (op_write[bank]),
+        .op_be      (op_be[bank]),
+        .op_addr    (op_row[bank]),
+        .op_wdata   (op_wdata[bank]),
+        .busy       (busy[bank]),
+        .merge_valid(bank_merge_valid[bank]),
+        .merge_addr (bank_merge_addr[bank]),
+        .rdata      (target_rdata[bank])
+    );
+  end
+
+  unv_buf_bank #(
+      .DEPTH(PiDepth)
+  ) u_pi_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .op_valid   (op_valid[PiTarget]),
+      .op_write   (op_write[PiTarget]),
+      .op_be      (op_be[PiTarget]),
+      .op_addr    (op_pi_row),
+      .op_wdata   (op_wdata[PiTarget]),
+      .busy       (busy[PiTarget]),
+      .merge_valid(pi_merge_valid),
+      .merge_addr (pi_merge_addr),
+      .rdata      (target_rdata[PiTarget])
+  );
+
+  // READ RESPONSES
+
+  // Every read answers exactly ReadDelay + 1 cycles after it was accepted.
+  logic [ReadDelay-1:0] src_pending;
+  logic [ReadDelay-1:0] egr_pending;
+  logic [ReadDelay-1:0] win_pending;
+  logic [          2:0] src_target  [ReadDelay];
+  logic [          2:0] egr_target  [ReadDelay];
+  logic [          2:0] win_target  [ReadDelay];
+  logic [          2:0] win_lane    [ReadDelay];
+  logic [  HDATA_W-1:0] src_word;
+  logic [  HDATA_W-1:0] egr_word;
+  logic [  HDATA_W-1:0] win_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      src_pending      <= '0;
+      egr_pending      <= '0;
+      win_pending      <= '0;
+      src_rd.rsp_valid <= 1'b0;
+      egr_rd.rsp_valid <= 1'b0;
+      win.rsp_valid    <= 1'b0;
+    end else begin
+      src_pending      <= {src_pending[ReadDelay-2:0], accept[PortSrc]};
+      egr_pending      <= {egr_pending[ReadDelay-2:0], accept[PortEgr]};
+      win_pending      <= {win_pending[ReadDelay-2:0], accept[PortWin] && !win.we};
+      src_rd.rsp_valid <= src_pending[ReadDelay-1];
+      egr_rd.rsp_valid <= egr_pending[ReadDelay-1];
+      win.rsp_valid    <= win_pending[ReadDelay-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    src_target[0] <= req_target[PortSrc];
+    egr_target[0] <= req_target[PortEgr];
+    win_target[0] <= req_target[PortWin];
+    win_lane[0]   <= win_dword;
+    for (int stage = 1; stage < ReadDelay; stage++) begin
+      src_target[stage] <= src_target[stage-1];
+      egr_target[stage] <= egr_target[stage-1];
+      win_target[stage] <= win_target[stage-1];
+      win_lane[stage]   <= win_lane[stage-1];
+    end
+    src_rd.rsp_data <= src_word;
+    egr_rd.rsp_data <= egr_word;
+    win.rsp_rdata   <= win_word[win_lane[ReadDelay-1]*FW_DATA_W+:FW_DATA_W];
+  end
+
+  always_comb begin
+    src_word = '0;
+    egr_word = '0;
+    win_word = '0;
+    for (int target = 0; target < NumTargets; target++) begin
+      if (src_target[ReadDelay-1] == 3'(target)) src_word = target_rdata[target];
+      if (egr_target[ReadDelay-1] == 3'(target)) egr_word = target_rdata[target];
+      if (win_target[ReadDelay-1] == 3'(target)) win_word = target_rdata[target];
+    end
+  end
+
+  // CHUNK ALLOCATION
+  unv_buf_alloc #(
+      .NUM_CHUNKS(NumChunks)
+  ) u_alloc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl.clear),
+      .wr_quota (fwcfg.wr_quota),
+      .rd_quota (fwcfg.rd_quota),
+      .cmd_chunk(cmd_chunk),
+      .pi_chunk (pi_chunk)
+  );
+
+endmodule

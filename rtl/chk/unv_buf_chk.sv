@@ -1,0 +1,205 @@
+// Handshake, ordering and allocation checks for the staging buffer.
+module unv_buf_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_CHUNKS  = 32,
+    parameter int unsigned NUM_PORTS   = 5,
+    parameter int unsigned NUM_TARGETS = 5
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    // request ports
+    input logic                   land_valid,
+    input logic                   land_ready,
+    input logic                   land_pi,
+    input logic [BUF_WADDR_W-1:0] land_addr,
+    input logic [    HSTRB_W-1:0] land_be,
+    input logic                   ing_valid,
+    input logic                   ing_ready,
+    input logic                   ing_pi,
+    input logic [BUF_WADDR_W-1:0] ing_addr,
+    input logic [    HSTRB_W-1:0] ing_be,
+    input logic                   src_valid,
+    input logic                   src_ready,
+    input logic                   src_pi,
+    input logic [BUF_WADDR_W-1:0] src_addr,
+    input logic                   src_rsp,
+    input logic                   egr_valid,
+    input logic                   egr_ready,
+    input logic                   egr_pi,
+    input logic [BUF_WADDR_W-1:0] egr_addr,
+    input logic                   egr_rsp,
+    input logic                   win_valid,
+    input logic                   win_ready,
+    input logic                   win_we,
+    input logic [   CHUNK_W+11:0] win_addr,
+    input logic                   win_rsp,
+    // arbitration
+    input logic [  NUM_PORTS-1:0] accept,
+    input logic [  NUM_PORTS-1:0] hazard,
+    input logic [NUM_TARGETS-1:0] busy,
+    input logic [NUM_TARGETS-1:0] op_valid,
+    input logic [  NUM_PORTS-1:0] target_grant  [NUM_TARGETS],
+    // allocation
+    input logic                   wr_alloc_valid,
+    input logic                   wr_alloc_ready,
+    input logic [    CHUNK_W-1:0] wr_alloc_chunk,
+    input logic                   rd_alloc_valid,
+    input logic                   rd_alloc_ready,
+    input logic [    CHUNK_W-1:0] rd_alloc_chunk,
+    input logic                   free_valid,
+    input logic [    CHUNK_W-1:0] free_chunk,
+    input logic                   pi_free_valid
+);
+
+  localparam int unsigned NumWords = NUM_CHUNKS * CHUNK_BYTES / WORD_BYTES;
+  localparam int unsigned NumPiWords = NUM_CHUNKS * 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // REQUESTS HOLD UNTIL TAKEN
+  a_land_hold :
+  assert property (disable iff (!rst_n || clear) land_valid && !land_ready |=>
+                   land_valid && $stable(
+      {land_pi, land_addr, land_be}
+  ))
+  else $error("land_wr request changed before it was taken");
+
+  a_ing_hold :
+  assert property (disable iff (!rst_n || clear) ing_valid && !ing_ready |=> ing_valid && $stable(
+      {ing_pi, ing_addr, ing_be}
+  ))
+  else $error("ing_wr request changed before it was taken");
+
+  a_src_hold :
+  assert property (disable iff (!rst_n || clear) src_valid && !src_ready |=> src_valid && $stable(
+      {src_pi, src_addr}
+  ))
+  else $error("src_rd request changed before it was taken");
+
+  a_egr_hold :
+  assert property (disable iff (!rst_n || clear) egr_valid && !egr_ready |=> egr_valid && $stable(
+      {egr_pi, egr_addr}
+  ))
+  else $error("egr_rd request changed before it was taken");
+
+  a_win_hold :
+  assert property (disable iff (!rst_n || clear) win_valid && !win_ready |=> win_valid && $stable(
+      {win_we, win_addr}
+  ))
+  else $error("window request changed before it was taken");
+
+  // ADDRESS RANGE
+  a_land_range :
+  assert property (land_valid |-> (land_pi ? int'(land_addr) < NumPiWords :
+                                             int'(land_addr) < NumWords))
+  else $error("land_wr address %0h is outside the buffer", land_addr);
+
+  a_ing_range :
+  assert property (ing_valid |-> (ing_pi ? int'(ing_addr) < NumPiWords : int'(ing_addr) < NumWords))
+  else $error("ing_wr address %0h is outside the buffer", ing_addr);
+
+  a_src_range :
+  assert property (src_valid |-> (src_pi ? int'(src_addr) < NumPiWords : int'(src_addr) < NumWords))
+  else $error("src_rd address %0h is outside the buffer", src_addr);
+
+  a_egr_range :
+  assert property (egr_valid |-> (egr_pi ? int'(egr_addr) < NumPiWords : int'(egr_addr) < NumWords))
+  else $error("egr_rd address %0h is outside the buffer", egr_addr);
+
+  a_win_range :
+  assert property (win_valid |-> int'(win_addr[CHUNK_W+11:5]) < NumWords)
+  else $error("window address %0h is outside the buffer", win_addr);
+
+  // FIXED READ LATENCY
+  a_src_latency :
+  assert property (src_valid && src_ready |-> ##4 src_rsp)
+  else $error("src_rd response not four cycles after its request");
+
+  a_src_no_extra :
+  assert property (src_rsp |-> $past(src_valid && src_ready, 4))
+  else $error("src_rd response without a request");
+
+  a_egr_latency :
+  assert property (egr_valid && egr_ready |-> ##4 egr_rsp)
+  else $error("egr_rd response not four cycles after its request");
+
+  a_egr_no_extra :
+  assert property (egr_rsp |-> $past(egr_valid && egr_ready, 4))
+  else $error("egr_rd response without a request");
+
+  a_win_latency :
+  assert property (win_valid && win_ready && !win_we |-> ##4 win_rsp)
+  else $error("window response not four cycles after its read");
+
+  a_win_no_extra :
+  assert property (win_rsp |-> $past(win_valid && win_ready && !win_we, 4))
+  else $error("window response without a read");
+
+  // BANK ARBITRATION
+  for (genvar target = 0; target < NUM_TARGETS; target++) begin : g_target
+    a_one_grant :
+    assert property ($onehot0(target_grant[target]))
+    else $error("bank %0d granted twice in one cycle", target);
+
+    a_busy_idle :
+    assert property (busy[target] |-> !op_valid[target])
+    else $error("bank %0d granted during its write-back slot", target);
+  end
+
+  a_hazard_blocks :
+  assert property ((accept & hazard) == '0)
+  else $error("a request was taken while a partial write to its word was in flight");
+
+  a_clear_quiet :
+  assert property (clear |-> accept == '0)
+  else $error("a request was taken during clear");
+
+  // CHUNK ALLOCATION
+  logic [NUM_CHUNKS-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      held <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CHUNKS; index++) begin
+        if (free_valid && int'(free_chunk) == index) held[index] <= 1'b0;
+        if (wr_alloc_valid && wr_alloc_ready && int'(wr_alloc_chunk) == index) held[index] <= 1'b1;
+        if (rd_alloc_valid && rd_alloc_ready && int'(rd_alloc_chunk) == index) held[index] <= 1'b1;
+      end
+    end
+  end
+
+  a_wr_chunk_valid :
+  assert property (wr_alloc_ready |-> wr_alloc_chunk != FW_CHUNK &&
+                   int'(wr_alloc_chunk) < NUM_CHUNKS && !held[wr_alloc_chunk])
+  else $error("write chunk %0d offered while held or reserved", wr_alloc_chunk);
+
+  a_rd_chunk_valid :
+  assert property (rd_alloc_ready |-> rd_alloc_chunk != FW_CHUNK &&
+                   int'(rd_alloc_chunk) < NUM_CHUNKS && !held[rd_alloc_chunk])
+  else $error("read chunk %0d offered while held or reserved", rd_alloc_chunk);
+
+  a_offers_differ :
+  assert property (wr_alloc_ready && rd_alloc_ready |-> wr_alloc_chunk != rd_alloc_chunk)
+  else $error("one chunk offered to both directions");
+
+  a_offer_holds :
+  assert property (disable iff (!rst_n || clear) wr_alloc_ready && !wr_alloc_valid |=>
+                   wr_alloc_ready && $stable(
+      wr_alloc_chunk
+  ))
+  else $error("write chunk offer withdrawn");
+
+  a_free_held :
+  assert property (disable iff (!rst_n || clear) free_valid |-> held[free_chunk])
+  else $error("chunk %0d freed while not held", free_chunk);
+
+  a_pi_never_frees :
+  assert property (!pi_free_valid)
+  else $error("a chunk was freed through pi_chunk");
+
+endmodule
