@@ -1,0 +1,141 @@
+// Stream, queue and chunk checks for the FTL data streams.
+module unv_pi_chk
+  import unv_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    input logic                   discard,
+    input logic                   pi_busy,
+    // buffer ports
+    input logic                   rd_valid,
+    input logic                   rd_ready,
+    input logic                   rd_pi,
+    input logic [BUF_WADDR_W-1:0] rd_addr,
+    input logic                   rd_rsp,
+    input logic                   wr_valid,
+    input logic                   wr_ready,
+    input logic                   wr_pi,
+    input logic [BUF_WADDR_W-1:0] wr_addr,
+    input logic [    HSTRB_W-1:0] wr_be,
+    // egress queues
+    input logic [$clog2(DEPTH):0] tag_count,
+    input logic [$clog2(DEPTH):0] data_count,
+    // FTL write stream
+    input logic                   wr_tvalid,
+    input logic                   wr_tready,
+    input logic [      CTX_W-1:0] wr_tid,
+    input logic [FTL_TUSER_W-1:0] wr_tuser,
+    input logic                   wr_tlast,
+    input logic [    HDATA_W-1:0] wr_tdata,
+    // FTL read stream and chunks
+    input logic                   rd_tvalid,
+    input logic                   rd_tready,
+    input logic                   open,
+    input logic                   alloc_valid,
+    input logic                   alloc_ready,
+    input logic                   free_valid,
+    // block reports
+    input logic                   blk_valid,
+    input logic                   blk_ready,
+    input logic [      CTX_W-1:0] blk_ctx,
+    input logic [    CHUNK_W-1:0] blk_chunk,
+    input logic                   egr_valid,
+    input logic                   egr_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // BUFFER REQUESTS HOLD UNTIL TAKEN
+  a_rd_hold :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable({rd_pi, rd_addr}))
+  else $error("egr_rd request changed before it was taken");
+
+  a_wr_hold :
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_pi, wr_addr, wr_be}))
+  else $error("ing_wr request changed before it was taken");
+
+  a_wr_full_words :
+  assert property (wr_valid && !wr_pi |-> wr_be == '1)
+  else $error("ingress data write is not a full word");
+
+  // EGRESS QUEUES
+  a_tag_bound :
+  assert property (int'(tag_count) <= DEPTH)
+  else $error("egress tag queue overflow");
+
+  a_data_bound :
+  assert property (data_count <= tag_count)
+  else $error("egress read data without a tag");
+
+  a_rsp_room :
+  assert property (rd_rsp |-> int'(data_count) < DEPTH)
+  else $error("egress read data with no room");
+
+  // FTL WRITE STREAM
+  a_tvalid_hold :
+  assert property (wr_tvalid && !wr_tready |=> wr_tvalid && $stable(
+      {wr_tid, wr_tuser, wr_tlast, wr_tdata}
+  ))
+  else $error("FTL write beat changed before it was taken");
+
+  a_abandon_last :
+  assert property (wr_tvalid && wr_tuser[TUSER_ABANDON] |-> wr_tlast)
+  else $error("abandon beat without tlast");
+
+  logic             in_packet;
+  logic [CTX_W-1:0] packet_tid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_packet <= 1'b0;
+    end else if (wr_tvalid && wr_tready) begin
+      in_packet  <= !wr_tlast;
+      packet_tid <= wr_tid;
+    end
+  end
+
+  a_packet_contiguous :
+  assert property (wr_tvalid && in_packet |-> wr_tid == packet_tid)
+  else $error("FTL write packet of tag %0d interrupted by tag %0d", packet_tid, wr_tid);
+
+  a_busy_tracks :
+  assert property (pi_busy == in_packet)
+  else $error("pi_busy does not follow the open FTL write packet");
+
+  a_egr_no_take_in_clear :
+  assert property (disable iff (!rst_n) clear |-> !(egr_valid && egr_ready))
+  else $error("an egress unit was taken during clear");
+
+  // FTL READ STREAM
+  a_chunk_first :
+  assert property (rd_tvalid && rd_tready && !discard |-> open)
+  else $error("FTL read beat taken without a chunk");
+
+  a_discard_takes :
+  assert property (discard |-> rd_tready)
+  else $error("FTL read beat held during ftl_discard");
+
+  a_discard_no_chunk :
+  assert property (discard |-> !(alloc_valid && alloc_ready))
+  else $error("chunk taken during ftl_discard");
+
+  a_never_frees :
+  assert property (!free_valid)
+  else $error("unv_pi freed a chunk");
+
+  a_alloc_hold :
+  assert property (disable iff (!rst_n || clear || discard)
+                   alloc_valid && !alloc_ready |=> alloc_valid)
+  else $error("chunk request withdrawn");
+
+  // BLOCK REPORTS
+  a_blk_hold :
+  assert property (blk_valid && !blk_ready |=> blk_valid && $stable({blk_ctx, blk_chunk}))
+  else $error("block report changed before it was taken");
+
+endmodule
