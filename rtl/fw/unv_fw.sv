@@ -386,9 +386,14 @@ module unv_fw
   assign cpl_stale = (cpl_hdl.gen != ctrl.gen) || (int'(cpl_hdl.ctx) >= NUM_CTX);
   assign xfer_stale = (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
 
-  // Features return to their reset values on a function-level reset or NSSR
+  // Features return to their reset values when a function-level reset or NSSR starts its
+  // clear. Only the first cycle counts, so firmware can set them while the tables clear.
+  logic func_clear_start;
+
+  assign func_clear_start = ctrl.clear && ctrl.clear_func && !clear_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || (ctrl.clear && ctrl.clear_func)) begin
+    if (!rst_n || func_clear_start) begin
       arb_burst <= '0;
       arb_lpw <= '0;
       arb_mpw <= '0;
@@ -399,7 +404,6 @@ module unv_fw
       coal_dis <= '0;
       wr_quota <= WR_QUOTA_RESET;
       rd_quota <= RD_QUOTA_RESET;
-      irq_enable <= '0;
     end else if (write_hit) begin
       if (write_word == FW_FEAT_ARB) begin
         arb_burst <= w_strb[0] ? w_data[2:0] : arb_burst;
@@ -421,9 +425,15 @@ module unv_fw
         wr_quota <= w_strb[0] ? w_data[CHUNK_W:0] : wr_quota;
         rd_quota <= w_strb[1] ? w_data[8+:CHUNK_W+1] : rd_quota;
       end
-      if (write_word == FW_IRQ_ENABLE && w_strb[0]) begin
-        irq_enable <= w_data[IRQ_BITS-1:0];
-      end
+    end
+  end
+
+  // The firmware CPU is not part of the function, so its interrupt enables see only rst_n
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable <= '0;
+    end else if (write_hit && (write_word == FW_IRQ_ENABLE) && w_strb[0]) begin
+      irq_enable <= w_data[IRQ_BITS-1:0];
     end
   end
 
