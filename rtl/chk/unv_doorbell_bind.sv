@@ -1,0 +1,30 @@
+bind unv_doorbell unv_doorbell_chk #(
+    .NQ(NQ)
+) u_doorbell_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(ctrl.clear),
+    .db_valid(db.valid),
+    .db_ready(db.ready),
+    .db_qid(db.qid),
+    .db_is_cq(db.is_cq),
+    .db_value(db.value),
+    .qcfg_valid(qcfg.valid),
+    .qcfg_ready(qcfg.ready),
+    .sq_req_valid(sq_base.req_valid),
+    .sq_req_ready(sq_base.req_ready),
+    .sq_rsp_valid(sq_base.rsp_valid),
+    .cq_req_valid(cq_base.req_valid),
+    .cq_req_ready(cq_base.req_ready),
+    .cq_rsp_valid(cq_base.rsp_valid),
+    .evt_valid(evt.valid),
+    .evt_ready(evt.ready),
+    .evt_data(evt.data),
+    .evt_qid(evt.qid),
+    .sq_valid(sq_valid_q),
+    .sq_tail(sq_tail_q),
+    .sq_size(sq_size_q),
+    .cq_valid(cq_valid_q),
+    .cq_head(cq_head_q),
+    .cq_size(cq_size_q)
+);

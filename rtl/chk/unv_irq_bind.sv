@@ -1,0 +1,30 @@
+bind unv_irq unv_irq_chk #(
+    .NQ(NQ),
+    .OUT_DEPTH(OutDepth)
+) u_irq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(ctrl.clear),
+    .ev_valid(irqev.valid),
+    .ev_ready(irqev.ready),
+    .ev_cqid(irqev.cqid),
+    .ev_vector(irqev.vector),
+    .ev_ien(irqev.ien),
+    .wr_valid(irq_wr.valid),
+    .wr_ready(irq_wr.ready),
+    .wr_addr(irq_wr.addr),
+    .wr_data(irq_wr.data),
+    .wr_len(irq_wr.len),
+    .wr_beat_done(irq_wr.beat_done),
+    .mx_valid(msix.req_valid),
+    .mx_ready(msix.req_ready),
+    .mx_write(msix.req_write),
+    .mx_rsp_valid(msix.rsp_valid),
+    .mask(mask_q),
+    .out_count(out_count_q),
+    .s1_valid(s1_valid_q),
+    .ep_msix_en(ep_msix_en),
+    .ep_msix_fmask(ep_msix_fmask),
+    .ep_msi_en(ep_msi_en),
+    .ep_intx(ep_intx)
+);

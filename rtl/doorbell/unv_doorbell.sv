@@ -1,0 +1,387 @@
+// Doorbell capture and checks, and the queue context of every queue pair.
+module unv_doorbell
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+          unv_ctrl_if.unit       ctrl,
+          unv_db_if.doorbell     db,
+          unv_qcfg_if.doorbell   qcfg,
+          unv_qstate_if.doorbell qstate,
+          unv_qbase_if.doorbell  sq_base,
+          unv_qbase_if.doorbell  cq_base,
+          unv_event_if.src       evt
+);
+
+  localparam int unsigned QindexWidth = (NQ > 1) ? $clog2(NQ) : 1;
+  localparam int unsigned EventDepth = 4;
+  localparam int unsigned EventPtrWidth = $clog2(EventDepth);
+
+  typedef struct packed {
+    unv_evt_e         kind;
+    logic [QID_W-1:0] qid;
+    logic [31:0]      data;
+  } event_t;
+
+  function automatic logic [QindexWidth-1:0] qindex(input logic [QID_W-1:0] qid);
+    return (int'(qid) < NQ) ? QindexWidth'(qid) : '0;
+  endfunction
+
+  // Lookups by queue ID that read nothing past the last queue
+  function automatic logic queue_bit(input logic [NQ-1:0] bits, input logic [QID_W-1:0] qid);
+    logic result;
+    result = 1'b0;
+    for (int q = 0; q < NQ; q++) begin
+      if (int'(qid) == q) result = bits[q];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [QSZ_W-1:0] queue_word(input logic [NQ-1:0][QSZ_W-1:0] words,
+                                                  input logic [QID_W-1:0] qid);
+    logic [QSZ_W-1:0] result;
+    result = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (int'(qid) == q) result = words[q];
+    end
+    return result;
+  endfunction
+
+  // QUEUE CONTEXT FLOPS
+  logic [NQ-1:0]            sq_valid_q;
+  logic [NQ-1:0][QSZ_W-1:0] sq_tail_q;
+  logic [NQ-1:0][QSZ_W-1:0] sq_size_q;
+  logic [NQ-1:0][QID_W-1:0] sq_cqid_q;
+  logic [NQ-1:0][      1:0] sq_prio_q;
+  logic [NQ-1:0]            cq_valid_q;
+  logic [NQ-1:0][QSZ_W-1:0] cq_head_q;
+  logic [NQ-1:0][QSZ_W-1:0] cq_size_q;
+  logic [NQ-1:0]            cq_ien_q;
+  logic [NQ-1:0][VEC_W-1:0] cq_vector_q;
+
+  assign qstate.sq_valid  = sq_valid_q;
+  assign qstate.sq_tail   = sq_tail_q;
+  assign qstate.sq_size   = sq_size_q;
+  assign qstate.sq_cqid   = sq_cqid_q;
+  assign qstate.sq_prio   = sq_prio_q;
+  assign qstate.cq_valid  = cq_valid_q;
+  assign qstate.cq_head   = cq_head_q;
+  assign qstate.cq_size   = cq_size_q;
+  assign qstate.cq_ien    = cq_ien_q;
+  assign qstate.cq_vector = cq_vector_q;
+
+  // QUEUE CONFIGURATION
+  // An accepted command is applied the next cycle. The base RAM it writes is kept
+  // free of reads in that cycle by dropping the read port ready one cycle ahead.
+  logic                   qcfg_ready_q;
+  logic                   qcfg_fire;
+  logic                   cfg_valid_q;
+  unv_qop_e               cfg_op_q;
+  logic     [  QID_W-1:0] cfg_qid_q;
+  logic     [HADDR_W-1:0] cfg_base_q;
+  logic     [  QSZ_W-1:0] cfg_qsize_q;
+  logic     [  QID_W-1:0] cfg_cqid_q;
+  logic     [        1:0] cfg_prio_q;
+  logic     [  VEC_W-1:0] cfg_vector_q;
+  logic                   cfg_ien_q;
+  logic                   cfg_in_range;
+  logic                   cfg_sq_write;
+  logic                   cfg_cq_write;
+
+  assign qcfg.ready = qcfg_ready_q && !ctrl.clear;
+  assign qcfg_fire  = qcfg.valid && qcfg.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qcfg_ready_q <= 1'b0;
+      cfg_valid_q  <= 1'b0;
+    end else begin
+      qcfg_ready_q <= !ctrl.clear && !qcfg_fire;
+      cfg_valid_q  <= qcfg_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qcfg_fire) begin
+      cfg_op_q     <= qcfg.op;
+      cfg_qid_q    <= qcfg.qid;
+      cfg_base_q   <= qcfg.base;
+      cfg_qsize_q  <= qcfg.qsize;
+      cfg_cqid_q   <= qcfg.cqid;
+      cfg_prio_q   <= qcfg.prio;
+      cfg_vector_q <= qcfg.vector;
+      cfg_ien_q    <= qcfg.ien;
+    end
+  end
+
+  assign cfg_in_range = cfg_valid_q && (int'(cfg_qid_q) < NQ);
+  assign cfg_sq_write = cfg_in_range && (cfg_op_q == QOP_CREATE_SQ);
+  assign cfg_cq_write = cfg_in_range && (cfg_op_q == QOP_CREATE_CQ);
+
+  // BASE ADDRESS RAMS
+  logic               sq_rd_ready_q;
+  logic               cq_rd_ready_q;
+  logic               sq_rd_fire;
+  logic               cq_rd_fire;
+  logic               sq_rd_hit;
+  logic               cq_rd_hit;
+  logic [        1:0] sq_rd_pipe_q;
+  logic [        1:0] cq_rd_pipe_q;
+  logic               sq_rd_zero_q;
+  logic               cq_rd_zero_q;
+  logic [HADDR_W-1:0] sq_ram_rdata;
+  logic [HADDR_W-1:0] cq_ram_rdata;
+  logic [HADDR_W-1:0] sq_rsp_base_q;
+  logic [HADDR_W-1:0] cq_rsp_base_q;
+
+  assign sq_base.req_ready = sq_rd_ready_q && !ctrl.clear;
+  assign cq_base.req_ready = cq_rd_ready_q && !ctrl.clear;
+  assign sq_rd_fire = sq_base.req_valid && sq_base.req_ready;
+  assign cq_rd_fire = cq_base.req_valid && cq_base.req_ready;
+  assign sq_rd_hit = sq_rd_fire && (int'(sq_base.req_qid) < NQ);
+  assign cq_rd_hit = cq_rd_fire && (int'(cq_base.req_qid) < NQ);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_rd_ready_q <= 1'b0;
+      cq_rd_ready_q <= 1'b0;
+      sq_rd_pipe_q  <= '0;
+      cq_rd_pipe_q  <= '0;
+    end else begin
+      sq_rd_ready_q <= !ctrl.clear && !(qcfg_fire && (qcfg.op == QOP_CREATE_SQ));
+      cq_rd_ready_q <= !ctrl.clear && !(qcfg_fire && (qcfg.op == QOP_CREATE_CQ));
+      sq_rd_pipe_q  <= {sq_rd_pipe_q[0], sq_rd_fire};
+      cq_rd_pipe_q  <= {cq_rd_pipe_q[0], cq_rd_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sq_rd_zero_q <= !sq_rd_hit;
+    cq_rd_zero_q <= !cq_rd_hit;
+    if (sq_rd_pipe_q[0]) begin
+      sq_rsp_base_q <= sq_rd_zero_q ? '0 : sq_ram_rdata;
+    end
+    if (cq_rd_pipe_q[0]) begin
+      cq_rsp_base_q <= cq_rd_zero_q ? '0 : cq_ram_rdata;
+    end
+  end
+
+  assign sq_base.rsp_valid = sq_rd_pipe_q[1];
+  assign sq_base.rsp_base  = sq_rsp_base_q;
+  assign cq_base.rsp_valid = cq_rd_pipe_q[1];
+  assign cq_base.rsp_base  = cq_rsp_base_q;
+
+  unv_ram_sp #(
+      .DEPTH(NQ),
+      .WIDTH(HADDR_W)
+  ) u_sq_base_ram (
+      .clk  (clk),
+      .ce   (sq_rd_hit || cfg_sq_write),
+      .we   (cfg_sq_write),
+      .addr (cfg_sq_write ? QindexWidth'(cfg_qid_q) : qindex(sq_base.req_qid)),
+      .wdata(cfg_base_q),
+      .rdata(sq_ram_rdata)
+  );
+
+  unv_ram_sp #(
+      .DEPTH(NQ),
+      .WIDTH(HADDR_W)
+  ) u_cq_base_ram (
+      .clk  (clk),
+      .ce   (cq_rd_hit || cfg_cq_write),
+      .we   (cfg_cq_write),
+      .addr (cfg_cq_write ? QindexWidth'(cfg_qid_q) : qindex(cq_base.req_qid)),
+      .wdata(cfg_base_q),
+      .rdata(cq_ram_rdata)
+  );
+
+  // DOORBELL CAPTURE
+  logic             db_ready_q;
+  logic             db_fire;
+  logic             cap_valid_q;
+  logic [QID_W-1:0] cap_qid_q;
+  logic             cap_is_cq_q;
+  logic [QSZ_W-1:0] cap_value_q;
+
+  assign db.ready = db_ready_q && !ctrl.clear;
+  assign db_fire  = db.valid && db.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q <= db_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (db_fire) begin
+      cap_qid_q   <= db.qid;
+      cap_is_cq_q <= db.is_cq;
+      cap_value_q <= db.value;
+    end
+  end
+
+  // DOORBELL CHECKS
+  logic [QindexWidth-1:0] cap_index;
+  logic                   cap_exists;
+  logic                   cap_queue_valid;
+  logic [      QSZ_W-1:0] cap_size;
+  logic [      QSZ_W-1:0] cap_head;
+  logic [      QSZ_W-1:0] cap_tail;
+  logic                   head_in_range;
+  logic                   cap_bad_queue;
+  logic                   cap_bad_value;
+  logic                   sq_update;
+  logic                   cap_sq_valid;
+  logic                   cap_cq_valid;
+  logic [      QSZ_W-1:0] cap_sq_size;
+  logic [      QSZ_W-1:0] cap_cq_size;
+  logic                   cq_update;
+
+  assign cap_index = qindex(cap_qid_q);
+  assign cap_exists = int'(cap_qid_q) < NQ;
+  assign cap_sq_valid = queue_bit(sq_valid_q, cap_qid_q);
+  assign cap_cq_valid = queue_bit(cq_valid_q, cap_qid_q);
+  assign cap_sq_size = queue_word(sq_size_q, cap_qid_q);
+  assign cap_cq_size = queue_word(cq_size_q, cap_qid_q);
+  assign cap_queue_valid = cap_is_cq_q ? cap_cq_valid : cap_sq_valid;
+  assign cap_size = cap_is_cq_q ? cap_cq_size : cap_sq_size;
+  assign cap_head = queue_word(cq_head_q, cap_qid_q);
+  assign cap_tail = queue_word(qstate.cq_tail, cap_qid_q);
+
+  // The new CQ head must lie in the circular range from the old head to the tail
+  always_comb begin
+    if (cap_tail >= cap_head) begin
+      head_in_range = (cap_value_q >= cap_head) && (cap_value_q <= cap_tail);
+    end else begin
+      head_in_range = (cap_value_q >= cap_head) || (cap_value_q <= cap_tail);
+    end
+  end
+
+  assign cap_bad_queue = !cap_exists || !cap_queue_valid;
+  assign cap_bad_value = (cap_value_q > cap_size) || (cap_is_cq_q && !head_in_range);
+  assign sq_update = cap_valid_q && !cap_bad_queue && !cap_bad_value && !cap_is_cq_q;
+  assign cq_update = cap_valid_q && !cap_bad_queue && !cap_bad_value && cap_is_cq_q;
+
+  // CONTEXT UPDATES
+  // A configuration command and a doorbell on the same queue in one cycle: the
+  // configuration is applied last, so a create always starts from a zero pointer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_valid_q <= '0;
+      cq_valid_q <= '0;
+      sq_tail_q  <= '0;
+      cq_head_q  <= '0;
+    end else if (ctrl.clear) begin
+      sq_valid_q <= '0;
+      cq_valid_q <= '0;
+      sq_tail_q  <= '0;
+      cq_head_q  <= '0;
+    end else begin
+      if (sq_update) begin
+        sq_tail_q[cap_index] <= cap_value_q;
+      end
+      if (cq_update) begin
+        cq_head_q[cap_index] <= cap_value_q;
+      end
+
+      if (cfg_in_range) begin
+        case (cfg_op_q)
+          QOP_CREATE_SQ: begin
+            sq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b1;
+            sq_tail_q[QindexWidth'(cfg_qid_q)]  <= '0;
+          end
+          QOP_CREATE_CQ: begin
+            cq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b1;
+            cq_head_q[QindexWidth'(cfg_qid_q)]  <= '0;
+          end
+          QOP_DELETE_SQ: sq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b0;
+          QOP_DELETE_CQ: cq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b0;
+          QOP_NONE: ;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Static fields need no reset, the valid bits guard them
+  always_ff @(posedge clk) begin
+    if (cfg_sq_write) begin
+      sq_size_q[QindexWidth'(cfg_qid_q)] <= cfg_qsize_q;
+      sq_cqid_q[QindexWidth'(cfg_qid_q)] <= cfg_cqid_q;
+      sq_prio_q[QindexWidth'(cfg_qid_q)] <= cfg_prio_q;
+    end
+    if (cfg_cq_write) begin
+      cq_size_q[QindexWidth'(cfg_qid_q)]   <= cfg_qsize_q;
+      cq_ien_q[QindexWidth'(cfg_qid_q)]    <= cfg_ien_q;
+      cq_vector_q[QindexWidth'(cfg_qid_q)] <= cfg_vector_q;
+    end
+  end
+
+  // EVENT FIFO
+  event_t                     evt_mem        [EventDepth];
+  logic   [EventPtrWidth-1:0] evt_wr_ptr_q;
+  logic   [EventPtrWidth-1:0] evt_rd_ptr_q;
+  logic   [  EventPtrWidth:0] evt_count_q;
+  logic   [  EventPtrWidth:0] evt_count_next;
+  logic                       evt_push;
+  logic                       evt_pop;
+  event_t                     evt_new;
+
+  assign evt_push = cap_valid_q && (cap_bad_queue || cap_bad_value);
+  assign evt_pop  = evt.valid && evt.ready;
+
+  always_comb begin
+    evt_new.qid  = cap_qid_q;
+    evt_new.data = 32'(cap_value_q);
+    if (cap_bad_queue) begin
+      evt_new.kind = EVT_DB_NO_QUEUE;
+    end else if (cap_is_cq_q) begin
+      evt_new.kind = EVT_DB_CQ_HEAD;
+    end else begin
+      evt_new.kind = EVT_DB_SQ_TAIL;
+    end
+  end
+
+  assign evt_count_next = evt_count_q + (EventPtrWidth + 1)'(evt_push) -
+      (EventPtrWidth + 1)'(evt_pop);
+
+  // A doorbell accepted now reaches the FIFO a cycle later, so room is kept for two
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_wr_ptr_q <= '0;
+      evt_rd_ptr_q <= '0;
+      evt_count_q  <= '0;
+      db_ready_q   <= 1'b0;
+    end else if (ctrl.clear) begin
+      evt_wr_ptr_q <= '0;
+      evt_rd_ptr_q <= '0;
+      evt_count_q  <= '0;
+      db_ready_q   <= 1'b0;
+    end else begin
+      if (evt_push) begin
+        evt_wr_ptr_q <= evt_wr_ptr_q + 1'b1;
+      end
+      if (evt_pop) begin
+        evt_rd_ptr_q <= evt_rd_ptr_q + 1'b1;
+      end
+      evt_count_q <= evt_count_next;
+      db_ready_q  <= (int'(evt_count_next) + int'(db_fire)) < EventDepth;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_push) begin
+      evt_mem[evt_wr_ptr_q] <= evt_new;
+    end
+  end
+
+  assign evt.valid = (evt_count_q != '0) && !ctrl.clear;
+  assign evt.kind  = evt_mem[evt_rd_ptr_q].kind;
+  assign evt.qid   = evt_mem[evt_rd_ptr_q].qid;
+  assign evt.data  = evt_mem[evt_rd_ptr_q].data;
+
+endmodule

@@ -1,0 +1,495 @@
+// MSI-X table and PBA, interrupt coalescing, MSI and INTx.
+module unv_irq
+  import unv_pkg::*;
+#(
+    parameter int unsigned NQ = 129
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           unv_ctrl_if.unit                      ctrl,
+           unv_fwcfg_if.unit                     fwcfg,
+           unv_qstate_if.reader                  qstate,
+           unv_msix_if.irq                       msix,
+           unv_irqev_if.irq                      irqev,
+           unv_hwr_if.client                     irq_wr,
+    input  logic                                 ep_msix_en,
+    input  logic                                 ep_msix_fmask,
+    input  logic                                 ep_msi_en,
+    input  logic                [   HADDR_W-1:0] ep_msi_addr,
+    input  logic                [MSI_DATA_W-1:0] ep_msi_data,
+    input  logic                [           2:0] ep_msi_mme,
+    output logic                                 ep_intx
+);
+
+  localparam int unsigned VindexWidth = (NQ > 1) ? $clog2(NQ) : 1;
+  localparam int unsigned Group = 16;
+  localparam int unsigned NumGroups = (NQ + Group - 1) / Group;
+  localparam int unsigned GindexWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned TickCycles = 60000;  // 100 us at 600 MHz
+  localparam int unsigned TickWidth = $clog2(TickCycles);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
+  localparam int unsigned PbaWords = (NQ + 63) / 64;
+  localparam int unsigned MessageBytes = 4;
+
+  // Lookups by vector that read nothing past the last vector
+  function automatic logic vector_bit(input logic [NQ-1:0] bits,
+                                      input logic [VindexWidth-1:0] index);
+    logic result;
+    result = 1'b0;
+    for (int v = 0; v < NQ; v++) begin
+      if (int'(index) == v) result = bits[v];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [7:0] vector_byte(input logic [NQ-1:0][7:0] bytes,
+                                             input logic [VindexWidth-1:0] index);
+    logic [7:0] result;
+    result = '0;
+    for (int v = 0; v < NQ; v++) begin
+      if (int'(index) == v) result = bytes[v];
+    end
+    return result;
+  endfunction
+
+  typedef enum logic [2:0] {
+    MX_IDLE,
+    MX_READ,
+    MX_MERGE,
+    MX_WRITE,
+    MX_RESP
+  } mx_state_e;
+
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [31:0]        data;
+  } message_t;
+
+  // INTERRUPT MODE
+  logic          msix_mode;
+  logic          msi_mode;
+  logic [   2:0] msi_log2;
+  logic [   4:0] msi_fold_mask;
+  logic [NQ-1:0] eff_mask;
+
+  assign msix_mode     = ep_msix_en;
+  assign msi_mode      = !ep_msix_en && ep_msi_en;
+  assign msi_log2      = (ep_msi_mme > 3'd5) ? 3'd5 : ep_msi_mme;
+  assign msi_fold_mask = 5'((6'd1 << msi_log2) - 6'd1);
+
+  // PER-VECTOR STATE
+  logic [NQ-1:0]      mask_q;  // vector control mask bit
+  logic [NQ-1:0]      addr_written_q;  // table words hold host data, else read as zero
+  logic [NQ-1:0]      data_written_q;
+  logic [NQ-1:0]      pending_q;
+  logic [NQ-1:0]      armed_q;  // CQEs held back by aggregation
+  logic [NQ-1:0][7:0] agg_count_q;
+  logic [NQ-1:0][7:0] agg_ticks_q;
+  logic [NQ-1:0]      expire;
+  logic [NQ-1:0]      candidate;
+
+  always_comb begin
+    for (int v = 0; v < NQ; v++) begin
+      if (msix_mode) begin
+        eff_mask[v] = mask_q[v] || ep_msix_fmask;
+      end else if (msi_mode) begin
+        eff_mask[v] = msix.intm[5'(v)&msi_fold_mask];
+      end else begin
+        eff_mask[v] = 1'b1;
+      end
+      expire[v]    = armed_q[v] && (agg_ticks_q[v] >= fwcfg.coal_time);
+      candidate[v] = pending_q[v] && !eff_mask[v];
+    end
+  end
+
+  // AGGREGATION TIMER
+  logic [TickWidth-1:0] tick_count_q;
+  logic                 tick;
+
+  assign tick = (int'(tick_count_q) == TickCycles - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+    end else begin
+      tick_count_q <= tick ? '0 : tick_count_q + 1'b1;
+    end
+  end
+
+  // EVENT INTAKE
+  logic                   irqev_ready_q;
+  logic                   ev_fire;
+  logic [VindexWidth-1:0] ev_vec;
+  logic                   ev_use;
+  logic                   ev_coal_off;
+  logic [            7:0] ev_count;
+  logic                   ev_masked;
+  logic                   ev_now;
+  logic                   ev_send;
+  logic                   ev_pend;
+
+  assign irqev.ready = irqev_ready_q && !ctrl.clear;
+  assign ev_fire = irqev.valid && irqev.ready;
+  assign ev_vec = VindexWidth'(irqev.vector);
+  assign ev_use = ev_fire && irqev.ien && (msix_mode || msi_mode) && (int'(irqev.vector) < NQ);
+  assign ev_coal_off = vector_bit(fwcfg.coal_dis, ev_vec);
+  assign ev_count = vector_byte(agg_count_q, ev_vec);
+  assign ev_masked = vector_bit(eff_mask, ev_vec);
+  assign ev_now = (irqev.cqid == '0) || ev_coal_off || (ev_count >= fwcfg.coal_thr);
+  assign ev_send = ev_use && ev_now && !ev_masked;
+  assign ev_pend = ev_use && ev_now && ev_masked;
+
+  // PENDING SCAN, LEVEL ONE
+  logic [  NumGroups-1:0]      group_any_q;
+  logic [  NumGroups-1:0][3:0] group_first_q;
+  logic [GindexWidth-1:0]      last_group_q;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_any_q[g]   <= 1'b0;
+      group_first_q[g] <= '0;
+      for (int i = Group - 1; i >= 0; i--) begin
+        if (g * Group + i < NQ) begin
+          if (candidate[g*Group+i]) begin
+            group_any_q[g]   <= 1'b1;
+            group_first_q[g] <= 4'(i);
+          end
+        end
+      end
+    end
+  end
+
+  // PENDING SCAN, LEVEL TWO
+  // Groups are taken round robin from the one after the last group served
+  logic                   scan_found;
+  logic [GindexWidth-1:0] scan_group;
+  logic [            3:0] scan_first;
+  logic [VindexWidth-1:0] scan_vec;
+
+  always_comb begin
+    scan_found = 1'b0;
+    scan_group = '0;
+    scan_first = '0;
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (group_any_q[g]) begin
+        scan_found = 1'b1;
+        scan_group = GindexWidth'(g);
+        scan_first = group_first_q[g];
+      end
+    end
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (group_any_q[g] && (g > int'(last_group_q))) begin
+        scan_group = GindexWidth'(g);
+        scan_first = group_first_q[g];
+      end
+    end
+    scan_vec = VindexWidth'(int'(scan_group) * Group + int'(scan_first));
+  end
+
+  // SEND STAGE ZERO: table read
+  logic [  OutPtrWidth:0] out_count_q;
+  logic                   s1_valid_q;
+  logic [VindexWidth-1:0] s1_vec_q;
+  logic                   s1_msi_q;
+  logic                   scan_send;
+  logic                   scan_still;  // the stale level-one pick is still a candidate
+  logic                   scan_room;
+  logic                   send_valid;
+  logic [VindexWidth-1:0] send_vec;
+
+  assign scan_still = vector_bit(candidate, scan_vec);
+  assign scan_room  = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
+  assign scan_send  = scan_found && scan_still && scan_room && !ev_send && !ctrl.clear;
+  assign send_valid = ev_send || scan_send;
+  assign send_vec   = ev_send ? ev_vec : scan_vec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q   <= 1'b0;
+      last_group_q <= '0;
+    end else begin
+      s1_valid_q <= send_valid && !ctrl.clear;
+      if (scan_send && !ev_send) begin
+        last_group_q <= scan_group;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_valid) begin
+      s1_vec_q <= send_vec;
+      s1_msi_q <= !msix_mode;
+    end
+  end
+
+  // TABLE RAMS
+  mx_state_e                   mx_state_q;
+  logic                        mx_write_q;
+  logic      [           11:3] mx_offset_q;
+  logic      [BAR0_DATA_W-1:0] mx_wdata_q;
+  logic      [BAR0_STRB_W-1:0] mx_wstrb_q;
+  logic      [BAR0_DATA_W-1:0] mx_word_q;
+  logic      [VindexWidth-1:0] mx_vec;
+  logic                        mx_upper;
+  logic                        mx_ram_read;
+  logic                        mx_ram_write;
+  logic                        addr_ce;
+  logic                        data_ce;
+  logic      [VindexWidth-1:0] ram_addr;
+  logic      [    HADDR_W-1:0] addr_rdata;
+  logic      [           31:0] data_rdata;
+
+  assign mx_vec       = VindexWidth'(mx_offset_q[11:4]);
+  assign mx_upper     = mx_offset_q[3];
+  assign mx_ram_read  = (mx_state_q == MX_READ) && !send_valid;
+  assign mx_ram_write = (mx_state_q == MX_WRITE) && !send_valid;
+  assign addr_ce      = send_valid || mx_ram_read || (mx_ram_write && !mx_upper);
+  assign data_ce      = send_valid || mx_ram_read || (mx_ram_write && mx_upper);
+  assign ram_addr     = send_valid ? send_vec : mx_vec;
+
+  unv_ram_sp #(
+      .DEPTH(NQ),
+      .WIDTH(HADDR_W)
+  ) u_addr_ram (
+      .clk  (clk),
+      .ce   (addr_ce),
+      .we   (mx_ram_write && !send_valid),
+      .addr (ram_addr),
+      .wdata(mx_word_q),
+      .rdata(addr_rdata)
+  );
+
+  unv_ram_sp #(
+      .DEPTH(NQ),
+      .WIDTH(32)
+  ) u_data_ram (
+      .clk  (clk),
+      .ce   (data_ce),
+      .we   (mx_ram_write && !send_valid),
+      .addr (ram_addr),
+      .wdata(mx_word_q[31:0]),
+      .rdata(data_rdata)
+  );
+
+  // SEND STAGE ONE: message build
+  message_t s1_message;
+  logic [4:0] s1_fold;
+
+  always_comb begin
+    s1_fold = 5'(s1_vec_q) & msi_fold_mask;
+    if (s1_msi_q) begin
+      s1_message.addr = ep_msi_addr;
+      s1_message.data = {16'd0, ep_msi_data[15:5], (ep_msi_data[4:0] & ~msi_fold_mask) | s1_fold};
+    end else begin
+      s1_message.addr = vector_bit(addr_written_q, s1_vec_q) ? addr_rdata : '0;
+      s1_message.data = vector_bit(data_written_q, s1_vec_q) ? data_rdata : '0;
+    end
+  end
+
+  // OUTPUT QUEUE
+  message_t                   out_mem        [OutDepth];
+  logic     [OutPtrWidth-1:0] out_wr_ptr_q;
+  logic     [OutPtrWidth-1:0] out_rd_ptr_q;
+  logic     [  OutPtrWidth:0] out_count_next;
+  logic                       out_pop;
+
+  assign out_pop = irq_wr.valid && irq_wr.ready;
+  assign out_count_next = out_count_q + (OutPtrWidth + 1)'(s1_valid_q) -
+      (OutPtrWidth + 1)'(out_pop);
+
+  // An event accepted now may need a slot two cycles later, behind the one in stage one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr_ptr_q  <= '0;
+      out_rd_ptr_q  <= '0;
+      out_count_q   <= '0;
+      irqev_ready_q <= 1'b0;
+    end else if (ctrl.clear) begin
+      out_wr_ptr_q  <= '0;
+      out_rd_ptr_q  <= '0;
+      out_count_q   <= '0;
+      irqev_ready_q <= 1'b0;
+    end else begin
+      if (s1_valid_q) begin
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+      end
+      out_count_q   <= out_count_next;
+      irqev_ready_q <= (int'(out_count_next) + int'(send_valid) + 1) <= OutDepth;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      out_mem[out_wr_ptr_q] <= s1_message;
+    end
+  end
+
+  assign irq_wr.valid = (out_count_q != '0) && !ctrl.clear;
+  assign irq_wr.addr  = out_mem[out_rd_ptr_q].addr;
+  assign irq_wr.data  = 128'(out_mem[out_rd_ptr_q].data);
+  assign irq_wr.len   = 5'(MessageBytes);
+
+  // PER-VECTOR UPDATES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q   <= '0;
+      armed_q     <= '0;
+      agg_count_q <= '0;
+      agg_ticks_q <= '0;
+    end else if (ctrl.clear) begin
+      pending_q   <= '0;
+      armed_q     <= '0;
+      agg_count_q <= '0;
+      agg_ticks_q <= '0;
+    end else begin
+      for (int v = 0; v < NQ; v++) begin
+        if (ev_use && int'(ev_vec) == v) begin
+          if (ev_now) begin
+            armed_q[v]     <= 1'b0;
+            agg_count_q[v] <= '0;
+            agg_ticks_q[v] <= '0;
+          end else begin
+            armed_q[v]     <= 1'b1;
+            agg_count_q[v] <= agg_count_q[v] + 1'b1;
+            if (!armed_q[v]) begin
+              agg_ticks_q[v] <= '0;
+            end
+          end
+        end else if (expire[v]) begin
+          armed_q[v]     <= 1'b0;
+          agg_count_q[v] <= '0;
+          agg_ticks_q[v] <= '0;
+        end else if (tick && armed_q[v] && agg_ticks_q[v] != 8'hFF) begin
+          agg_ticks_q[v] <= agg_ticks_q[v] + 1'b1;
+        end
+
+        // A message sent covers a pending request raised in the same cycle
+        if (send_valid && int'(send_vec) == v) begin
+          pending_q[v] <= 1'b0;
+        end else if ((ev_pend && int'(ev_vec) == v) || expire[v]) begin
+          pending_q[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // TABLE ACCESS FROM BAR0
+  // A table write takes its RAM cycles only when no interrupt reads the table,
+  // so an interrupt raised in the cycle of a table write uses the old entry.
+  logic [BAR0_DATA_W-1:0] mx_old;
+  logic [BAR0_DATA_W-1:0] mx_bytes;
+  logic [BAR0_DATA_W-1:0] mx_pba_word;
+  logic [BAR0_DATA_W-1:0] mx_rsp_q;
+  logic                   req_fire;
+
+  assign msix.req_ready = (mx_state_q == MX_IDLE) && !ctrl.clear;
+  assign req_fire       = msix.req_valid && msix.req_ready;
+  assign msix.rsp_valid = (mx_state_q == MX_RESP);
+  assign msix.rsp_rdata = mx_rsp_q;
+
+  always_comb begin
+    for (int b = 0; b < BAR0_STRB_W; b++) begin
+      mx_bytes[b*8+:8] = {8{mx_wstrb_q[b]}};
+    end
+    if (mx_upper) begin
+      mx_old[63:33] = '0;
+      mx_old[32] = vector_bit(mask_q, mx_vec);
+      mx_old[31:0] = vector_bit(data_written_q, mx_vec) ? data_rdata : '0;
+    end else begin
+      mx_old = vector_bit(addr_written_q, mx_vec) ? addr_rdata : '0;
+    end
+    mx_pba_word = '0;
+    for (int i = 0; i < 64; i++) begin
+      for (int w = 0; w < PbaWords; w++) begin
+        if (int'(msix.req_offset[11:3]) == w && w * 64 + i < NQ) begin
+          mx_pba_word[i] = pending_q[w*64+i];
+        end
+      end
+    end
+  end
+
+  // An access taken before a clear still finishes, so the BAR0 read gets its answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mx_state_q <= MX_IDLE;
+    end else begin
+      unique case (mx_state_q)
+        MX_IDLE: begin
+          if (req_fire) begin
+            if (msix.req_pba || int'(msix.req_offset[11:4]) >= NQ) begin
+              mx_state_q <= msix.req_write ? MX_IDLE : MX_RESP;
+            end else begin
+              mx_state_q <= MX_READ;
+            end
+          end
+        end
+        MX_READ:  if (mx_ram_read) mx_state_q <= MX_MERGE;
+        MX_MERGE: mx_state_q <= mx_write_q ? MX_WRITE : MX_RESP;
+        MX_WRITE: if (mx_ram_write) mx_state_q <= MX_IDLE;
+        MX_RESP:  mx_state_q <= MX_IDLE;
+        default:  mx_state_q <= MX_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire) begin
+      mx_write_q  <= msix.req_write;
+      mx_offset_q <= msix.req_offset[11:3];
+      mx_wdata_q  <= msix.req_wdata;
+      mx_wstrb_q  <= msix.req_wstrb;
+    end
+    if (mx_state_q == MX_MERGE) begin
+      mx_word_q <= (mx_old & ~mx_bytes) | (mx_wdata_q & mx_bytes);
+      mx_rsp_q  <= mx_old;
+    end else if (req_fire) begin
+      mx_rsp_q <= msix.req_pba ? mx_pba_word : '0;
+    end
+  end
+
+  // Vector control and written bits; the table itself survives a controller reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_q         <= '1;
+      addr_written_q <= '0;
+      data_written_q <= '0;
+    end else if (ctrl.clear && ctrl.clear_func) begin
+      mask_q         <= '1;
+      addr_written_q <= '0;
+      data_written_q <= '0;
+    end else if (mx_ram_write) begin
+      if (mx_upper) begin
+        data_written_q[mx_vec] <= 1'b1;
+        if (mx_wstrb_q[4]) begin
+          mask_q[mx_vec] <= mx_word_q[32];
+        end
+      end else begin
+        addr_written_q[mx_vec] <= 1'b1;
+      end
+    end
+  end
+
+  // INTX
+  logic [NQ-1:0] posted_q;
+  logic          intx_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      posted_q <= '0;
+      intx_q   <= 1'b0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        posted_q[q] <= qstate.cq_valid[q] && qstate.cq_ien[q] &&
+            (qstate.cq_tail[q] != qstate.cq_head[q]);
+      end
+      intx_q <= (posted_q != '0) && !msix.intm[0] && !ep_msix_en && !ep_msi_en && !ctrl.clear;
+    end
+  end
+
+  assign ep_intx = intx_q;
+
+endmodule
