@@ -198,7 +198,7 @@ to it are dropped. Every response is OKAY.
    * - 00h
      - CAP
      - see fields
-     - MQES FFFFh, CQR 1, AMS bit 0 = ``WRR_EN``, TO as below, DSTRD, NSSRS 1, CSS bit 0
+     - MQES FFFFh, CQR 1, AMS bit 0 = ``WRR_EN``, TO 2 (1 s), DSTRD, NSSRS 1, CSS bit 0
        (NVM command set), MPSMIN 0, MPSMAX 0, every other field 0
    * - 08h
      - VS
@@ -238,8 +238,14 @@ to it are dropped. Every response is OKAY.
      - admin CQ base, 4 KiB aligned
 
 The doorbell of SQ y's tail is at 1000h + (2y) * (4 << DSTRD) and that of CQ y's head at
-1000h + (2y + 1) * (4 << DSTRD), for y from 0 to NUM_IOQ. A doorbell reads as zero. A 64-bit
-write that covers two doorbells (DSTRD 0) writes both, the lower address first.
+1000h + (2y + 1) * (4 << DSTRD). Doorbells are decoded for y from 0 to 255, and one above
+NUM_IOQ raises ``EVT_DB_NO_QUEUE``. A doorbell reads as zero, and a write to it is taken only
+when both of its low byte strobes are set. A 64-bit write that covers two doorbells (DSTRD 0)
+writes both, the lower address first.
+
+BAR0 accepts transfers in every cycle, during a clear too. Doorbells written during a clear
+are dropped without an event. MSI-X table and PBA accesses made during a clear are answered
+after it. PBA writes are dropped.
 
 The MSI-X table is at 10000h, 16 bytes an entry for NQ entries (message address low and
 high, message data, vector control with the mask in bit 0, reset value 1). The PBA is at
@@ -254,7 +260,9 @@ Enabling
 When CC.EN is written from 0 to 1, the controller checks CC and AQA. CC.MPS must be 0,
 CC.CSS must select the NVM command set, CC.AMS must be round robin or, where ``WRR_EN`` is
 set, weighted round robin with urgent, and both AQA sizes must be at least 1 (two
-entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0. Otherwise it
+entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0 until CC.EN is
+written 0, which runs the drain and clears CFS. CSTS.CFS set by a fetch error or by firmware
+stays set until the end of the next reset. Otherwise it
 loads the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware
 does not take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are
 64 and 16 bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
@@ -295,12 +303,16 @@ Clearing (``NUM_CTX + 64`` cycles) starts after it, then the reset generation ad
 CSTS.RDY falls (CC.EN) or ``ep_flr_done`` pulses (function-level reset). No new command is
 started before that. Firmware handles quoted from before the reset are rejected.
 
+``ep_flr_req`` is taken on its rising edge. A function-level reset or NSSR that arrives during
+another reset's drain joins it, and one that arrives during its clear restarts the clear.
+CC.SHN written while CC.EN is 0 gives SHST 10b at once.
+
 The drain bound, in cycles from the CC.EN write to CSTS.RDY falling, is
 ``16 + R + W + P + A + NUM_CTX + 64``, where ``R`` is the longest time the host takes to
 return the last beat of a read, ``W`` the longest time from a write's last beat to its
 response, ``P`` the longest time the FTL takes to accept the remaining beats of one packet
 (at most 128 beats), and ``A`` the time the FTL takes to acknowledge the abort. CAP.TO must
-cover it. The bound with these terms unlimited is not finite, so a host or FTL that never
+cover it (the controller's own share is 8 cycles plus the clear). The bound with these terms unlimited is not finite, so a host or FTL that never
 answers holds the controller in reset.
 
 Shutdown
@@ -439,7 +451,9 @@ Host memory master
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
-(reads) or the max payload size (writes). These limits are lengths, not aligned windows. Writes are issued in the order the events happen: a command's data
+(reads) or the max payload size (writes). These limits are lengths, not aligned windows,
+and a read's length runs from its first byte to the end of its last beat. The CQE address
+leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
 writes, then its CQE, then the interrupt. Nothing waits for a write response. A write
 error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
@@ -457,7 +471,9 @@ already fetched for them would overfill it.
 With MSI-X enabled, each CQ with interrupts enabled fires its vector. The admin CQ and
 vectors whose coalescing is disabled fire on every CQE. Other vectors fire when the
 aggregation threshold (``FW_FEAT_COAL`` bits 7:0, 0's based) is reached or the aggregation
-time (bits 15:8, 100 us units) has passed since the vector's first uncounted CQE. A masked
+time (bits 15:8, 100 us units) has passed since the vector's first uncounted CQE. One 100 us
+tick (60,000 cycles) serves every vector, so a vector fires between (TIME - 1) and TIME ticks
+after its first uncounted CQE, and TIME 0 fires the cycle after the CQE is counted. A masked
 vector, or every vector under the function mask, sets its pending bit instead, and fires
 when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
 MSI-X off and MSI on, MSI is used (vector folded to the enabled vectors, masked by INTMS).
@@ -499,6 +515,10 @@ of one tag go in LBA order.
    * - 65
      - abandon: the controller gives the command up. It comes with ``tlast``. The FTL takes
        nothing more of that tag and completes it.
+
+TUSER[63:0] is zero on beats that are not a block's last beat. The tuple's fields are
+big-endian in host memory, so TUSER[63:0] is the 8 PI bytes of the host layout in reverse
+byte order. On the read stream, block boundaries are taken from the block end bit.
 
 ``tdata`` carries bytes in little-endian lane order (byte 0 in bits 7:0). A write's FTL
 command precedes its first data packet, and a read's FTL completion follows its last data
@@ -689,8 +709,9 @@ Where requests meet
      - After the delete command is accepted, doorbells of that queue raise
        ``EVT_DB_NO_QUEUE``.
    * - MSI-X table write and an interrupt on that vector
-     - An interrupt raised in the cycle the write lands uses the old entry. Order is
-       otherwise free.
+     - A table write lands at least three cycles after BAR0 accepts it. An interrupt event
+       taken before the write lands uses the old entry (address, data and mask), and later
+       ones use the new entry.
    * - firmware completion and a reset
      - A completion posted before the drain finishes is dropped with its context. One
        posted after it carries an old generation and is rejected.
