@@ -120,7 +120,9 @@ module unv_dma_rd
 
   assign contiguous = acc_valid && (cur_haddr[HADDR_W-1:12] == acc_addr[HADDR_W-1:12]) &&
       (13'(cur_haddr[11:0]) == acc_end) && (acc_count != 3'(JoinMax));
-  assign room = mrrs_bytes - XLEN_W'(acc_bytes);
+  // A read is as long on the bus as from its first byte to the end of its last beat, so the
+  // budget counts the start's offset in its beat as well.
+  assign room = mrrs_bytes - XLEN_W'(acc_bytes) - XLEN_W'(acc_addr[4:0]);
 
   // Every cut falls on a buffer word, so pieces never share a word
   always_comb begin
@@ -135,6 +137,9 @@ module unv_dma_rd
       join_len = to_page_end;
     end
     new_len = mrrs_bytes - XLEN_W'(cur_boff[4:0]);
+    if (cur_haddr[4:0] > cur_boff[4:0]) begin
+      new_len = new_len - XLEN_W'(13'd32);
+    end
     if (to_page_end < new_len) begin
       new_len = to_page_end;
     end
@@ -143,7 +148,8 @@ module unv_dma_rd
     end
   end
 
-  assign can_join = contiguous && (join_len != '0) && (mrrs_bytes > XLEN_W'(acc_bytes));
+  assign can_join = contiguous && (join_len != '0) &&
+      (mrrs_bytes > XLEN_W'(acc_bytes) + XLEN_W'(acc_addr[4:0]));
   assign piece_len = can_join ? join_len : new_len;
 
   assign piece_final = (piece_len == cur_left);
