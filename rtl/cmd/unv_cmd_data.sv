@@ -108,6 +108,7 @@ module unv_cmd_data
   logic [NUM_CTX-1:0] ended_q;  // the FTL needs no abandon beat for it
   logic [NUM_CTX-1:0] rd_all_q;  // the read's final block was reported
   logic [NUM_CTX-1:0] rd_seen_q;  // the unit count of the read has been written
+  logic [NUM_CTX-1:0] in_pi_q;  // a unit or abandon beat of the context is inside unv_pi
   logic [NUM_CTX-1:0] failed_set;
   logic [NUM_CTX-1:0] ended_set;
   logic [NUM_CTX-1:0] rd_all_set;
@@ -120,11 +121,17 @@ module unv_cmd_data
       ended_q   <= '0;
       rd_all_q  <= '0;
       rd_seen_q <= '0;
+      in_pi_q   <= '0;
     end else begin
-      failed_q  <= (failed_q & ~flag_clear) | failed_set;
-      ended_q   <= (ended_q & ~flag_clear) | ended_set;
-      rd_all_q  <= (rd_all_q & ~flag_clear) | rd_all_set;
+      failed_q <= (failed_q & ~flag_clear) | failed_set;
+      ended_q <= (ended_q & ~flag_clear) | ended_set;
+      rd_all_q <= (rd_all_q & ~flag_clear) | rd_all_set;
       rd_seen_q <= (rd_seen_q & ~flag_clear) | rd_seen_set;
+      in_pi_q <= (in_pi_q & ~ctx_bit(
+          egr_done_valid, egr_done_ctx
+      )) | ctx_bit(
+          head_send || head_abandon, head_ctx
+      );
     end
   end
 
@@ -344,15 +351,21 @@ module unv_cmd_data
   logic head_abandon;
   logic head_discard;
   logic head_send;
+  logic head_busy;
   logic egr_free;
 
   assign egr_free = !egr_valid || egr_ready;
   assign head_ctx = ch_ctx[order_head];
   assign head_ready = !order_empty && ch_landed[order_head] && !clear;
   assign head_failed = failed_q[CtxAddrW'(head_ctx)] || ch_err[order_head];
-  assign head_abandon = head_ready && head_failed && !ended_q[CtxAddrW'(head_ctx)] && egr_free;
-  assign head_discard = head_ready && head_failed && (ended_q[CtxAddrW'(head_ctx)] || egr_free);
-  assign head_send = head_ready && !head_failed && egr_free;
+  // One unit of a context at a time inside unv_pi: if unv_pi abandons it, no later unit of
+  // that context has been handed over yet, and the FTL never sees data after an abandon.
+  assign head_busy = in_pi_q[CtxAddrW'(head_ctx)];
+  assign head_abandon = head_ready && head_failed && !ended_q[CtxAddrW'(head_ctx)] && egr_free
+      && !head_busy;
+  assign head_discard = head_ready && head_failed
+      && (ended_q[CtxAddrW'(head_ctx)] || (egr_free && !head_busy));
+  assign head_send = head_ready && !head_failed && egr_free && !head_busy;
   assign order_pop = head_discard || head_send;
 
   always_ff @(posedge clk) begin

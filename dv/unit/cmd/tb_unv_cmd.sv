@@ -1017,6 +1017,12 @@ module tb_unv_cmd #(
     if (egr.abandon) begin
       if (c.inj != INJ_XDONE) fail($sformatf("abandon for command %0d without a host error", c.id));
       wr_ended[tag] = 1'b1;
+      // The abandon beat leaves like a packet and gets its own done
+      d.due = cycle + 2 + int'($urandom % 30);
+      d.ctx = egr.ctx;
+      d.chunk = egr.chunk;
+      d.status = STATUS_OK;
+      egr_done_q.push_back(d);
     end else begin
       int unit;
       int first;
