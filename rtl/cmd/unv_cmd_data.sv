@@ -121,17 +121,11 @@ module unv_cmd_data
       ended_q   <= '0;
       rd_all_q  <= '0;
       rd_seen_q <= '0;
-      in_pi_q   <= '0;
     end else begin
-      failed_q <= (failed_q & ~flag_clear) | failed_set;
-      ended_q <= (ended_q & ~flag_clear) | ended_set;
-      rd_all_q <= (rd_all_q & ~flag_clear) | rd_all_set;
+      failed_q  <= (failed_q & ~flag_clear) | failed_set;
+      ended_q   <= (ended_q & ~flag_clear) | ended_set;
+      rd_all_q  <= (rd_all_q & ~flag_clear) | rd_all_set;
       rd_seen_q <= (rd_seen_q & ~flag_clear) | rd_seen_set;
-      in_pi_q <= (in_pi_q & ~ctx_bit(
-          egr_done_valid, egr_done_ctx
-      )) | ctx_bit(
-          head_send || head_abandon, head_ctx
-      );
     end
   end
 
@@ -366,6 +360,15 @@ module unv_cmd_data
   assign head_discard = head_ready && head_failed
       && (ended_q[CtxAddrW'(head_ctx)] || (egr_free && !head_busy));
   assign head_send = head_ready && !head_failed && egr_free && !head_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_pi_q <= '0;
+    end else begin
+      in_pi_q <= (in_pi_q & ~ctx_bit(egr_done_valid, egr_done_ctx)) |
+          ctx_bit(head_send || head_abandon, head_ctx);
+    end
+  end
   assign order_pop = head_discard || head_send;
 
   always_ff @(posedge clk) begin
