@@ -1,0 +1,22 @@
+`verilator_config
+
+// Every waiver names the rule, the file and the reason.
+
+// The SQE field functions take the whole entry and return one field of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/unv_pkg.sv" -match "Bits of function variable are not used: 'sqe'*"
+
+// unv_cmd: NQ is part of the fixed parameter list, and the queue ID width comes from the package
+lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'NQ'*"
+// unv_cmd: SGL descriptors are not decoded yet, so every PSDT other than 00b is refused
+lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'SGL_EN'*"
+// unv_cmd_decode: the issue stage keeps the whole decode record, whose check fields are spent
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'issue'*"
+
+// Package constants serve every unit and the testbenches, so each build leaves some unused
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/unv_pkg.sv"
+
+// unv_fw: every firmware register is a dword, so byte lanes come from the write strobes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw.sv" -match "*'s_fw_awaddr'[1:0]*"
+
+// unv_qbase_if: queue bases are 4 KiB aligned (firmware refuses others), so their low bits are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_qbase_if.sv" -match "*'rsp_base'[11:0]*"
