@@ -1,0 +1,289 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+BUILD_TIMEOUT = 3600
+PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
+FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
+
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
+]
+
+
+class Test:
+    def __init__(self, suite, name, top, plusargs, files, random_start=None):
+        self.suite = suite
+        self.name = name
+        self.top = top
+        self.plusargs = plusargs
+        self.files = files
+        self.random_start = random_start
+
+    @property
+    def ident(self):
+        return f"{self.suite}/{self.name}"
+
+
+def read_list(path):
+    entries = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            entries.append(line)
+    return entries
+
+
+def discover(root, problems):
+    tests = []
+    folders = sorted(p for p in (root / "dv" / "unit").glob("*") if p.is_dir())
+    top_level = root / "dv" / "tests"
+    if (top_level / "testlist.txt").exists() or (top_level / "tests.txt").exists():
+        folders.append(top_level)
+
+    for folder in folders:
+        suite = folder.name
+        files = folder / "files.f"
+        listing = folder / "testlist.txt"
+        if not listing.exists():
+            listing = folder / "tests.txt"
+        if not files.exists() or not listing.exists():
+            problems.append(f"{folder.relative_to(root)}: files.f or tests.txt is missing")
+            continue
+        entries = read_list(listing)
+        if not entries:
+            problems.append(f"{listing.relative_to(root)}: lists no test")
+        for entry in entries:
+            words = entry.split()
+            plusargs = [word for word in words[2:] if word.startswith("+")]
+            starts = [word.partition("=")[2] for word in words[2:]
+                      if word.startswith("random_start=")]
+            if len(words) < 2 or len(plusargs) + len(starts) != len(words) - 2 or len(starts) > 1:
+                problems.append(f"{listing.relative_to(root)}: cannot read '{entry}'")
+                continue
+            tests.append(Test(suite, words[0], words[1], plusargs,
+                              str(files.relative_to(root)), starts[0] if starts else None))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            ident, _, reason = line.partition(" ")
+            known[ident] = reason.strip()
+    return known
+
+
+def has_plusarg(plusargs, name):
+    return any(arg.startswith(f"+{name}=") for arg in plusargs)
+
+
+class Runner:
+    def __init__(self, args, root):
+        self.args = args
+        self.root = root
+        self.build = Path(args.build).resolve() / "tests"
+        self.locks = {}
+        self.built = {}
+        self.guard = threading.Lock()
+
+    def run(self, command, log, cwd, timeout=None):
+        timeout = timeout or self.args.timeout
+        start = time.monotonic()
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True,
+                                    timeout=timeout, errors="replace")
+            output, code = result.stdout, result.returncode
+        except subprocess.TimeoutExpired as expired:
+            output = (expired.stdout or b"")
+            if isinstance(output, bytes):
+                output = output.decode(errors="replace")
+            output += f"\nwall-clock time-out after {timeout} s\n"
+            code = None
+        with open(log, "a") as handle:
+            handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+            handle.write(output)
+        return code, output, time.monotonic() - start
+
+    # Verilator builds once per suite and top, then runs each test
+    def verilator_binary(self, test):
+        key = (test.suite, test.top)
+        with self.guard:
+            lock = self.locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.built:
+                out = self.build / "verilator" / test.suite / test.top
+                out.mkdir(parents=True, exist_ok=True)
+                log = out / "build.log"
+                log.write_text("")
+                compile_jobs = str(max(1, min(4, self.args.jobs // 4)))
+                command = VERILATOR_BUILD + ["-f", test.files, "--top-module", test.top,
+                                             "-Mdir", str(out / "obj"), "-j", compile_jobs]
+                code, output, _ = self.run(command, log, self.root, BUILD_TIMEOUT)
+                binary = out / "obj" / f"V{test.top}"
+                self.built[key] = binary if code == 0 and binary.exists() else None
+            return self.built[key]
+
+    def command(self, sim, test, seed):
+        plusargs = list(test.plusargs)
+        if not has_plusarg(plusargs, "seed"):
+            plusargs.append(f"+seed={seed}")
+        if not has_plusarg(plusargs, "max_cycles"):
+            plusargs.append(f"+max_cycles={self.args.max_cycles}")
+        if sim == "verilator":
+            return None, plusargs
+        template = self.args.sim[sim]
+        if test.random_start:
+            if not self.args.random_start:
+                raise RuntimeError("random_start asked for, but no --random-start given")
+            template += " " + self.args.random_start.format(module=test.random_start, seed=seed)
+        words = []
+        for word in shlex.split(template):
+            if word == "{plusargs}":
+                words.extend(plusargs)
+            else:
+                words.append(word.format(files=test.files, top=test.top, seed=seed,
+                                         cache=self.build / sim / "cache"))
+        return words, plusargs
+
+    def execute(self, sim, test):
+        out = self.build / sim / test.suite / test.name
+        out.mkdir(parents=True, exist_ok=True)
+        log = out / "run.log"
+        log.write_text("")
+        seed = self.args.seed
+        command, plusargs = self.command(sim, test, seed)
+        if command is None:
+            binary = self.verilator_binary(test)
+            if binary is None:
+                build_log = self.build / "verilator" / test.suite / test.top / "build.log"
+                return False, f"build failed, see {build_log}", log, 0.0
+            command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+            command += plusargs
+        code, output, elapsed = self.run(command, log, self.root)
+        if code is None:
+            reason = "wall-clock time-out"
+        elif code != 0:
+            reason = f"exit code {code}"
+        elif FAIL_LINE.search(output):
+            reason = "printed TEST FAILED"
+        elif not PASS_LINE.search(output):
+            reason = "no TEST PASSED line"
+        else:
+            return True, "", log, elapsed
+        return False, reason, log, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the unit and top-level tests.")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--sim", action="append", default=[], metavar="NAME=COMMAND",
+                        help="a simulator that compiles and runs in one command, with "
+                             "{files}, {top}, {seed}, {plusargs} and optionally {cache} in it")
+    parser.add_argument("--random-start", default="", metavar="OPTIONS",
+                        help="simulator options for a random two-state start of {module}")
+    parser.add_argument("--no-verilator", action="store_true")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--max-cycles", type=int, default=2_000_000)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a run")
+    parser.add_argument("--known", default="dv/tests/known_failures.txt")
+    parser.add_argument("--filter", default="", help="regular expression on suite/name")
+    args = parser.parse_args()
+
+    simulators = {}
+    for entry in args.sim:
+        name, _, command = entry.partition("=")
+        if not command:
+            parser.error(f"--sim {entry}: expected NAME=COMMAND")
+        simulators[name] = command
+    args.sim = simulators
+    order = list(simulators) + ([] if args.no_verilator else ["verilator"])
+    if not order:
+        parser.error("no simulator given")
+
+    root = Path(__file__).resolve().parent.parent
+    top_level = root / "dv" / "tests"
+    if not (top_level / "testlist.txt").exists() and not (top_level / "tests.txt").exists():
+        print("dv/tests has no test list, so no top-level test was run")
+    problems = []
+    tests = [test for test in discover(root, problems)
+             if re.search(args.filter, test.ident)]
+    known = read_known(root / args.known)
+    runner = Runner(args, root)
+
+    results = []
+
+    def report(future, sim, test):
+        try:
+            passed, reason, log, elapsed = future.result()
+        except Exception as error:  # a crash of the runner counts against the test
+            passed, reason, log, elapsed = False, f"runner error: {error}", "-", 0.0
+        ident = f"{test.ident}:{sim}"
+        listed = ident in known or test.ident in known
+        if passed:
+            status = "PASS (listed as a known failure: remove it)" if listed else "PASS"
+        else:
+            status = "KNOWN FAIL" if listed else "FAIL"
+        detail = f" ({reason}, {log})" if not passed else ""
+        print(f"{status:5} {ident} {elapsed:.1f}s{detail}", flush=True)
+        results.append((ident, passed, listed))
+
+    # Verilator builds run beside the other simulators' tests, and its tests only once every
+    # build is done, so that no worker sits waiting on another's build
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        if "verilator" in order:
+            keys = {}
+            for test in tests:
+                keys.setdefault((test.suite, test.top), test)
+            for test in keys.values():
+                pool.submit(runner.verilator_binary, test)
+        for test in tests:
+            for sim in order:
+                if sim != "verilator":
+                    futures[pool.submit(runner.execute, sim, test)] = (sim, test)
+        for future in concurrent.futures.as_completed(futures):
+            report(future, *futures[future])
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        if "verilator" in order:
+            for test in tests:
+                futures[pool.submit(runner.execute, "verilator", test)] = ("verilator", test)
+        for future in concurrent.futures.as_completed(futures):
+            report(future, *futures[future])
+
+    passed = sum(1 for _, ok, _ in results if ok)
+    known_failed = [ident for ident, ok, listed in results if not ok and listed]
+    failed = sum(1 for _, ok, listed in results if not ok and not listed)
+    for problem in problems:
+        print(f"FAIL  {problem}")
+    failed += len(problems)
+
+    if known_failed:
+        print(f"{len(known_failed)} known failures: {' '.join(sorted(known_failed))}")
+    print(f"{passed} passed, {failed} failed")
+    if not results:
+        print("no test ran")
+        return 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
