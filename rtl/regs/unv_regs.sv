@@ -443,12 +443,15 @@ module unv_regs
   logic                  aqa_bad;
   logic                  clear_end;
   logic                  reset_request;
+  logic                  func_clear_start;
 
-  assign cc_en         = cc_q[CC_EN];
-  assign cc_shn        = cc_q[CC_SHN_LSB+:2];
-  assign func_pend     = flr_pend_q || nssr_pend_q;
-  assign clear_end     = (seq_q == SEQ_CLEAR) && (int'(count_q) == ClearCycles - 1) && !func_pend;
+  assign cc_en = cc_q[CC_EN];
+  assign cc_shn = cc_q[CC_SHN_LSB+:2];
+  assign func_pend = flr_pend_q || nssr_pend_q;
+  assign clear_end = (seq_q == SEQ_CLEAR) && (int'(count_q) == ClearCycles - 1) && !func_pend;
   assign reset_request = !cc_en || func_pend;
+  assign func_clear_start = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend) &&
+      (func_q || func_pend);
 
   always_comb begin
     cc_bad = (cc_q[CC_CSS_LSB+:3] != 3'b000) || (cc_q[CC_MPS_LSB+:4] != 4'd0);
@@ -633,18 +636,21 @@ module unv_regs
         shst_q <= SHST_COMPLETE;
       end
 
-      // End of a reset; writes are held off while clear is high
+      // A function-level reset clears the registers as its clear starts, so the host can
+      // write CC and the admin queue registers while the tables are still being cleared.
+      if (func_clear_start) begin
+        cc_q   <= '0;
+        aqa_q  <= '0;
+        asq_q  <= '0;
+        acq_q  <= '0;
+        intm_q <= '0;
+      end
+
+      // End of a reset
       if (clear_end) begin
         rdy_q  <= 1'b0;
         cfs_q  <= 1'b0;
         shst_q <= SHST_NORMAL;
-        if (func_q) begin
-          cc_q   <= '0;
-          aqa_q  <= '0;
-          asq_q  <= '0;
-          acq_q  <= '0;
-          intm_q <= '0;
-        end
       end
     end
   end
