@@ -1,0 +1,365 @@
+// Firmware CPU: AXI4-Lite master and the admin and rare-opcode handler behind fw_irq.
+module unv_tb_fw
+  import unv_pkg::*;
+  import unv_tb_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+
+    output logic [FW_ADDR_W-1:0]  awaddr,
+    output logic                  awvalid,
+    input  logic                  awready,
+    output logic [FW_DATA_W-1:0]  wdata,
+    output logic [FW_STRB_W-1:0]  wstrb,
+    output logic                  wvalid,
+    input  logic                  wready,
+    input  logic [1:0]            bresp,
+    input  logic                  bvalid,
+    output logic                  bready,
+    output logic [FW_ADDR_W-1:0]  araddr,
+    output logic                  arvalid,
+    input  logic                  arready,
+    input  logic [FW_DATA_W-1:0]  rdata,
+    input  logic [1:0]            rresp,
+    input  logic                  rvalid,
+    output logic                  rready,
+    input  logic                  irq
+);
+
+  // KNOBS
+  bit service_on = 1'b0;
+  bit wait_transfer = 1'b1;  // post a completion only after its transfer is done
+  int unsigned timeout = 200000;
+
+  // What firmware saw, for the tests
+  bit [31:0] event_kinds[$];  // FW_EVT_DATA0
+  bit [31:0] event_values[$];  // FW_EVT_DATA1
+  bit [31:0] aer_handles[$];
+  bit [31:0] aer_events[$];  // events waiting for an AER
+  int unsigned admin_commands = 0;
+  int unsigned io_commands = 0;
+  int unsigned stale_handles = 0;
+
+  bit busy = 1'b0;
+
+  initial begin
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    awaddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    araddr = '0;
+  end
+
+  // BUS ACCESS
+  task automatic acquire();
+    while (busy) @(posedge clk);
+    busy = 1'b1;
+  endtask
+
+  task automatic write(input bit [15:0] addr, input bit [31:0] value);
+    bit address_done;
+    bit data_done;
+    int unsigned waited;
+    acquire();
+    awaddr <= addr;
+    awvalid <= 1'b1;
+    wdata <= value;
+    wstrb <= 4'hF;
+    wvalid <= 1'b1;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    waited = 0;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (++waited > timeout) $fatal(1, "firmware write %h: no handshake", addr);
+      if (awvalid && awready) begin
+        awvalid <= 1'b0;
+        address_done = 1'b1;
+      end
+      if (wvalid && wready) begin
+        wvalid <= 1'b0;
+        data_done = 1'b1;
+      end
+    end
+    bready <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (++waited > timeout) $fatal(1, "firmware write %h: no response", addr);
+    end while (!bvalid);
+    bready <= 1'b0;
+    if (bresp != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, bresp));
+    busy = 1'b0;
+  endtask
+
+  task automatic read(input bit [15:0] addr, output bit [31:0] value);
+    int unsigned waited;
+    acquire();
+    araddr <= addr;
+    arvalid <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > timeout) $fatal(1, "firmware read %h: no handshake", addr);
+    end while (!arready);
+    arvalid <= 1'b0;
+    rready <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (++waited > timeout) $fatal(1, "firmware read %h: no data", addr);
+    end while (!rvalid);
+    rready <= 1'b0;
+    value = rdata;
+    if (rresp != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, rresp));
+    busy = 1'b0;
+  endtask
+
+  task automatic abandon();
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    bready <= 1'b0;
+    arvalid <= 1'b0;
+    rready <= 1'b0;
+    busy = 1'b0;
+  endtask
+
+  // SET-UP
+  task automatic set_namespace(input int unsigned nsid);
+    bit [15:0] entry;
+    entry = FW_NS_TABLE + 16 * (nsid - 1);
+    write(entry, model.ns[nsid].nsze[31:0]);
+    write(entry + 4, model.ns[nsid].nsze[63:32]);
+    write(entry + 8, model.ns[nsid].format_word());
+  endtask
+
+  // COMPLETION AND TRANSFER
+  task automatic complete(input bit [31:0] handle, input bit [31:0] dw0, input bit [31:0] dw1,
+                          input bit [14:0] status);
+    write(FW_CPL_HANDLE, handle);
+    write(FW_CPL_DW0, dw0);
+    write(FW_CPL_DW1, dw1);
+    write(FW_CPL_STATUS, {17'd0, status});
+  endtask
+
+  task automatic wait_qcfg(output bit error);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      read(FW_QCFG_STATUS, status);
+      if (++polls > timeout / 8) $fatal(1, "firmware: queue configuration never finished");
+    end while (status[0] || !status[1]);
+    error = status[2];
+  endtask
+
+  // One transfer at a time, and the window stays untouched while a transfer reads it
+  task automatic wait_transfer_idle();
+    bit [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      read(FW_XFER_STATUS, status);
+      if (++polls > timeout / 8) $fatal(1, "firmware: transfer engine stayed busy");
+    end while (status[0]);
+  endtask
+
+  task automatic transfer_to_host(input bit [31:0] handle, input int unsigned length);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    write(FW_XFER_HANDLE, handle);
+    write(FW_XFER_TOTAL, length);
+    write(FW_XFER_OFFSET, 0);
+    write(FW_XFER_LEN, length);
+    write(FW_XFER_CTRL, 32'd0);
+    if (wait_transfer)
+      do begin
+        read(FW_XFER_STATUS, status);
+        if (++polls > timeout / 8) $fatal(1, "firmware: transfer never finished");
+      end while (status[0] || !status[1]);
+    if (wait_transfer && status[2])
+      tb_fail($sformatf("firmware: transfer of handle %h rejected as stale", handle));
+  endtask
+
+  // ADMIN COMMANDS
+  task automatic admin(input bit [31:0] handle, input bit [511:0] sqe);
+    bit [7:0] opcode;
+    bit [31:0] cdw10;
+    bit [31:0] cdw11;
+    bit [31:0] dw0;
+    bit [14:0] status;
+    bit error;
+    opcode = sqe[7:0];
+    cdw10 = sqe[351:320];
+    cdw11 = sqe[383:352];
+    dw0 = '0;
+    status = '0;
+    admin_commands++;
+    case (opcode)
+      ADM_IDENTIFY: begin
+        if (cdw10[7:0] > 8'd1) status = status_of(SCT_GENERIC, SC_INVALID_FIELD);
+        else begin
+          wait_transfer_idle();
+          for (int unsigned word = 0; word < 1024; word++) begin
+            bit [31:0] value;
+            for (int i = 0; i < 4; i++)
+              value[8*i+:8] = unv_tb_model::identify_byte(cdw10[7:0], sqe[63:32], 4 * word + i);
+            write(FW_WINDOW + 4 * word, value);
+          end
+          transfer_to_host(handle, 4096);
+        end
+      end
+      ADM_GET_FEAT, ADM_SET_FEAT: begin
+        case (cdw10[7:0])
+          8'h07: dw0 = model.queue_reply();
+          8'h01: begin
+            if (opcode == ADM_SET_FEAT) write(FW_FEAT_ARB, cdw11);
+            else read(FW_FEAT_ARB, dw0);
+          end
+          default: status = status_of(SCT_GENERIC, SC_INVALID_FIELD);
+        endcase
+      end
+      ADM_CREATE_CQ, ADM_CREATE_SQ: begin
+        write(FW_QCFG_QID, cdw10[15:0]);
+        write(FW_QCFG_BASE_LO, sqe[223:192]);
+        write(FW_QCFG_BASE_HI, sqe[255:224]);
+        write(FW_QCFG_SIZE, cdw10[31:16]);
+        if (opcode == ADM_CREATE_CQ) begin
+          write(FW_QCFG_ATTR, {7'd0, cdw11[1], cdw11[23:16], 16'd0});
+          write(FW_QCFG_CMD, QOP_CREATE_CQ);
+        end else begin
+          write(FW_QCFG_ATTR, {22'd0, cdw11[2:1], cdw11[23:16]});
+          write(FW_QCFG_CMD, QOP_CREATE_SQ);
+        end
+        wait_qcfg(error);
+        if (error) status = status_of(SCT_CMD_SPECIFIC, 8'h01);
+      end
+      ADM_DELETE_SQ, ADM_DELETE_CQ: begin
+        write(FW_QCFG_QID, cdw10[15:0]);
+        write(FW_QCFG_CMD, opcode == ADM_DELETE_SQ ? QOP_DELETE_SQ : QOP_DELETE_CQ);
+        wait_qcfg(error);
+        if (error) status = status_of(SCT_CMD_SPECIFIC, 8'h01);
+      end
+      ADM_AER: begin
+        aer_handles.push_back(handle);
+        answer_events();
+        return;
+      end
+      default: status = status_of(SCT_GENERIC, SC_INVALID_OPCODE);
+    endcase
+    complete(handle, dw0, 32'd0, status);
+  endtask
+
+  // Asynchronous events: error status, invalid doorbell register or value
+  task automatic answer_events();
+    while (aer_handles.size() != 0 && aer_events.size() != 0) begin
+      bit [31:0] handle;
+      bit [31:0] kind;
+      handle = aer_handles.pop_front();
+      kind = aer_events.pop_front();
+      complete(handle, model.aer_reply(kind[7:0]), 32'd0, '0);
+    end
+  endtask
+
+  // SERVICE LOOP
+  task automatic service();
+    bit [31:0] status;
+    bit [31:0] count;
+    read(FW_IRQ_STATUS, status);
+    if (status != 0) write(FW_IRQ_STATUS, status);
+
+    read(FW_EVT_STATUS, count);
+    while (count != 0) begin
+      bit [31:0] kind;
+      bit [31:0] value;
+      write(FW_EVT_POP, 32'd1);
+      read(FW_EVT_DATA0, kind);
+      read(FW_EVT_DATA1, value);
+      if (!kind[31]) tb_fail("firmware: event popped with its valid bit clear");
+      event_kinds.push_back(kind);
+      event_values.push_back(value);
+      if (kind[7:0] inside {EVT_DB_SQ_TAIL, EVT_DB_CQ_HEAD, EVT_DB_NO_QUEUE}) begin
+        aer_events.push_back(kind);
+        answer_events();
+      end
+      if (kind[7:0] == EVT_STALE) stale_handles++;
+      read(FW_EVT_STATUS, count);
+    end
+
+    read(FW_MBOX_STATUS, count);
+    while (count != 0) begin
+      bit [31:0] handle;
+      bit [31:0] sqid;
+      bit [511:0] sqe;
+      // the entry is latched a few cycles after the pop
+      write(FW_MBOX_POP, 32'd1);
+      for (int poll = 0; poll < 64; poll++) begin
+        read(FW_MBOX_HANDLE, handle);
+        if (handle[31]) break;
+      end
+      read(FW_MBOX_SQID, sqid);
+      for (int i = 0; i < 16; i++) begin
+        bit [31:0] value;
+        read(FW_MBOX_SQE + 4 * i, value);
+        sqe[32*i+:32] = value;
+      end
+      if (!handle[31]) tb_fail("firmware: mailbox entry popped with its valid bit clear");
+      else if (sqid == 0) admin(handle, sqe);
+      else begin
+        io_commands++;
+        complete(handle, 32'd0, 32'd0, status_of(SCT_GENERIC, SC_INVALID_OPCODE));
+      end
+      read(FW_MBOX_STATUS, count);
+    end
+  endtask
+
+  // A reset cuts the service short, as it would cut the CPU's bus accesses
+  // Every 256 cycles firmware also polls, and a waiting entry with fw_irq low fails the test
+  int unsigned idle_cycles = 0;
+  bit irq_missed = 1'b0;
+
+  task automatic poll();
+    bit [31:0] count;
+    bit [31:0] events;
+    read(FW_MBOX_STATUS, count);
+    read(FW_EVT_STATUS, events);
+    if ((count[15:0] != 0 || events[15:0] != 0) && !irq && !irq_missed) begin
+      irq_missed = 1'b1;
+      tb_fail($sformatf("firmware: %0d mailbox entries and %0d events wait while fw_irq is low",
+                        count[15:0], events[15:0]));
+    end
+    if (count[15:0] != 0 || events[15:0] != 0) service();
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      idle_cycles++;
+      if (service_on && rst_n && !irq && idle_cycles >= 256) begin
+        idle_cycles = 0;
+        fork
+          poll();
+          @(negedge rst_n);
+        join_any
+        disable fork;
+        if (!rst_n) abandon();
+      end
+      if (service_on && rst_n && irq) begin
+        idle_cycles = 0;
+        fork
+          service();
+          @(negedge rst_n);
+        join_any
+        disable fork;
+        if (!rst_n) abandon();
+      end
+    end
+  end
+
+  // Clears what firmware held across a controller reset
+  function automatic void forget();
+    aer_handles.delete();
+    aer_events.delete();
+  endfunction
+
+endmodule
