@@ -1,0 +1,12 @@
+// Arbiter, fetch, command and completion units
+-f dv/formal/unv_queue_formal.f
+rtl/cmd/unv_cmd_pkg.sv
+rtl/arb/unv_arb.sv
+rtl/fetch/unv_fetch.sv
+rtl/cmd/unv_cmd_fifo.sv
+rtl/cmd/unv_cmd_decode.sv
+rtl/cmd/unv_cmd_gate.sv
+rtl/cmd/unv_cmd_xreq.sv
+rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd.sv
+rtl/cpl/unv_cpl.sv

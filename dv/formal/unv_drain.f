@@ -1,0 +1,9 @@
+// Reset sequencer and host DMA, with the proofs' BAR0 master
+-f dv/formal/unv_queue_formal.f
+rtl/regs/unv_regs.sv
+rtl/dma/unv_dma_fifo.sv
+rtl/dma/unv_dma_rd.sv
+rtl/dma/unv_dma_land.sv
+rtl/dma/unv_dma_wr.sv
+rtl/dma/unv_dma.sv
+dv/formal/unv_formal_bar0.sv

@@ -1,0 +1,9 @@
+// Completion, interrupt and host DMA units
+-f dv/formal/unv_queue_formal.f
+rtl/cpl/unv_cpl.sv
+rtl/irq/unv_irq.sv
+rtl/dma/unv_dma_fifo.sv
+rtl/dma/unv_dma_rd.sv
+rtl/dma/unv_dma_land.sv
+rtl/dma/unv_dma_wr.sv
+rtl/dma/unv_dma.sv
