@@ -412,7 +412,8 @@ without an FTL command:
      - passed through (for example 2/81h, 2/85h)
      - FTL completion
 
-The first error of a command sets its status. A read whose data fails is still completed
+The first error of a command sets its status. Every error the controller finds itself
+carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
 by the FTL. Its later blocks are dropped without host writes. A write-direction command
 (Write, Compare) that fails after its FTL command was sent is abandoned at the FTL and gets
 one CQE with the first error.
@@ -660,6 +661,15 @@ Events
 which are reported in the command's status (0/04h) and raise no event. The event FIFO holds
 16 events. When it is full, new events are counted in the overflow bit and dropped.
 
+Reset values
+^^^^^^^^^^^^
+
+Every firmware register resets to zero except VERSION, BUILD and BUF_QUOTA, which gives the
+write direction half of the chunks other than the firmware chunk (rounded down) and the read
+direction the rest. A function-level reset or NSSR returns FEAT_ARB, FEAT_MDTS, FEAT_COAL,
+FEAT_CD and BUF_QUOTA to these values. The namespace table and IRQ_ENABLE see only
+``rst_n``, and the event FIFO is kept across every other reset, so firmware learns of it.
+
 Firmware commands
 ^^^^^^^^^^^^^^^^^
 
@@ -668,7 +678,8 @@ few cycles later, and stays 0 when the mailbox was empty. Firmware pops a comman
 handle it read. When the command moves data, firmware fills or reads the firmware chunk
 through the window and requests a transfer of up to 4 KiB at a 4 KiB aligned offset of the
 command's data, one transfer at a time. The completion is released to the CQ only after
-every transfer of that command has finished. A handle whose generation is not the current
+every transfer of that command has finished. XFER_TOTAL must hold the byte count of the
+command's whole data before XFER_CTRL is written. A handle whose generation is not the current
 one is rejected, counted and raised as ``EVT_STALE``.
 
 Fused commands and abort
@@ -718,7 +729,10 @@ Where requests meet
    * - CQE and its data
      - The CQE address is issued after the last data address of the command.
    * - interrupt and its CQE
-     - The interrupt address is issued after the CQE's address.
+     - The interrupt address is issued after the CQE's address, and its data beat after the
+       CQE's data beat, on the one write ID. The interrupt address may leave before the
+       CQE's data beat when the W channel is stalled, since AXI keeps the writes of one ID
+       in address order.
 
 Targets
 -------
