@@ -42,6 +42,8 @@ partners:
   always takes it, so a requester keeps room for every response it can get.
 - Every output that crosses a unit boundary comes from a flop unless the interface says
   otherwise. Per-queue arrays in ``unv_qstate_if`` are flop arrays of their only writer.
+  The buffer's ready signals are the exception: unv_buf decides acceptance by bank
+  arbitration in the cycle of the request, and acceptance is its ordering point.
 - While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
 
 .. list-table:: Interfaces
@@ -119,23 +121,26 @@ partners:
        ``last`` and no transfer.
    * - ``unv_xdone_if``
      - dma to cmd
-     - One pulse a request. Host to controller: every byte has landed in the buffer.
-       Controller to host: every write address of the request is in the ordered write queue
-       and every buffer read for it has returned, so the chunk may be freed and a later CQE
-       cannot pass the data.
+     - One pulse a request, in the order the requests arrived on ``seg`` within each
+       direction. Host to controller: every byte has landed in the buffer. Controller to
+       host: every write address of the request is in the ordered write queue and every
+       buffer read for it has returned, so the chunk may be freed and a later CQE cannot pass
+       the data.
    * - ``unv_bufwr_if``, ``unv_bufrd_if``
      - dma, pi to buf
      - Word writes with byte enables (a partial word is merged inside unv_buf) and word reads
-       answered in order. A write accepted in cycle t is seen by every read accepted after t
-       on any port.
+       answered exactly 4 cycles after acceptance. A write accepted in cycle t is seen by
+       every read accepted after t on any port.
    * - ``unv_chunk_if``
      - cmd, pi to buf
      - Chunk grants from the write quota (cmd) and the read quota (pi). Only cmd frees chunks.
        Chunk 0 belongs to firmware and is never granted.
    * - ``unv_egr_if``
      - cmd to pi
-     - Write units in the order their chunks were taken, or one abandon beat for a tag. The
-       done pulse comes when the packet has left and its chunk has been read.
+     - Write units in the order their chunks were taken, or one abandon beat for a tag
+       (naming the firmware chunk). The done pulse comes when the packet or abandon beat has
+       left. unv_cmd hands over one unit of a context at a time, so when unv_pi ends a unit
+       with abandon no later unit of that tag is inside it.
    * - ``unv_ing_if``
      - pi to cmd
      - Read blocks landed and checked, one report a block. Cmd writes a context's check
@@ -154,3 +159,76 @@ partners:
    * - ``unv_event_if``
      - doorbell, fetch, dma to fw
      - Events for the firmware event FIFO.
+
+Units as built
+--------------
+
+unv_regs
+  The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
+  write over two doorbells into two transfers. The sequencer walks idle, admin load, run,
+  shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through quiesce (settle
+  8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to fall), the FTL abort handshake and
+  a clear of ``NUM_CTX + 64`` cycles. ``rst_n`` starts the sequencer in clear.
+
+unv_doorbell
+  Doorbells are checked against the queue's flop state in two cycles and either update the
+  tail or head flops or raise an event. The base addresses of SQs and CQs are in two RAMs, each
+  with one reader (fetch and cpl) and firmware as the only writer.
+
+unv_arb
+  Four stages: request vector, group winners in nine groups of sixteen, the winner of the
+  nine, and the grant register. With weighted round robin the admin and urgent classes are
+  taken first and the high, medium and low classes by weight. A granted SQ stays masked
+  until one cycle after fetch reports its new head.
+
+unv_fetch
+  Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
+  contexts are reserved in one commit stage, so back-to-back grants see each other's
+  reservations. The landing buffer holds 128 SQEs, bursts are delivered in grant order, and
+  a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
+  credit in unv_cpl follows a grant two cycles later.
+
+unv_cmd
+  Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
+  range (the 64-bit compare over two stages) and sends admin and unknown commands to the
+  mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
+  The data part generates write units, keeps them in chunk order and schedules read blocks.
+  The gate keeps its per-context counters in flops, so a completion leaves three cycles
+  after the FTL completion when nothing else is pending.
+
+unv_xlat
+  Four PRP walker engines with eight prefetched list entries each and one list tag each. The
+  walker position of every context is kept in a 1R1W RAM indexed by context. The segment
+  generator emits one segment a cycle.
+
+unv_dma
+  The read side joins host-contiguous segments into one read of up to the max read request
+  size and lands beats through per-tag leftover bytes, so whole buffer words are written. The
+  write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
+  payload size. Up to 63 writes may await their B response.
+
+unv_buf
+  Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
+  robin. Partial words are read, merged and written back, and every access to that word
+  waits for the write-back. The chunk allocator offers one chunk a direction at a time.
+
+unv_pi
+  Egress reads a unit's PI words, then its data, checks host PI or inserts it under PRACT,
+  and sends one packet. Ingress takes a chunk at a packet's first beat, writes data and PI,
+  and reports each block once checked. The CRC-16 of a beat is a constant XOR matrix, and the
+  running CRC is combined across beats by a second matrix.
+
+unv_cpl
+  An input FIFO, the CQ slot stage with forwarding, the address stage and the CQE write. A
+  completion that finds its CQ full, or finds waiters on it, joins that CQ's wait list, a
+  linked list through the context index in a 1R1W RAM. The list resumes whenever its CQ has a
+  free slot.
+
+unv_irq
+  The MSI-X table and PBA in flops, one counter and the aggregation state per vector, a
+  global 100 us tick, and a pending scan across groups of sixteen vectors.
+
+unv_fw
+  The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
+  one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
+  the admin queue pair through the queue configuration port.
