@@ -20,3 +20,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw.sv" -match "*'s_fw_awaddr'[1:0
 
 // unv_qbase_if: queue bases are 4 KiB aligned (firmware refuses others), so their low bits are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_qbase_if.sv" -match "*'rsp_base'[11:0]*"
+
+// Queue, context and chunk IDs keep their full-size widths in every build. In the reduced and
+// formal builds they index smaller arrays, and each ID is range-checked where it enters the
+// block (doorbell decode, firmware queue commands, the free list, the chunk allocator).
+lint_off -rule WIDTHTRUNC -file "*" -match "Bit extraction of var*requires * bit index, not 8 bits*"
+lint_off -rule WIDTHTRUNC -file "*" -match "Bit extraction of var*requires * bit index, not 5 bits*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: '*ctx'[9:*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not used: 'ctx'[9:*"
