@@ -292,6 +292,13 @@ module unv_fw
   assign win.addr = {FW_CHUNK, win_offset, 2'b00};
   assign win.wdata = bus_wdata;
 
+  // Word of the coalescing-disable bits, counted from FEAT_CD
+  logic [2:0] cd_read_word;
+  logic [2:0] cd_write_word;
+
+  assign cd_read_word  = ar_addr[4:2] - FW_FEAT_CD[4:2];
+  assign cd_write_word = aw_addr[4:2] - FW_FEAT_CD[4:2];
+
   // REGISTER READS
   always_comb begin
     reg_rdata = '0;
@@ -307,7 +314,7 @@ module unv_fw
     end else if ((ar_addr >= FW_MBOX_SQE) && (ar_addr < FW_CPL_HANDLE)) begin
       reg_rdata = mbox_head_sqe[ar_addr[5:2]*32+:32];
     end else if ((ar_addr >= FW_FEAT_CD) && (ar_addr < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
-      reg_rdata = coal_dis[3'(ar_addr[4:2])];
+      reg_rdata = coal_dis[cd_read_word];
     end else begin
       case ({
         ar_addr[FW_ADDR_W-1:2], 2'b00
@@ -419,7 +426,7 @@ module unv_fw
         coal_time <= w_strb[1] ? w_data[15:8] : coal_time;
       end
       if ((write_word >= FW_FEAT_CD) && (write_word < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
-        coal_dis[3'(write_word[4:2])] <= merge_bytes(coal_dis[3'(write_word[4:2])], w_data, w_strb);
+        coal_dis[cd_write_word] <= merge_bytes(coal_dis[cd_write_word], w_data, w_strb);
       end
       if (write_word == FW_BUF_QUOTA) begin
         wr_quota <= w_strb[0] ? w_data[CHUNK_W:0] : wr_quota;
@@ -851,7 +858,7 @@ module unv_fw
 
   always_comb begin
     irq_status = irq_sticky;
-    irq_status[FW_IRQ_MBOX] = (mbox_count != '0) || mbox_head_valid;
+    irq_status[FW_IRQ_MBOX] = (mbox_count != '0);
     irq_status[FW_IRQ_EVENT] = (evt_count != '0);
   end
 
