@@ -165,6 +165,8 @@ module unv_cmd_data
   logic [NLB_W-1:0] unit_rdata;
   logic blk_pop;
   unv_cmd_blk_t blk_head;
+  logic blk_bypass;
+  unv_cmd_blk_t blk_next;
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -172,7 +174,7 @@ module unv_cmd_data
   ) u_unit_count (
       .clk  (clk),
       .re   (blk_pop),
-      .raddr(CtxAddrW'(blk_head.ctx)),
+      .raddr(CtxAddrW'(blk_next.ctx)),
       .rdata(unit_rdata),
       .we   (unit_we),
       .waddr(unit_waddr),
@@ -408,9 +410,9 @@ module unv_cmd_data
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (clear),
-      .push       (blk_valid && blk_ready),
+      .push       (blk_valid && blk_ready && !blk_bypass),
       .push_data  (blk_in),
-      .pop        (blk_pop),
+      .pop        (blk_pop && !blk_bypass),
       .head       (blk_head),
       .empty      (blk_empty),
       .full       (blk_full),
@@ -441,15 +443,27 @@ module unv_cmd_data
   logic s_first_of_chunk;
   logic rpend_valid;
   unv_cmd_xreq_t rpend;
+  unv_cmd_xreq_t s_req;
+  logic s_offer;
+  logic offer_valid;
+  unv_cmd_xreq_t offer;
   logic rpend_taken;
 
-  assign blk_pop = !blk_empty && !q_valid && (!s_valid || s_move) && !clear;
+  // A block offered to an empty FIFO goes straight to Q when Q can take it
+  assign blk_bypass = blk_empty && blk_valid && blk_ready && !q_valid && (!s_valid || s_move);
+  assign blk_next = blk_empty ? blk_in : blk_head;
+  assign blk_pop = (!blk_empty || blk_bypass) && !q_valid && (!s_valid || s_move) && !clear;
 
   assign s_units = s_fwd ? s_fwd_units : (rd_seen_q[CtxAddrW'(s_blk.ctx)] ? s_units_ram : '0);
   assign s_block = s_data.layout.lba4k ? s_units : {s_units[NLB_W-4:0], s_blk.idx};
   assign s_final = (s_block == s_data.nlb);
   assign s_drain = failed_q[CtxAddrW'(s_blk.ctx)] || (s_blk.status != STATUS_OK);
   assign s_move = s_valid && !clear && (s_drain || !rpend_valid || rpend_taken);
+
+  // S offers its request to the port while nothing is pending, and parks it only if not taken
+  assign s_offer = s_valid && !s_drain && !rpend_valid && !clear;
+  assign offer_valid = rpend_valid || s_offer;
+  assign offer = rpend_valid ? rpend : s_req;
   assign s_first_of_chunk = !ch_held[s_blk.chunk];
 
   assign unit_we = s_move && s_blk.last;
@@ -468,7 +482,7 @@ module unv_cmd_data
       end else if (s_move) begin
         s_valid <= 1'b0;
       end
-      if (s_move && !s_drain) begin
+      if (s_move && !s_drain && !(s_offer && rpend_taken)) begin
         rpend_valid <= 1'b1;
       end else if (rpend_taken) begin
         rpend_valid <= 1'b0;
@@ -479,8 +493,8 @@ module unv_cmd_data
   // A count written by S is forwarded to the block whose read happens in the same cycle
   always_ff @(posedge clk) begin
     if (blk_pop) begin
-      q_blk <= blk_head;
-      q_fwd <= unit_we && (blk_head.ctx == s_blk.ctx);
+      q_blk <= blk_next;
+      q_fwd <= unit_we && (blk_next.ctx == s_blk.ctx);
       q_fwd_units <= unit_wdata;
     end
     if (q_valid) begin
@@ -492,18 +506,22 @@ module unv_cmd_data
     end
   end
 
+  always_comb begin
+    s_req.ctx = s_blk.ctx;
+    s_req.dir = DIR_C2H;
+    s_req.first = (s_block == '0);
+    s_req.chunk = s_blk.chunk;
+    s_req.byte_off = s_data.layout.lba4k ? (32'(s_block) << 12) : (32'(s_block) << 9);
+    s_req.nbytes = s_data.layout.lba4k ? UnitBytes : XLEN_W'(512);
+    s_req.total_bytes = s_data.total_bytes;
+    s_req.prp1 = s_data.prp1;
+    s_req.prp2 = s_data.prp2;
+    s_req.layout = s_data.layout;
+  end
+
   always_ff @(posedge clk) begin
     if (s_move && !s_drain) begin
-      rpend.ctx <= s_blk.ctx;
-      rpend.dir <= DIR_C2H;
-      rpend.first <= (s_block == '0);
-      rpend.chunk <= s_blk.chunk;
-      rpend.byte_off <= s_data.layout.lba4k ? (32'(s_block) << 12) : (32'(s_block) << 9);
-      rpend.nbytes <= s_data.layout.lba4k ? UnitBytes : XLEN_W'(512);
-      rpend.total_bytes <= s_data.total_bytes;
-      rpend.prp1 <= s_data.prp1;
-      rpend.prp2 <= s_data.prp2;
-      rpend.layout <= s_data.layout;
+      rpend <= s_req;
     end
   end
 
@@ -535,8 +553,8 @@ module unv_cmd_data
       .table_ctx         (fx_ctx),
       .table_prp1        (ctx_rdata.prp1),
       .table_prp2        (ctx_rdata.prp2),
-      .rpend_valid       (rpend_valid),
-      .rpend             (rpend),
+      .rpend_valid       (offer_valid),
+      .rpend             (offer),
       .rpend_taken       (rpend_taken),
       .wpend_valid       (wpend_valid),
       .wpend             (wpend),
@@ -547,9 +565,11 @@ module unv_cmd_data
   );
 
   assign ctx_read  = blk_pop || fx_read;
-  assign ctx_raddr = blk_pop ? CtxAddrW'(blk_head.ctx) : CtxAddrW'(fx_ctx);
+  assign ctx_raddr = blk_pop ? CtxAddrW'(blk_next.ctx) : CtxAddrW'(fx_ctx);
 
   // CHUNK TABLE UPDATES
+  logic [CountW-1:0] sent_add[NumChunks];
+
   logic xdone_write;
   logic xdone_read;
   logic xdone_err;
@@ -624,8 +644,9 @@ module unv_cmd_data
             end
           end
         end
+        // A host write report arriving this cycle already counts toward the release
         if (ch_held[c] && ch_read[c] && ch_last[c] && !ch_release[c]
-            && ch_reported[c] == ch_sent[c]) begin
+            && ch_reported[c] == ch_sent[c] + sent_add[c]) begin
           ch_release[c] <= 1'b1;
         end
 
@@ -640,8 +661,6 @@ module unv_cmd_data
   end
 
   // Read blocks finished this cycle, by host write report or by being dropped
-  logic [CountW-1:0] sent_add[NumChunks];
-
   always_comb begin
     for (int c = 0; c < NumChunks; c++) begin
       sent_add[c] = CountW'(xdone_read && xdone_chunk == CHUNK_W'(c))

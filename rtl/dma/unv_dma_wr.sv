@@ -340,6 +340,7 @@ module unv_dma_wr
   logic [CTX_W+CHUNK_W+STATUS_W-1:0] side_info;
   logic report_direct;
   logic done_push;
+  logic done_direct;
   logic [CTX_W+CHUNK_W+STATUS_W-1:0] done_in;
   logic done_empty;
   logic unused_done_full;
@@ -412,16 +413,18 @@ module unv_dma_wr
       .clk  (clk),
       .rst_n(rst_n),
       .clear(clear),
-      .push (done_push),
+      .push (done_push && !done_direct),
       .wdata(done_in),
-      .pop  (done_valid && done_ready),
+      .pop  (done_valid && done_ready && !done_empty),
       .rdata(done_head),
       .empty(done_empty),
       .full (unused_done_full)
   );
 
-  assign done_valid = !done_empty;
-  assign {done_ctx, done_chunk, done_status} = done_head;
+  // A report into an empty queue that is taken at once does not enter it
+  assign done_direct = done_empty && done_push && done_ready;
+  assign done_valid = !done_empty || done_push;
+  assign {done_ctx, done_chunk, done_status} = done_empty ? done_in : done_head;
 
   // Buffer words waiting for the W beats
   logic data_empty;
@@ -450,6 +453,7 @@ module unv_dma_wr
   logic [7:0] beat;
   logic [8:0] words_used;
   logic [HDATA_W-1:0] prev_word;
+  logic aligned;
   logic preload;
   logic [4:0] shift;
   logic out_free;
@@ -468,7 +472,9 @@ module unv_dma_wr
   assign burst_end = emit && (burst.single || beat == burst.last_beat);
   assign start_burst = (!w_active || burst_end) && !w_empty && (aw_ahead != '0) && !clear;
   assign w_pop = start_burst;
-  assign preload = (burst.src_lane >= burst.host_lane);
+  // A burst whose source and host lanes agree sends each word as it is, with no preload cycle
+  assign aligned = (burst.src_lane == burst.host_lane);
+  assign preload = (burst.src_lane > burst.host_lane);
   assign shift = burst.src_lane - burst.host_lane;
 
   always_comb begin
@@ -484,7 +490,7 @@ module unv_dma_wr
       (!(preload && words_used == '0) && (!need_pop || !data_empty)));
   assign data_pop = preload_step || (emit && !burst.single && need_pop);
   assign cur_word = need_pop ? data_head : '0;
-  assign beat_data = HDATA_W'({cur_word, prev_word} >> (8 * shift));
+  assign beat_data = aligned ? cur_word : HDATA_W'({cur_word, prev_word} >> (8 * shift));
 
   always_comb begin
     for (int lane = 0; lane < HSTRB_W; lane++) begin

@@ -43,11 +43,12 @@ module unv_xlat
 
   assign xreq.ready = !in_valid && !clear;
 
+  // A request that finds its engine ready is dispatched from the port, else it waits here
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       in_valid <= 1'b0;
     end else if (xreq.valid && xreq.ready) begin
-      in_valid <= 1'b1;
+      in_valid <= !dispatch;
     end else if (dispatch) begin
       in_valid <= 1'b0;
     end
@@ -67,6 +68,31 @@ module unv_xlat
       in_layout <= xreq.layout;
     end
   end
+
+  // REQUEST SEEN BY DISPATCH
+  logic req_valid;
+  logic [CTX_W-1:0] req_ctx;
+  unv_dir_e req_dir;
+  logic req_first;
+  logic [CHUNK_W-1:0] req_chunk;
+  logic [31:0] req_byte_off;
+  logic [XLEN_W-1:0] req_nbytes;
+  logic [31:0] req_total_bytes;
+  logic [HADDR_W-1:0] req_prp1;
+  logic [HADDR_W-1:0] req_prp2;
+  unv_layout_t req_layout;
+
+  assign req_valid = in_valid || (xreq.valid && xreq.ready);
+  assign req_ctx = in_valid ? in_ctx : xreq.ctx;
+  assign req_dir = in_valid ? in_dir : xreq.dir;
+  assign req_first = in_valid ? in_first : xreq.first;
+  assign req_chunk = in_valid ? in_chunk : xreq.chunk;
+  assign req_byte_off = in_valid ? in_byte_off : xreq.byte_off;
+  assign req_nbytes = in_valid ? in_nbytes : xreq.nbytes;
+  assign req_total_bytes = in_valid ? in_total_bytes : xreq.total_bytes;
+  assign req_prp1 = in_valid ? in_prp1 : xreq.prp1;
+  assign req_prp2 = in_valid ? in_prp2 : xreq.prp2;
+  assign req_layout = in_valid ? in_layout : xreq.layout;
 
   // ENGINE STATUS
   logic [NUM_ENGINES-1:0] engine_busy;
@@ -95,7 +121,7 @@ module unv_xlat
     evict_found = 1'b0;
     evict_engine = '0;
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
-      if (engine_bound[e] && engine_ctx[e] == in_ctx) begin
+      if (engine_bound[e] && engine_ctx[e] == req_ctx) begin
         hit = 1'b1;
         hit_engine = EngineW'(e);
       end
@@ -113,14 +139,14 @@ module unv_xlat
   always_comb begin
     dispatch = 1'b0;
     target = free_engine;
-    target_reload = !in_first;
+    target_reload = !req_first;
     evict = 1'b0;
-    if (in_valid && !clear) begin
+    if (req_valid && !clear) begin
       if (hit) begin
         target = hit_engine;
         target_reload = 1'b0;
         // A restart must not meet a stale list read of the previous command
-        dispatch = !engine_busy[hit_engine] && !(in_first && engine_pending[hit_engine]);
+        dispatch = !engine_busy[hit_engine] && !(req_first && engine_pending[hit_engine]);
       end else if (free_found) begin
         dispatch = 1'b1;
       end else if (evict_found) begin
@@ -150,7 +176,7 @@ module unv_xlat
   ) u_position (
       .clk  (clk),
       .re   (dispatch && target_reload),
-      .raddr(CtxIdxW'(in_ctx)),
+      .raddr(CtxIdxW'(req_ctx)),
       .rdata(ctx_rdata),
       .we   (dispatch && evict),
       .waddr(CtxIdxW'(evict_ctx)),
@@ -231,17 +257,17 @@ module unv_xlat
         .rst_n          (rst_n),
         .clear          (clear),
         .start          (engine_start[e]),
-        .start_first    (in_first),
+        .start_first    (req_first),
         .start_reload   (target_reload),
-        .req_ctx        (in_ctx),
-        .req_dir        (in_dir),
-        .req_chunk      (in_chunk),
-        .req_byte_off   (in_byte_off),
-        .req_nbytes     (in_nbytes),
-        .req_total_bytes(in_total_bytes),
-        .req_prp1       (in_prp1),
-        .req_prp2       (in_prp2),
-        .req_layout     (in_layout),
+        .req_ctx        (req_ctx),
+        .req_dir        (req_dir),
+        .req_chunk      (req_chunk),
+        .req_byte_off   (req_byte_off),
+        .req_nbytes     (req_nbytes),
+        .req_total_bytes(req_total_bytes),
+        .req_prp1       (req_prp1),
+        .req_prp2       (req_prp2),
+        .req_layout     (req_layout),
         .reload_state   (ctx_rdata),
         .busy           (engine_busy[e]),
         .bound          (engine_bound[e]),

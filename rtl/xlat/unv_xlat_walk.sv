@@ -79,12 +79,12 @@ module unv_xlat_walk
   logic [CTX_W-1:0] ctx;
   unv_dir_e dir;
   logic [CHUNK_W-1:0] chunk;
-  logic [31:0] byte_off;
+  logic [11:0] byte_off;
   logic [XLEN_W-1:0] nbytes;
-  logic [31:0] total_bytes;
   logic [HADDR_W-1:0] prp1;
   logic [HADDR_W-1:0] prp2;
-  unv_layout_t layout;
+  logic lba4k;
+  logic [63:0] mptr;
   logic first_req;
   logic reload_req;
 
@@ -140,47 +140,46 @@ module unv_xlat_walk
   };
 
   // REQUEST CAPTURE AND PREPARATION
+  // The first sums are taken from the request as it is captured, so a request that goes on
+  // with the engine's own position skips the reload cycle.
   logic [4:0] bs_shift;
-  assign bs_shift = layout.lba4k ? 5'd12 : 5'd9;
+  logic [4:0] req_shift;
+  logic req_ext_pi;
+  assign bs_shift   = lba4k ? 5'd12 : 5'd9;
+  assign req_shift  = req_layout.lba4k ? 5'd12 : 5'd9;
+  assign req_ext_pi = req_layout.ms8 && req_layout.ext && req_layout.pi_xfer;
 
   always_ff @(posedge clk) begin
     if (start) begin
       ctx <= req_ctx;
       dir <= req_dir;
       chunk <= req_chunk;
-      byte_off <= req_byte_off;
+      byte_off <= req_byte_off[11:0];
       nbytes <= req_nbytes;
-      total_bytes <= req_total_bytes;
       prp1 <= req_prp1;
       prp2 <= req_prp2;
-      layout <= req_layout;
+      lba4k <= req_layout.lba4k;
+      mptr <= req_layout.mptr;
       first_req <= start_first;
       reload_req <= start_reload;
-    end
-
-    if (state == ST_PREP1) begin
-      ext_pi <= layout.ms8 && layout.ext && layout.pi_xfer;
-      sep_pi <= layout.ms8 && !layout.ext && layout.pi_xfer;
-      blk_first <= byte_off >> bs_shift;
-      start_lin <= {1'b0, byte_off} +
-          ((layout.ms8 && layout.ext && layout.pi_xfer) ? 33'(byte_off >> bs_shift) << 3 : '0);
-      host_len <= 13'(nbytes) +
-          ((layout.ms8 && layout.ext && layout.pi_xfer) ? 13'(nbytes >> bs_shift) << 3 : '0);
-      total_host <= {1'b0, total_bytes} +
-          ((layout.ms8 && layout.ext && layout.pi_xfer) ? 33'(total_bytes >> bs_shift) << 3 : '0);
+      ext_pi <= req_ext_pi;
+      sep_pi <= req_layout.ms8 && !req_layout.ext && req_layout.pi_xfer;
+      blk_first <= req_byte_off >> req_shift;
+      start_lin <= {1'b0, req_byte_off} + (req_ext_pi ? 33'(req_byte_off >> req_shift) << 3 : '0);
+      host_len <= 13'(req_nbytes) + (req_ext_pi ? 13'(req_nbytes >> req_shift) << 3 : '0);
+      total_host <= {1'b0, req_total_bytes} +
+          (req_ext_pi ? 33'(req_total_bytes >> req_shift) << 3 : '0);
     end
 
     if (state == ST_PREP2) begin
       start_pos  <= start_lin + 33'(prp1[11:0]);
       total_last <= total_host + 33'(prp1[11:0]) - 33'd1;
-      pi_sum_low <= {1'b0, layout.mptr[31:0]} + {blk_first[28:0], 3'b000};
+      pi_sum_low <= {1'b0, mptr[31:0]} + {blk_first[28:0], 3'b000};
     end
 
     if (state == ST_PREP3) begin
       end_pos <= start_pos + 33'(host_len) - 33'd1;
-      pi_addr <= {
-        layout.mptr[63:32] + 32'(pi_sum_low[32]) + {29'd0, blk_first[31:29]}, pi_sum_low[31:0]
-      };
+      pi_addr <= {mptr[63:32] + 32'(pi_sum_low[32]) + {29'd0, blk_first[31:29]}, pi_sum_low[31:0]};
     end
   end
 
@@ -245,8 +244,10 @@ module unv_xlat_walk
     end else begin
       case (state)
         ST_IDLE: begin
-          if (start) begin
+          if (start && (start_first || start_reload)) begin
             state <= ST_PREP1;
+          end else if (start) begin
+            state <= ST_PREP2;
           end
         end
         ST_PREP1: state <= ST_PREP2;
@@ -279,11 +280,11 @@ module unv_xlat_walk
       job_status <= fail_status;
       job_frames <= {frames[2], frames[1], frames[0]};
       job_page_off <= start_pos[11:0];
-      job_data_boff <= byte_off[11:0];
-      job_pi_boff <= layout.lba4k ? 6'd0 : {byte_off[11:9], 3'b000};
+      job_data_boff <= byte_off;
+      job_pi_boff <= lba4k ? 6'd0 : {byte_off[11:9], 3'b000};
       job_nbytes <= nbytes;
       job_nblocks <= 4'(nbytes >> bs_shift);
-      job_lba4k <= layout.lba4k;
+      job_lba4k <= lba4k;
       job_ext_pi <= ext_pi;
       job_sep_pi <= sep_pi;
       job_pi_addr <= pi_addr;
