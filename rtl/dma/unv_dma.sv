@@ -272,7 +272,7 @@ module unv_dma
     if (!rst_n) begin
       ctrl.dma_busy <= 1'b0;
     end else begin
-      ctrl.dma_busy <= rd_busy || wr_busy || !seg_empty;
+      ctrl.dma_busy <= rd_busy || wr_busy;
     end
   end
 

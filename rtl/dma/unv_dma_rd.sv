@@ -661,7 +661,9 @@ module unv_dma_rd
     end
   end
 
-  assign busy = (reads_out != '0) || arvalid || cur_active || acc_valid || (ring_count != '0) ||
-      !ar_fifo_empty || !land_fifo_empty || land_busy || fetch_held || list_held;
+  // Only reads whose address has been offered, and their data still landing, count for the
+  // reset drain: requests still queued are never started while new requests are held.
+  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || land_busy || fetch_held ||
+      list_held;
 
 endmodule

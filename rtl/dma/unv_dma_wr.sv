@@ -634,8 +634,8 @@ module unv_dma_wr
   assign evt.qid = '0;
   assign evt.data = evt_head;
 
-  assign busy = (writes_out != '0) || awvalid || wvalid || w_active || cur_active ||
-      irq_held || !aw_empty || !w_empty || !r_empty || src_rd.req_valid || !side_empty ||
-      !done_empty;
+  // Only writes whose address has been offered count for the reset drain: work still queued
+  // is never started while new requests are held, and the clear drops it.
+  assign busy = (writes_out != '0) || awvalid;
 
 endmodule
