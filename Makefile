@@ -43,8 +43,11 @@ model:
 	bash dv/model/run.sh $(BUILD)/model
 
 # PROOFS
+# Two proofs at a time unless JOBS is given
+FORMAL_JOBS = $(if $(filter command line environment,$(origin JOBS)),$(JOBS),2)
+
 formal:
-	python3 scripts/run_formal.py --build $(BUILD)/formal -j $(JOBS)
+	python3 scripts/run_formal.py --build $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # MUTANTS
 mutants:

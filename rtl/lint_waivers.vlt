@@ -28,3 +28,6 @@ lint_off -rule WIDTHTRUNC -file "*" -match "Bit extraction of var*requires * bit
 lint_off -rule WIDTHTRUNC -file "*" -match "Bit extraction of var*requires * bit index, not 5 bits*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: '*ctx'[9:*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not used: 'ctx'[9:*"
+
+// unv_ing_if: the PI unit finds block ends on the read stream in TUSER, so cfg_lba4k is not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"

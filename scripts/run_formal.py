@@ -5,6 +5,7 @@ import concurrent.futures
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ENGINE = "smtbmc bitwuzla"
@@ -35,40 +36,74 @@ def expand(root, words):
     return sources
 
 
+def split_engine(words):
+    """Take an optional engine=WORDS off the front of a proof line's sources."""
+    if not words or not words[0].startswith("engine="):
+        return ENGINE, words
+    engine = [words[0].partition("=")[2]]
+    index = 1
+    while index < len(words) and not words[index].startswith("-") and "/" not in words[index]:
+        engine.append(words[index])
+        index += 1
+    engine = [word for word in engine if word]
+    if not engine:
+        raise ValueError("engine= names no engine")
+    return " ".join(engine), words[index:]
+
+
 def prove(root, build, timeout, entry):
     words = entry.split()
     if len(words) < 5:
-        return entry, "FAIL", "expected: name top mode depth sources"
+        return words[0] if words else entry, "BAD LINE", "expected: name top mode depth sources"
     name, top, mode, depth = words[:4]
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
     if mode not in ("prove", "bmc") or not depth.isdigit():
-        return name, "FAIL", f"mode must be prove or bmc and depth a number: '{entry}'"
+        return name, "BAD LINE", f"mode must be prove or bmc and depth a number: '{entry}'"
     try:
-        sources = expand(root, words[4:])
-    except (ValueError, OSError) as error:
-        return name, "FAIL", str(error)
+        engine, source_words = split_engine(words[4:])
+        if not source_words:
+            raise ValueError("no sources after the engine")
+        sources = expand(root, source_words)
+    except (ValueError, OSError, IndexError) as error:
+        return name, "BAD LINE", str(error)
     template = (root / "dv" / "formal" / "template.sby").read_text()
     script = folder / f"{name}.sby"
-    script.write_text(template.format(mode=mode, depth=depth, timeout=timeout, engine=ENGINE,
+    script.write_text(template.format(mode=mode, depth=depth, timeout=timeout, engine=engine,
                                       sources=" ".join(sources), top=top))
     log = folder / "sby.log"
+    start = time.monotonic()
     with open(log, "w") as handle:
         result = subprocess.run(["sby", "-f", "-d", str(folder / "work"), str(script)],
                                 stdout=handle, stderr=subprocess.STDOUT, text=True)
     match = RESULT.search(log.read_text())
     status = match.group(1) if match else "NO RESULT"
+    elapsed = f"{time.monotonic() - start:.0f}s"
     if result.returncode == 0 and status == "PASS":
         kind = "proved by induction" if mode == "prove" else "bounded"
-        return name, "PASS", f"{kind}, depth {depth}"
-    return name, "FAIL", f"{status} (sby exit {result.returncode}), see {log}"
+        return name, "PASS", f"{kind}, depth {depth}, {engine}, {elapsed}"
+    return name, "FAIL", f"{status} (sby exit {result.returncode}, {engine}, {elapsed}), see {log}"
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs.")
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("-j", "--jobs", type=int, default=1)
+    parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds a proof")
+    parser.add_argument("--known", default="dv/formal/known_failures.txt")
+    parser.add_argument("--filter", default="", help="regular expression on the proof name")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parent.parent
@@ -77,24 +112,43 @@ def main():
     if listing.exists():
         for raw in listing.read_text().splitlines():
             line = raw.split("#", 1)[0].strip()
-            if line:
+            if line and re.search(args.filter, line.split()[0]):
                 entries.append(line)
     if not entries:
         print("dv/formal/proofs.txt lists no proof")
-        print("0 proved, 1 failed")
+        print("0 passed, 1 failed")
         return 1
+    known = read_known(root / args.known)
+    names = [entry.split()[0] for entry in entries]
+    stale = sorted(name for name in known if name not in names and not args.filter)
 
     build = Path(args.build).resolve()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(prove, root, build, args.timeout, entry) for entry in entries]
         for future in concurrent.futures.as_completed(futures):
-            name, status, detail = future.result()
+            try:
+                name, status, detail = future.result()
+            except Exception as error:  # a crash of the runner counts against the proof
+                name, status, detail = "?", "FAIL", f"runner error: {error}"
+            # A line that cannot be read is never covered by the known failures
+            listed = name in known and status != "BAD LINE"
+            if status == "PASS" and listed:
+                status = "PASS (listed as a known failure: remove it)"
+            elif status != "PASS" and listed:
+                status = "KNOWN FAIL"
             print(f"{status}  {name}: {detail}", flush=True)
-            results.append(status)
-    proved = results.count("PASS")
-    print(f"{proved} proved, {len(results) - proved} failed")
-    return 0 if proved == len(results) else 1
+            results.append((name, status))
+
+    passed = sum(1 for _, status in results if status.startswith("PASS"))
+    known_failed = sorted(name for name, status in results if status == "KNOWN FAIL")
+    failed = len(results) - passed - len(known_failed)
+    for name in stale:
+        print(f"note: {args.known} lists {name}, which proofs.txt does not have")
+    if known_failed:
+        print(f"{len(known_failed)} known failures: {' '.join(known_failed)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

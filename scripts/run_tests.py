@@ -15,9 +15,12 @@ BUILD_TIMEOUT = 3600
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
 
+# The top-level test process becomes one large coroutine, which takes the C++ compiler over a
+# quarter of an hour at its default optimisation and a few minutes at -O0
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
     "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
 
@@ -33,6 +36,10 @@ class Test:
     @property
     def ident(self):
         return f"{self.suite}/{self.name}"
+
+    @property
+    def build_key(self):
+        return (self.files, self.top)
 
 
 def read_list(path):
@@ -99,6 +106,7 @@ class Runner:
         self.build = Path(args.build).resolve() / "tests"
         self.locks = {}
         self.built = {}
+        self.build_times = {}
         self.guard = threading.Lock()
 
     def run(self, command, log, cwd, timeout=None):
@@ -120,9 +128,9 @@ class Runner:
             handle.write(output)
         return code, output, time.monotonic() - start
 
-    # Verilator builds once per suite and top, then runs each test
+    # Verilator builds once per file list and top, and every test of that pair runs from it
     def verilator_binary(self, test):
-        key = (test.suite, test.top)
+        key = test.build_key
         with self.guard:
             lock = self.locks.setdefault(key, threading.Lock())
         with lock:
@@ -131,13 +139,20 @@ class Runner:
                 out.mkdir(parents=True, exist_ok=True)
                 log = out / "build.log"
                 log.write_text("")
-                compile_jobs = str(max(1, min(4, self.args.jobs // 4)))
                 command = VERILATOR_BUILD + ["-f", test.files, "--top-module", test.top,
-                                             "-Mdir", str(out / "obj"), "-j", compile_jobs]
-                code, output, _ = self.run(command, log, self.root, BUILD_TIMEOUT)
+                                             "-Mdir", str(out / "obj"),
+                                             "-j", str(self.build_jobs())]
+                self.built[key] = None
+                code, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
                 binary = out / "obj" / f"V{test.top}"
-                self.built[key] = binary if code == 0 and binary.exists() else None
+                if code == 0 and binary.exists():
+                    self.built[key] = binary
+                self.build_times[key] = elapsed
             return self.built[key]
+
+    def build_jobs(self):
+        jobs = getattr(self.args, "build_jobs", 0)
+        return jobs if jobs > 0 else max(1, min(4, self.args.jobs // 4))
 
     def command(self, sim, test, seed):
         plusargs = list(test.plusargs)
@@ -149,7 +164,7 @@ class Runner:
             return None, plusargs
         template = self.args.sim[sim]
         if test.random_start:
-            if not self.args.random_start:
+            if not getattr(self.args, "random_start", ""):
                 raise RuntimeError("random_start asked for, but no --random-start given")
             template += " " + self.args.random_start.format(module=test.random_start, seed=seed)
         words = []
@@ -199,6 +214,8 @@ def main():
                         help="simulator options for a random two-state start of {module}")
     parser.add_argument("--no-verilator", action="store_true")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of one Verilator build (default: a quarter of -j)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=2_000_000)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a run")
@@ -228,6 +245,7 @@ def main():
     runner = Runner(args, root)
 
     results = []
+    run_times = {sim: 0.0 for sim in order}
 
     def report(future, sim, test):
         try:
@@ -243,31 +261,51 @@ def main():
         detail = f" ({reason}, {log})" if not passed else ""
         print(f"{status:5} {ident} {elapsed:.1f}s{detail}", flush=True)
         results.append((ident, passed, listed))
+        run_times[sim] += elapsed
 
-    # Verilator builds run beside the other simulators' tests, and its tests only once every
-    # build is done, so that no worker sits waiting on another's build
+    # Verilator builds start first, largest test list first, so the top-level build overlaps the
+    # other simulators' runs. A build's tests are queued the moment it finishes.
+    start = time.monotonic()
+    groups = {}
+    for test in tests:
+        groups.setdefault(test.build_key, []).append(test)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
+        pending = {}
         if "verilator" in order:
-            keys = {}
-            for test in tests:
-                keys.setdefault((test.suite, test.top), test)
-            for test in keys.values():
-                pool.submit(runner.verilator_binary, test)
+            for key in sorted(groups, key=lambda key: -len(groups[key])):
+                pending[pool.submit(runner.verilator_binary, groups[key][0])] = ("build", key)
         for test in tests:
             for sim in order:
                 if sim != "verilator":
-                    futures[pool.submit(runner.execute, sim, test)] = (sim, test)
-        for future in concurrent.futures.as_completed(futures):
-            report(future, *futures[future])
+                    pending[pool.submit(runner.execute, sim, test)] = (sim, test)
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                sim, item = pending.pop(future)
+                if sim == "build":
+                    for test in groups[item]:
+                        pending[pool.submit(runner.execute, "verilator", test)] = \
+                            ("verilator", test)
+                else:
+                    report(future, sim, item)
+    wall = time.monotonic() - start
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        if "verilator" in order:
-            for test in tests:
-                futures[pool.submit(runner.execute, "verilator", test)] = ("verilator", test)
-        for future in concurrent.futures.as_completed(futures):
-            report(future, *futures[future])
+    # Time spent, summed over parallel jobs
+    for sim in order:
+        runs = sum(1 for ident, _, _ in results if ident.endswith(f":{sim}"))
+        line = f"time {sim}: {runs} runs {run_times[sim]:.0f}s"
+        if sim == "verilator":
+            builds = " ".join(f"{top} {seconds:.0f}s"
+                              for (_, top), seconds in sorted(runner.build_times.items(),
+                                                              key=lambda item: -item[1]))
+            line += f", {len(runner.build_times)} builds {sum(runner.build_times.values()):.0f}s"
+            line += f" ({builds})" if builds else ""
+        print(line)
+    wall_line = f"time wall-clock: {wall:.0f}s with {args.jobs} jobs"
+    if "verilator" in order:
+        wall_line += f", {runner.build_jobs()} compile jobs a Verilator build"
+    print(wall_line)
 
     passed = sum(1 for _, ok, _ in results if ok)
     known_failed = [ident for ident, ok, listed in results if not ok and listed]
