@@ -965,6 +965,20 @@ module unv_regs_tb
     repeat (40) @(posedge clk);
     disable_controller();
     expect32(32'h1C, 32'h0);
+
+    // One AQA size of zero is enough to refuse the enable
+    begin
+      logic [31:0] aqa;
+      read32(32'h24, aqa);
+      write32(32'h24, {aqa[31:16], 16'h0000});
+      write32(32'h14, 32'h0046_0001);
+      repeat (20) @(posedge clk);
+      expect32(32'h1C, 32'h2);
+      write32(32'h14, 32'h0046_0000);
+      repeat (ClearCycles + 60) @(posedge clk);
+      expect32(32'h1C, 32'h0);
+      write32(32'h24, aqa);
+    end
   endtask
 
   task automatic step_nssr();
@@ -987,6 +1001,9 @@ module unv_regs_tb
     expect32(32'h24, 32'h0);
     expect32(MsixTable + 16 + 12, 32'h1);
     expect64(MsixTable + 16, '0);
+    expect32(32'h1C, 32'h10);
+    // NSSRO clears only where a 1 is written to it
+    write32(32'h1C, 32'h0);
     expect32(32'h1C, 32'h10);
     write32(32'h1C, 32'h10);
     expect32(32'h1C, 32'h0);
