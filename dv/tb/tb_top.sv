@@ -431,9 +431,76 @@ module tb_top;
     end
   end
 
+  // FTL commands as issued, and the tags the FTL still owes a completion
+  int unsigned ftl_log_tag[$];
+  int unsigned ftl_log_opc[$];
+  bit [31:0] ftl_log_nsid[$];
+  bit [63:0] ftl_log_slba[$];
+  longint unsigned ftl_log_cycle[$];
+  int unsigned ftl_open = 0;
+  int unsigned ftl_open_at_flush[$];  // other tags open when each shutdown flush was issued
+
+  always @(posedge clk) begin
+    if (!rst_n) ftl_open = 0;
+    else begin
+      if (ftl_cmd_valid && ftl_cmd_ready) begin
+        ftl_log_tag.push_back(ftl_cmd_tag);
+        ftl_log_opc.push_back(ftl_cmd_opc);
+        ftl_log_nsid.push_back(ftl_cmd_nsid);
+        ftl_log_slba.push_back(ftl_cmd_slba);
+        ftl_log_cycle.push_back(cycle);
+        if (ftl_cmd_nsid == 32'hFFFF_FFFF) ftl_open_at_flush.push_back(ftl_open);
+        ftl_open++;
+      end
+      if (ftl_cpl_valid && ftl_cpl_ready && ftl_open != 0) ftl_open--;
+      if (ftl_abort_ack) ftl_open = 0;
+    end
+  end
+
+  // Reset pulses towards the endpoint
+  int unsigned flr_done_pulses = 0;
+  int unsigned subsys_reset_pulses = 0;
+  longint unsigned flr_done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ep_flr_done) begin
+      flr_done_pulses++;
+      flr_done_cycle = cycle;
+    end
+    if (rst_n && ep_subsys_reset) subsys_reset_pulses++;
+  end
+
+  // New host requests after a given cycle: a valid that was not already waiting for ready
+  longint unsigned request_watch_from = 64'hFFFF_FFFF_FFFF_FFFF;
+  int unsigned late_reads = 0;
+  int unsigned late_writes = 0;
+  bit ar_waiting = 1'b0;
+  bit aw_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+    end else begin
+      if (host_arvalid && !ar_waiting && cycle > request_watch_from) begin
+        late_reads++;
+        if (late_reads <= 3)
+          $display("[%0d] host read request at %h after the drain started", cycle, host_araddr);
+      end
+      if (host_awvalid && !aw_waiting && cycle > request_watch_from) begin
+        late_writes++;
+        if (late_writes <= 3)
+          $display("[%0d] host write request at %h after the drain started", cycle, host_awaddr);
+      end
+      ar_waiting <= host_arvalid && !host_arready;
+      aw_waiting <= host_awvalid && !host_awready;
+    end
+  end
+
   // Transaction trace under +trace
   bit trace = 1'b0;
   logic trace_irq = 1'b0;
+  logic [1:0] trace_abort = 2'b00;
 
   always @(posedge clk) begin
     if (trace && rst_n) begin
@@ -446,6 +513,7 @@ module tb_top;
       if (host_wvalid && host_wready)
         $display("[%0d] host W  strb %h last %0d data %h", cycle, host_wstrb, host_wlast,
                  host_wdata[127:0]);
+      if (host_bvalid && host_bready) $display("[%0d] host B  resp %0d", cycle, host_bresp);
       if (fw_irq !== trace_irq) $display("[%0d] fw_irq %b", cycle, fw_irq);
       trace_irq = fw_irq;
       if (bar0_awvalid && bar0_awready) $display("[%0d] BAR0 AW %h", cycle, bar0_awaddr);
@@ -463,6 +531,10 @@ module tb_top;
         $display("[%0d] FTL wr last tag %0d user %h", cycle, ftl_wr_tid, ftl_wr_tuser);
       if (ftl_rd_tvalid && ftl_rd_tready && ftl_rd_tlast)
         $display("[%0d] FTL rd last tag %0d", cycle, ftl_rd_tid);
+      if (ftl_abort_req !== trace_abort[0] || ftl_abort_ack !== trace_abort[1])
+        $display("[%0d] FTL abort req %b ack %b", cycle, ftl_abort_req, ftl_abort_ack);
+      trace_abort = {ftl_abort_ack, ftl_abort_req};
+      if (ep_flr_done) $display("[%0d] ep_flr_done", cycle);
     end
   end
 
@@ -503,6 +575,7 @@ module tb_top;
 
   `include "unv_tb_host.svh"
   `include "unv_tb_tests.svh"
+  `include "unv_tb_limit_tests.svh"
 
   // TEST SELECTION
   initial begin

@@ -29,6 +29,7 @@ module unv_tb_fw
   // KNOBS
   bit service_on = 1'b0;
   bit wait_transfer = 1'b1;  // post a completion only after its transfer is done
+  bit hold_get_log = 1'b0;  // keep Get Log Page commands without starting their transfer
   int unsigned timeout = 200000;
 
   // What firmware saw, for the tests
@@ -36,11 +37,14 @@ module unv_tb_fw
   bit [31:0] event_values[$];  // FW_EVT_DATA1
   bit [31:0] aer_handles[$];
   bit [31:0] aer_events[$];  // events waiting for an AER
+  bit [31:0] held_handles[$];  // Get Log Page commands kept under hold_get_log
   int unsigned admin_commands = 0;
   int unsigned io_commands = 0;
   int unsigned stale_handles = 0;
 
   bit busy = 1'b0;
+  logic [31:0] read_data;  // the latest read as it came, unknown bits included
+  bit read_unknown = 1'b0;
 
   initial begin
     awvalid = 1'b0;
@@ -113,6 +117,8 @@ module unv_tb_fw
     end while (!rvalid);
     rready <= 1'b0;
     value = rdata;
+    read_data = rdata;
+    read_unknown = $isunknown(rdata);
     if (rresp != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, rresp));
     busy = 1'b0;
   endtask
@@ -240,6 +246,13 @@ module unv_tb_fw
         wait_qcfg(error);
         if (error) status = status_of(SCT_CMD_SPECIFIC, 8'h01);
       end
+      ADM_GET_LOG: begin
+        if (hold_get_log) begin
+          held_handles.push_back(handle);
+          return;
+        end
+        status = status_of(SCT_GENERIC, SC_INVALID_OPCODE);
+      end
       ADM_AER: begin
         aer_handles.push_back(handle);
         answer_events();
@@ -360,6 +373,7 @@ module unv_tb_fw
   function automatic void forget();
     aer_handles.delete();
     aer_events.delete();
+    held_handles.delete();
   endfunction
 
 endmodule

@@ -33,6 +33,30 @@ task automatic set_backpressure(input int unsigned percent, input bit reorder = 
 endtask
 
 // FIRMWARE SET-UP
+localparam int unsigned TB_BUF_CHUNKS = 128 * 1024 / CHUNK_BYTES;
+
+// Feature registers after rst_n, a function-level reset or NSSR
+task automatic check_feature_resets(input string after);
+  bit [31:0] value;
+  bit [31:0] quota;
+  fw.read(FW_FEAT_MDTS, value);
+  if (value != 0 || fw.read_unknown)
+    tb_fail($sformatf("FEAT_MDTS reads %h after %s, expected 0", fw.read_data, after));
+  fw.read(FW_FEAT_COAL, value);
+  if (value != 0 || fw.read_unknown)
+    tb_fail($sformatf("FEAT_COAL reads %h after %s, expected 0", fw.read_data, after));
+  for (int word = 0; word < 5; word++) begin
+    fw.read(FW_FEAT_CD + 4 * word, value);
+    if (value != 0 || fw.read_unknown)
+      tb_fail($sformatf("FEAT_CD word %0d reads %h after %s, expected 0", word, fw.read_data, after));
+  end
+  // the firmware chunk belongs to neither direction, and the odd chunk goes to reads
+  quota = {16'd0, 8'((TB_BUF_CHUNKS - 1) - (TB_BUF_CHUNKS - 1) / 2), 8'((TB_BUF_CHUNKS - 1) / 2)};
+  fw.read(FW_BUF_QUOTA, value);
+  if (value != quota || fw.read_unknown)
+    tb_fail($sformatf("BUF_QUOTA reads %h after %s, expected %h", fw.read_data, after, quota));
+endtask
+
 task automatic setup_firmware(input bit service = 1'b1);
   bit [31:0] version;
   fw.read(FW_VERSION, version);

@@ -161,7 +161,7 @@ package unv_tb_pkg;
 
     // Expected completion
     bit [14:0] status;
-    bit [14:0] status_mask = 15'h7FFF;  // DNR is left out where the specification is silent on it
+    bit [14:0] status_mask = 15'h7FFF;
     bit [31:0] dw0;
     bit [31:0] dw1;
     bit check_dw0 = 1'b1;
@@ -495,10 +495,10 @@ package unv_tb_pkg;
       return {8'h00, 8'h01, info, 8'h00};
     endfunction
 
-    // An error the controller finds itself: the specification does not define DNR for it
+    // An error the controller finds itself carries DNR, with M and CRD clear
     function void controller_error(unv_tb_cmd cmd, bit [2:0] sct, bit [7:0] sc);
-      cmd.status = status_of(sct, sc);
-      cmd.status_mask = 15'h3FFF;
+      cmd.status = {1'b1, 1'b0, 2'b00, sct, sc};
+      cmd.status_mask = 15'h7FFF;
     endfunction
 
     // PREDICTION OF AN I/O COMMAND

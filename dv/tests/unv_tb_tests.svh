@@ -526,6 +526,20 @@ task automatic run_test(input string name);
     "pm_pipe2": test_sq_single_doorbells();
     "pm_pipe3": test_pm_pipe3();
     "pm_pipe4": test_pm_pipe4();
+    "write_fail_reuse": test_write_fail_reuse();
+    "delete_busy_sq": test_delete_busy_sq();
+    "full_cq_isolation": test_full_cq_isolation();
+    "shutdown_with_aer": test_shutdown_with_aer();
+    "shutdown_full_cq": test_shutdown_full_cq();
+    "fw_stale_handle": test_fw_stale_handle();
+    "flr_mid_traffic": test_function_reset_traffic(1'b0);
+    "nssr_mid_traffic": test_function_reset_traffic(1'b1);
+    "cc_disable_traffic": test_cc_disable_traffic();
+    "compare_mismatch": test_compare_mismatch();
+    "write_quota_16": test_write_quota_16();
+    "cc_disable_one_write": test_cc_disable_one_write();
+    "fw_irq_clears": test_fw_irq_clears();
+    "fw_reset_values": test_fw_reset_values();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
