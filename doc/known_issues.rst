@@ -24,10 +24,14 @@ Failing tests and proofs
 Missed targets
 --------------
 
-- FTL completion to CQE write address for an idle 4 KiB read: 59 cycles against 12
-  (``make test``, ``tests/latency``). The last block goes through the PI check, the block
-  report, the segment walk and the buffer read before its data addresses, and the CQE waits
-  for them.
+- FTL completion to CQE write address for an idle 4 KiB read: 46 cycles against 12
+  (``make test``, ``tests/latency``), the best figure after one round of cuts from 59. The
+  last block still goes through the PI check, the block report, the segment walk and the
+  buffer reads before its data addresses, the gate waits for the buffer reads rather than
+  only the addresses, and the CQ lookup runs after the gate. Reaching about 17 needs a
+  second report from unv_dma when a request's addresses are queued and an early completion
+  to unv_cpl, and reaching 12 also needs about five cycles out of the pi, cmd, xlat and dma
+  chain.
 - 13.5 GB/s each way for 128 KiB sequential reads and writes with PI on: not measured at the
   top level. The DMA alone moved 15.5 GB/s each way at 600 cycles of host latency
   (``dma/dma_perf``), which is not the target's measurement.
@@ -41,8 +45,8 @@ Features not built
   Abort go to firmware. The rules for them are in the interface specification.
 - Protection information at the top level: no top-level test runs a PI format yet. The
   reference tag check on reads and PRACT strip on reads are not built.
-- The 1,000-command CC.EN test of the requirements: the top-level test runs the largest
-  load the environment keeps (see ``tests/cc_disable_traffic``).
+- The 1,000-command CC.EN test of the requirements: ``tests/cc_disable_traffic`` clears CC.EN
+  with 907 commands and 140 host reads in flight, the largest load the environment keeps.
 - Write-side joining of host-contiguous pieces: each controller-to-host piece is its own
   burst, so extended-LBA reads to the host send a separate write for each PI piece.
 - Coverage measurement, the full mutant run and full-size synthesis have not been run.
@@ -82,5 +86,7 @@ Weaknesses
 - The Murphi message model was cut to 2 contexts and a 2-deep write channel, and the
   pipeline model no longer lets the host stop reading a CQ for good (see
   ``doc/protocol_models.rst``).
+- ``make elab`` passes with 20 warnings that reads of 129-entry queue arrays with 8-bit IDs
+  can pass the end of the array. The IDs are range-checked where they enter the block.
 - The proofs ``fetch_tail``, ``cpl_order``, ``irq_order`` and ``drain_bound`` are bounded
   only, and ``drain_bound`` assumes the DMA and PI units drain within a few cycles.
