@@ -647,6 +647,15 @@ task automatic test_cc_disable_one_write();
   if (cycle - start > 16 + 1016 + 8 + 128 + 8 + TB_CONTEXTS + 64)
     tb_fail($sformatf("CSTS.RDY fell %0d cycles after the CC.EN write, past the drain bound",
                       cycle - start));
+  // A controller reset keeps the features firmware set
+  begin
+    bit [31:0] value;
+    fw.read(FW_FEAT_MDTS, value);
+    if (value != 32'd5) tb_fail($sformatf("FEAT_MDTS reads %h after CC.EN 1 to 0, expected 5", value));
+    fw.read(FW_FEAT_CD, value);
+    if (value != 32'hFFFF_FFFF)
+      tb_fail($sformatf("FEAT_CD word 0 reads %h after CC.EN 1 to 0, expected FFFFFFFF", value));
+  end
   forget_media(cmd);
   model.reset();
   fw.forget();
