@@ -152,4 +152,6 @@ Second review
      - high
      - Shutdown does not wait for AERs held by firmware or for completions waiting only for a
        CQ slot.
-     - ``tests/shutdown_with_aer``, ``tests/shutdown_full_cq``
+     - ``tests/shutdown_with_aer``; ``tests/shutdown_full_cq`` reaches SHST 10b with a full CQ,
+       but the fetch credit of R2-4 keeps any completion from waiting for its slot, so the
+       waiting case itself is not produced

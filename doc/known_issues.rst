@@ -37,6 +37,10 @@ Missed targets
   (``dma/dma_perf``), which is not the target's measurement.
 - The urgent arbitration bound with 128 queues 64 deep: not measured.
 
+- CI takes about 14 minutes on 8 cores (``.ci/run``, tests 788 s of it) against the aim of
+  ten. The two random top-level tests take 160 s each in Verilator, whose builds run
+  unoptimized to keep the top-level build short.
+
 Features not built
 ------------------
 
@@ -57,6 +61,9 @@ Features not built
 Weaknesses
 ----------
 
+- One probe run of ``tests/cc_disable_traffic`` with a smaller load hit the RAM checker's
+  unknown address and control assertions in the command unit's context RAMs about 100 cycles
+  after the CC.EN write. The committed runs do not reproduce it, and its cause is not known.
 - unv_dma stops issuing writes once 63 await their B response, so writes can wait for
   responses under a very slow host.
 - unv_dma keeps at most 4 unread write-error events and drops later ones.
