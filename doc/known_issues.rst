@@ -21,6 +21,10 @@ Failing tests and proofs
   checked only in simulation (``a_cqe_for_fetched`` and ``a_cqe_in_time`` in every
   top-level test).
 
+- Seven of the 30 mutants survive their tests (rows 2, 9, 10, 17, 24, 25 and 29 of the
+  mutant table, whose reasons are given there), so the mutants of unv_fetch, unv_dma,
+  unv_arb, unv_pi and unv_irq do not run in CI yet.
+
 Missed targets
 --------------
 
