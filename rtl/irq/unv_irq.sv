@@ -146,14 +146,19 @@ module unv_irq
   logic [GindexWidth-1:0]      last_group_q;
 
   always_ff @(posedge clk) begin
-    for (int g = 0; g < NumGroups; g++) begin
-      group_any_q[g]   <= 1'b0;
-      group_first_q[g] <= '0;
-      for (int i = Group - 1; i >= 0; i--) begin
-        if (g * Group + i < NQ) begin
-          if (candidate[g*Group+i]) begin
-            group_any_q[g]   <= 1'b1;
-            group_first_q[g] <= 4'(i);
+    if (!rst_n) begin
+      group_any_q   <= '0;
+      group_first_q <= '0;
+    end else begin
+      for (int g = 0; g < NumGroups; g++) begin
+        group_any_q[g]   <= 1'b0;
+        group_first_q[g] <= '0;
+        for (int i = Group - 1; i >= 0; i--) begin
+          if (g * Group + i < NQ) begin
+            if (candidate[g*Group+i]) begin
+              group_any_q[g]   <= 1'b1;
+              group_first_q[g] <= 4'(i);
+            end
           end
         end
       end
