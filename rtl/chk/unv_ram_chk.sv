@@ -10,13 +10,16 @@ module unv_ram_chk #(
     input logic [ADDR_WIDTH-1:0] write_addr
 );
 
-  // The wrapper has no reset, so X checks start once both controls have been known at a clock edge.
+  // The wrapper has no reset, so checks start once both controls have been known at a clock
+  // edge, and one cycle later, since the users' reset takes effect only at that first edge.
+  bit known;
   bit armed;
 
   always_ff @(posedge clk) begin
     if (!$isunknown({read, write})) begin
-      armed <= 1'b1;
+      known <= 1'b1;
     end
+    armed <= known;
   end
 
   // CONTROL KNOWN
