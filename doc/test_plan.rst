@@ -38,7 +38,9 @@ Top level
    * - buffer quotas
      - ``write_quota_16``
    * - random
-     - ``random_seed1``, ``random_seed2``
+     - ``random_seed1``, ``random_seed2``, and ``init_random_start`` and
+       ``prp_4k_random_start``, which start the design from a random two-state value in the
+       simulator (Verilator starts every test from random values)
    * - protocol model cases
      - ``pm_msg1``, ``pm_msg2``, ``pm_msg3``, ``pm_pipe1_2``, ``pm_pipe1_3``,
        ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``
