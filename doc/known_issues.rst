@@ -101,3 +101,5 @@ Weaknesses
   can pass the end of the array. The IDs are range-checked where they enter the block.
 - The proofs ``fetch_tail``, ``cpl_order``, ``irq_order`` and ``drain_bound`` are bounded
   only, and ``drain_bound`` assumes the DMA and PI units drain within a few cycles.
+- ``cpl_order`` runs at 2 queues and 4 contexts, below the formal size of 4 queues and 8
+  contexts, because at 3 queues it reached only depth 18 in 9 minutes.
