@@ -41,8 +41,8 @@ Missed targets
   (``dma/dma_perf``), which is not the target's measurement.
 - The urgent arbitration bound with 128 queues 64 deep: not measured.
 
-- CI takes about 14 minutes on 8 cores (``.ci/run``, tests 788 s of it) against the aim of
-  ten. The two random top-level tests take 160 s each in Verilator, whose builds run
+- CI takes about 15 minutes on 8 cores (``.ci/run``: 924 s, of which the tests take 790 s
+  and the mutants 121 s) against the aim of ten. The two random top-level tests take 160 s each in Verilator, whose builds run
   unoptimized to keep the top-level build short.
 
 Features not built
