@@ -31,3 +31,9 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not 
 
 // unv_ing_if: the PI unit finds block ends on the read stream in TUSER, so cfg_lba4k is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
+
+// unv_fifo: its occupancy outputs serve only the queues that are looked into, so the DMA's
+// plain queues leave them open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"

@@ -6,6 +6,7 @@ rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_dma_chk.sv
 rtl/chk/unv_doorbell_chk.sv
 rtl/chk/unv_fetch_chk.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_fw_chk.sv
 rtl/chk/unv_irq_chk.sv
 rtl/chk/unv_pi_chk.sv

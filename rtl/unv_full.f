@@ -45,14 +45,13 @@ rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_decode.sv
-rtl/cmd/unv_cmd_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
 rtl/dma/unv_dma.sv
-rtl/dma/unv_dma_fifo.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_wr.sv

@@ -3,7 +3,7 @@
 rtl/cmd/unv_cmd_pkg.sv
 rtl/arb/unv_arb.sv
 rtl/fetch/unv_fetch.sv
-rtl/cmd/unv_cmd_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv

@@ -1,7 +1,7 @@
 // Reset sequencer and host DMA, with the proofs' BAR0 master
 -f dv/formal/unv_queue_formal.f
 rtl/regs/unv_regs.sv
-rtl/dma/unv_dma_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_wr.sv

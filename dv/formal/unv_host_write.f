@@ -2,7 +2,7 @@
 -f dv/formal/unv_queue_formal.f
 rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
-rtl/dma/unv_dma_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_wr.sv

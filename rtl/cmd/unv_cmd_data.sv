@@ -206,7 +206,7 @@ module unv_cmd_data
   logic [WQ_DEPTH-1:0] wq_entry_valid;
   logic gen_load;
 
-  unv_cmd_fifo #(
+  unv_fifo #(
       .WIDTH($bits(unv_cmd_wcmd_t)),
       .DEPTH(WQ_DEPTH)
   ) u_wq (
@@ -322,7 +322,7 @@ module unv_cmd_data
   logic [NumChunks-1:0] order_valid_unused;
   logic order_pop;
 
-  unv_cmd_fifo #(
+  unv_fifo #(
       .WIDTH(CHUNK_W),
       .DEPTH(NumChunks)
   ) u_order (
@@ -403,7 +403,7 @@ module unv_cmd_data
   logic blk_full;
   logic [1:0] blk_count_unused;
 
-  unv_cmd_fifo #(
+  unv_fifo #(
       .WIDTH($bits(unv_cmd_blk_t)),
       .DEPTH(2)
   ) u_blk_fifo (

@@ -213,7 +213,7 @@ module unv_cmd_decode
   logic [1:0] sqe_valid_unused;
   logic sqe_pop;
 
-  unv_cmd_fifo #(
+  unv_fifo #(
       .WIDTH(SqeRecW),
       .DEPTH(2)
   ) u_sqe_fifo (

@@ -95,19 +95,22 @@ module unv_dma
       };
   assign seg.ready = !seg_full && !clear;
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(seg_t)),
       .DEPTH(2)
   ) u_seg_fifo (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (seg.valid && seg.ready),
-      .wdata(seg_in),
-      .pop  (seg_pop),
-      .rdata(seg_head),
+      .flush(clear),
+      .push(seg.valid && seg.ready),
+      .push_data(seg_in),
+      .pop(seg_pop),
+      .head(seg_head),
       .empty(seg_empty),
-      .full (seg_full)
+      .full(seg_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   assign seg_pop = !seg_empty && ((seg_head.dir == DIR_H2C) ? rd_seg_ready : wr_seg_ready);

@@ -214,19 +214,22 @@ module unv_dma_rd
     end
   end
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(TagW),
       .DEPTH(NUM_RTAGS)
   ) u_free_tags (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (tag_done),
-      .wdata(tag_done_id),
-      .pop  (issue && (fresh_count == (TagW + 1)'(NUM_RTAGS))),
-      .rdata(free_tag),
+      .flush(clear),
+      .push(tag_done),
+      .push_data(tag_done_id),
+      .pop(issue && (fresh_count == (TagW + 1)'(NUM_RTAGS))),
+      .head(free_tag),
       .empty(free_empty),
-      .full (unused_free_full)
+      .full(unused_free_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // RING BOOKKEEPING
@@ -386,19 +389,22 @@ module unv_dma_rd
     end
   end
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(ar_entry_t)),
       .DEPTH(4)
   ) u_ar_fifo (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (ar_push),
-      .wdata(ar_in),
-      .pop  (ar_data_pop),
-      .rdata(ar_head),
+      .flush(clear),
+      .push(ar_push),
+      .push_data(ar_in),
+      .pop(ar_data_pop),
+      .head(ar_head),
       .empty(ar_fifo_empty),
-      .full (ar_fifo_full)
+      .full(ar_fifo_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // LANDING
@@ -600,19 +606,22 @@ module unv_dma_rd
   assign land_head_data = land_head.data;
   assign land_head_err = land_head.err;
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(LandDepth)
   ) u_land_fifo (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (r_take && r_data),
-      .wdata(land_in),
-      .pop  (land_fifo_pop),
-      .rdata(land_head),
+      .flush(clear),
+      .push(r_take && r_data),
+      .push_data(land_in),
+      .pop(land_fifo_pop),
+      .head(land_head),
       .empty(land_fifo_empty),
-      .full (land_fifo_full)
+      .full(land_fifo_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // Client responses carry a sticky error so the last beat reports any failed beat

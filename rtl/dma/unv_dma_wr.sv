@@ -249,49 +249,58 @@ module unv_dma_wr
     r_in.status = cur_err ? cur_status : STATUS_OK;
   end
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(aw_entry_t)),
       .DEPTH(QueueDepth)
   ) u_aw_queue (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (aw_push && !aw_direct),
-      .wdata(aw_in),
-      .pop  (aw_pop),
-      .rdata(aw_head),
+      .flush(clear),
+      .push(aw_push && !aw_direct),
+      .push_data(aw_in),
+      .pop(aw_pop),
+      .head(aw_head),
       .empty(aw_empty),
-      .full (aw_full)
+      .full(aw_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(w_entry_t)),
       .DEPTH(QueueDepth)
   ) u_w_queue (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (w_push),
-      .wdata(w_in),
-      .pop  (w_pop),
-      .rdata(w_head),
+      .flush(clear),
+      .push(w_push),
+      .push_data(w_in),
+      .pop(w_pop),
+      .head(w_head),
       .empty(w_empty),
-      .full (w_full)
+      .full(w_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH($bits(r_entry_t)),
       .DEPTH(QueueDepth)
   ) u_r_queue (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (r_push),
-      .wdata(r_in),
-      .pop  (r_pop),
-      .rdata(r_head),
+      .flush(clear),
+      .push(r_push),
+      .push_data(r_in),
+      .pop(r_pop),
+      .head(r_head),
       .empty(r_empty),
-      .full (r_full)
+      .full(r_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // WRITE ADDRESS
@@ -388,37 +397,43 @@ module unv_dma_wr
     end
   end
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(1 + CTX_W + CHUNK_W + STATUS_W),
       .DEPTH(DATA_DEPTH)
   ) u_side (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (src_rd.req_valid && src_rd.req_ready),
-      .wdata({req_flag_q, req_info_q}),
-      .pop  (src_rd.rsp_valid),
-      .rdata({side_done, side_info}),
+      .flush(clear),
+      .push(src_rd.req_valid && src_rd.req_ready),
+      .push_data({req_flag_q, req_info_q}),
+      .pop(src_rd.rsp_valid),
+      .head({side_done, side_info}),
       .empty(side_empty),
-      .full (side_full)
+      .full(side_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   assign done_push = (src_rd.rsp_valid && side_done) || report_direct;
   assign done_in   = report_direct ? {r_head.ctx, r_head.chunk, r_head.status} : side_info;
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(CTX_W + CHUNK_W + STATUS_W),
       .DEPTH(4)
   ) u_done (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (done_push && !done_direct),
-      .wdata(done_in),
-      .pop  (done_valid && done_ready && !done_empty),
-      .rdata(done_head),
+      .flush(clear),
+      .push(done_push && !done_direct),
+      .push_data(done_in),
+      .pop(done_valid && done_ready && !done_empty),
+      .head(done_head),
       .empty(done_empty),
-      .full (unused_done_full)
+      .full(unused_done_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // A report into an empty queue that is taken at once does not enter it
@@ -431,19 +446,22 @@ module unv_dma_wr
   logic unused_data_full;
   logic [HDATA_W-1:0] data_head;
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(HDATA_W),
       .DEPTH(DATA_DEPTH)
   ) u_data (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (src_rd.rsp_valid),
-      .wdata(src_rd.rsp_data),
-      .pop  (data_pop),
-      .rdata(data_head),
+      .flush(clear),
+      .push(src_rd.rsp_valid),
+      .push_data(src_rd.rsp_data),
+      .pop(data_pop),
+      .head(data_head),
       .empty(data_empty),
-      .full (unused_data_full)
+      .full(unused_data_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // W BEATS
@@ -598,35 +616,41 @@ module unv_dma_wr
     end
   end
 
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(32),
       .DEPTH(WRITES_MAX)
   ) u_b_addr (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .push (aw_take),
-      .wdata(awaddr[31:0]),
-      .pop  (b_take),
-      .rdata(b_addr),
+      .flush(1'b0),
+      .push(aw_take),
+      .push_data(awaddr[31:0]),
+      .pop(b_take),
+      .head(b_addr),
       .empty(unused_b_empty),
-      .full (unused_b_full)
+      .full(unused_b_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   // Error responses beyond four unread events are dropped
-  unv_dma_fifo #(
+  unv_fifo #(
       .WIDTH(32),
       .DEPTH(4)
   ) u_evt (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .push (b_take && bresp[1] && !evt_full),
-      .wdata(b_addr),
-      .pop  (evt.valid && evt.ready),
-      .rdata(evt_head),
+      .flush(clear),
+      .push(b_take && bresp[1] && !evt_full),
+      .push_data(b_addr),
+      .pop(evt.valid && evt.ready),
+      .head(evt_head),
       .empty(evt_empty),
-      .full (evt_full)
+      .full(evt_full),
+      .count(),
+      .entries(),
+      .entry_valid()
   );
 
   assign evt.valid = !evt_empty;

@@ -19,12 +19,13 @@ rtl/if/unv_egr_if.sv
 rtl/if/unv_ing_if.sv
 rtl/if/unv_cplreq_if.sv
 rtl/cmd/unv_cmd_pkg.sv
-rtl/cmd/unv_cmd_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_cmd_chk.sv
 rtl/chk/unv_cmd_bind.sv
 

@@ -14,11 +14,12 @@ rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_hwr_if.sv
 rtl/if/unv_event_if.sv
-rtl/dma/unv_dma_fifo.sv
+rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_wr.sv
 rtl/dma/unv_dma.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_dma_chk.sv
 rtl/chk/unv_dma_bind.sv
 

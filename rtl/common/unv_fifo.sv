@@ -1,8 +1,8 @@
-// Small flop FIFO with a registered full flag and visible entries.
-module unv_cmd_fifo #(
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned DEPTH  = 2,
-    localparam int unsigned PtrW   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+// Flop FIFO with a registered full flag and a view of every entry.
+module unv_fifo #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 2,  // a power of two
+    localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input  logic              clk,
@@ -24,10 +24,10 @@ module unv_cmd_fifo #(
   logic [PtrW-1:0] write_ptr;
   logic [CountW-1:0] count_next;
 
-  // Pointers wrap naturally, so DEPTH must be a power of two.
+  // Pointers wrap naturally
   initial begin
     if ((DEPTH & (DEPTH - 1)) != 0) begin
-      $fatal(1, "unv_cmd_fifo depth %0d is not a power of two", DEPTH);
+      $fatal(1, "unv_fifo depth %0d is not a power of two", DEPTH);
     end
   end
 
