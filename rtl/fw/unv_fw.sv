@@ -147,7 +147,6 @@ module unv_fw
   logic reset_was_nssr;
   logic run_q;
   logic shutdown_q;
-  logic clear_q;
   logic local_valid;
   unv_evt_e local_kind;
   logic [31:0] local_data;
@@ -394,10 +393,11 @@ module unv_fw
   assign xfer_stale = (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
 
   // Features return to their reset values when a function-level reset or NSSR starts its
-  // clear. Only the first cycle counts, so firmware can set them while the tables clear.
+  // clear, also one that a later function reset restarts. Only the first cycle counts, so
+  // firmware can set them while the tables clear.
   logic func_clear_start;
 
-  assign func_clear_start = ctrl.clear && ctrl.clear_func && !clear_q;
+  assign func_clear_start = ctrl.clear_start && ctrl.clear_func;
 
   always_ff @(posedge clk) begin
     if (!rst_n || func_clear_start) begin
@@ -743,14 +743,12 @@ module unv_fw
       reset_was_nssr <= 1'b0;
       run_q <= 1'b0;
       shutdown_q <= 1'b0;
-      clear_q <= 1'b0;
       stale_count <= '0;
       hwrite_err_count <= '0;
       err_addr <= '0;
     end else begin
       run_q <= ctrl.run;
       shutdown_q <= ctrl.shutdown;
-      clear_q <= ctrl.clear;
       if (ctrl.run && !run_q) begin
         enable_pending <= 1'b1;
       end
@@ -760,7 +758,7 @@ module unv_fw
       if (ctrl.shutdown && !shutdown_q) begin
         shutdown_pending <= 1'b1;
       end
-      if (ctrl.clear && !clear_q && ctrl.clear_func) begin
+      if (func_clear_start) begin
         reset_pending  <= 1'b1;
         reset_was_nssr <= ctrl.csts[CSTS_NSSRO];
       end

@@ -7,6 +7,7 @@ interface unv_ctrl_if;
   logic             quiesce;  // start nothing new, finish what has started
   logic             ftl_discard;  // FTL abort in progress, drop FTL beats
   logic             clear;  // soft state being cleared
+  logic             clear_start;  // pulse, first cycle of each clear, also a restarted one
   logic             clear_func;  // with clear: function-level reset, features and MSI-X table too
   logic [GEN_W-1:0] gen;  // reset generation
   logic [      3:0] iosqes;
@@ -31,32 +32,32 @@ interface unv_ctrl_if;
   logic             flush_done;  // pulse, shutdown flush completed by the FTL
 
   modport regs(
-      output run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      output run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       output admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
   );
   modport unit(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown
   );
   modport fw(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       input admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       output admin_load_done, fw_cfs
   );
   modport fetch(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       output fetch_cfs
   );
   modport dma(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       output dma_busy
   );
   modport pi(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       output pi_busy
   );
   modport cmd(
-      input run, quiesce, ftl_discard, clear, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
       input dma_busy,
       output cmd_busy, flush_done
   );

@@ -443,6 +443,7 @@ module unv_regs
   logic                  aqa_bad;
   logic                  clear_end;
   logic                  reset_request;
+  logic                  clear_start;
   logic                  func_clear_start;
 
   assign cc_en = cc_q[CC_EN];
@@ -450,8 +451,8 @@ module unv_regs
   assign func_pend = flr_pend_q || nssr_pend_q;
   assign clear_end = (seq_q == SEQ_CLEAR) && (int'(count_q) == ClearCycles - 1) && !func_pend;
   assign reset_request = !cc_en || func_pend;
-  assign func_clear_start = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend) &&
-      (func_q || func_pend);
+  assign clear_start = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend);
+  assign func_clear_start = clear_start && (func_q || func_pend);
 
   always_comb begin
     cc_bad = (cc_q[CC_CSS_LSB+:3] != 3'b000) || (cc_q[CC_MPS_LSB+:4] != 4'd0);
@@ -524,6 +525,7 @@ module unv_regs
       ctrl.quiesce     <= 1'b1;
       ctrl.ftl_discard <= 1'b0;
       ctrl.clear       <= 1'b1;
+      ctrl.clear_start <= 1'b1;
       ctrl.clear_func  <= 1'b1;
       ctrl.shutdown    <= 1'b0;
       ctrl.admin_load  <= 1'b0;
@@ -569,6 +571,7 @@ module unv_regs
       ctrl.ftl_discard <= (seq_d == SEQ_ABORT);
       ctrl.quiesce     <= (seq_d == SEQ_QUIESCE) || (seq_d == SEQ_ABORT) || (seq_d == SEQ_CLEAR);
       ctrl.clear       <= (seq_d == SEQ_CLEAR);
+      ctrl.clear_start <= clear_start;
       ctrl.clear_func  <= (seq_d == SEQ_CLEAR) && (func_q || func_pend);
       ctrl.run         <= (seq_d == SEQ_RUN) || (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
       ctrl.shutdown    <= (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
