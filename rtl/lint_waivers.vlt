@@ -33,7 +33,10 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
 
 // unv_fifo: its occupancy outputs serve only the queues that are looked into, so the DMA's
-// plain queues leave them open
+// plain queues, and those of the completion unit, leave them open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'count'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'entries'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'entry_valid'"

@@ -6,6 +6,7 @@ rtl/cmd/unv_cmd_pkg.sv
 // INTERFACES
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
+rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/if/unv_cplreq_if.sv
@@ -48,12 +49,14 @@ rtl/cmd/unv_cmd_decode.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
+rtl/cmd/unv_cmd_runit.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
 rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv
+rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_wr.sv
 rtl/buf/unv_buf.sv
 rtl/buf/unv_buf_alloc.sv

@@ -200,6 +200,10 @@ module unv_cmd_once_props
   assign xdone.dir = DIR_C2H;
   assign xdone.chunk = '0;
   assign xdone.status = '0;
+  assign xdone.issued_valid = 1'b0;
+  assign xdone.issued_ctx = '0;
+  assign xdone.issued_chunk = '0;
+  assign xdone.issued_drained = 1'b0;
   assign chunk.alloc_ready = 1'b0;
   assign chunk.alloc_chunk = '0;
   assign egr.ready = 1'b0;
@@ -213,6 +217,9 @@ module unv_cmd_once_props
   assign ing.blk_idx = '0;
   assign ing.blk_last = 1'b0;
   assign ing.blk_status = '0;
+  assign ing.open_valid = 1'b0;
+  assign ing.open_ctx = '0;
+  assign ing.open_chunk = '0;
   assign evt.ready = 1'b1;
   assign cqe_wr.ready = cqe_ready_in;
   assign cqe_wr.beat_done = 1'b0;

@@ -22,6 +22,8 @@ module unv_cpl_order_props
   unv_qstate_if #(.NQ(NQ)) qstate ();
   unv_qbase_if cq_base ();
   unv_cplreq_if cplreq ();
+  assign cplreq.pre_valid = 1'b0;
+  assign cplreq.pre_sqid  = '0;
   unv_hwr_if cqe_wr ();
   unv_irqev_if irqev ();
 

@@ -5,5 +5,6 @@ rtl/irq/unv_irq.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
+rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_wr.sv
 rtl/dma/unv_dma.sv

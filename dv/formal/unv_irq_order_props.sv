@@ -36,6 +36,8 @@ module unv_irq_order_props
   unv_qstate_if #(.NQ(NQ)) qstate ();
   unv_qbase_if cq_base ();
   unv_cplreq_if cplreq ();
+  assign cplreq.pre_valid = 1'b0;
+  assign cplreq.pre_sqid  = '0;
   unv_hwr_if cqe_wr ();
   unv_hwr_if irq_wr ();
   unv_irqev_if irqev ();
@@ -44,6 +46,16 @@ module unv_irq_order_props
   unv_rd_if #(.TAG_W(LTAG_W)) list_rd ();
   unv_seg_if seg ();
   unv_xdone_if xdone ();
+  unv_blkchk_if blkchk ();
+  assign xdone.open_valid = 1'b0;
+  assign xdone.open_ctx = '0;
+  assign blkchk.open_valid = 1'b0;
+  assign blkchk.open_chunk = '0;
+  assign blkchk.blk_valid = 1'b0;
+  assign blkchk.blk_ctx = '0;
+  assign blkchk.blk_chunk = '0;
+  assign blkchk.blk_count = '0;
+  assign blkchk.blk_ok = 1'b0;
   unv_bufwr_if land_wr ();
   unv_bufrd_if src_rd ();
   unv_event_if evt ();
@@ -135,6 +147,7 @@ module unv_irq_order_props
       .list_rd         (list_rd.dma),
       .seg             (seg.dma),
       .xdone           (xdone.dma),
+      .blkchk          (blkchk.dma),
       .land_wr         (land_wr.src),
       .src_rd          (src_rd.src),
       .cqe_wr          (cqe_wr.dma),

@@ -7,6 +7,7 @@ rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
+rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/if/unv_cplreq_if.sv

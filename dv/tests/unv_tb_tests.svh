@@ -343,13 +343,42 @@ task automatic test_random(input int unsigned pairs, input int unsigned commands
 endtask
 
 // LATENCY TARGETS, IDLE
+// A figure above its target fails the test
 task automatic measure(input string name, input longint unsigned start[$],
                        input longint unsigned stop[$], input int unsigned target);
+  longint unsigned value;
   if (start.size() == 0 || stop.size() == 0 || stop[0] < start[0]) begin
     tb_fail($sformatf("MEASURE %s: no events to measure between", name));
     return;
   end
-  $display("MEASURE %s %0d target %0d", name, stop[0] - start[0], target);
+  value = stop[0] - start[0];
+  $display("MEASURE %s %0d target %0d", name, value, target);
+  if (value > target) tb_fail($sformatf("MEASURE %s: %0d cycles, above %0d", name, value, target));
+endtask
+
+// The interrupt address may leave before the CQE's data beat, which counts as zero
+task automatic measure_after(input string name, input longint unsigned start[$],
+                             input longint unsigned stop[$], input int unsigned target);
+  longint unsigned value;
+  if (start.size() == 0 || stop.size() == 0) begin
+    tb_fail($sformatf("MEASURE %s: no events to measure between", name));
+    return;
+  end
+  value = (stop[0] > start[0]) ? stop[0] - start[0] : 0;
+  $display("MEASURE %s %0d target %0d", name, value, target);
+  if (value > target) tb_fail($sformatf("MEASURE %s: %0d cycles, above %0d", name, value, target));
+endtask
+
+// One 4 KiB command on an idle controller, FTL completion to CQE address
+task automatic measure_command(input string name, input bit [7:0] opcode, input int unsigned nsid,
+                               input bit [63:0] slba, input int unsigned blocks);
+  unv_tb_cmd cmd;
+  wait_cycles(200);
+  clear_stamps();
+  io(cmd, opcode, 1, nsid, slba, blocks);
+  wait_done(cmd);
+  wait_cycles(50);
+  measure(name, ftl_cpl_cycles, cqe_aw_cycles, 12);
 endtask
 
 task automatic test_latency();
@@ -366,14 +395,12 @@ task automatic test_latency();
   wait_cycles(50);
   measure("doorbell_to_sqe_read", doorbell, fetch_ar_cycles, 20);
   measure("ftl_cpl_to_cqe_read_4k", ftl_cpl_cycles, cqe_aw_cycles, 12);
-  measure("cqe_to_msix", cqe_last_cycles, msix_aw_cycles, 4);
-  wait_cycles(200);
+  measure_after("cqe_to_msix", cqe_last_cycles, msix_aw_cycles, 4);
 
-  clear_stamps();
-  io(cmd, OPC_WRITE, 1, 1, 64'd128, 8);
-  wait_done(cmd);
-  wait_cycles(50);
-  measure("ftl_cpl_to_cqe_write_4k", ftl_cpl_cycles, cqe_aw_cycles, 12);
+  // 512 B and 4 KiB formats, protection off
+  measure_command("ftl_cpl_to_cqe_write_4k", OPC_WRITE, 1, 64'd128, 8);
+  measure_command("ftl_cpl_to_cqe_read_4k_lba4k", OPC_READ, 2, 64'd40, 1);
+  measure_command("ftl_cpl_to_cqe_write_4k_lba4k", OPC_WRITE, 2, 64'd48, 1);
   drain();
 endtask
 

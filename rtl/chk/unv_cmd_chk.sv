@@ -13,49 +13,56 @@ module unv_cmd_chk
     input logic quiesce,
 
     // Ports
-    input logic                   sqe_valid,
-    input logic                   sqe_ready,
-    input logic                   mbox_valid,
-    input logic                   mbox_ready,
-    input logic [      CTX_W-1:0] mbox_ctx,
-    input logic                   ftl_cmd_valid,
-    input logic                   ftl_cmd_ready,
-    input logic [      CTX_W-1:0] ftl_cmd_tag,
-    input logic [     NSID_W-1:0] ftl_cmd_nsid,
-    input logic [      LBA_W-1:0] ftl_cmd_slba,
-    input logic [  FTL_OPC_W-1:0] ftl_cmd_opc,
-    input logic                   ftl_cpl_ready,
-    input logic                   xreq_valid,
-    input logic                   xreq_ready,
-    input logic [      CTX_W-1:0] xreq_ctx,
-    input logic [    CHUNK_W-1:0] xreq_chunk,
-    input logic [           31:0] xreq_byte_off,
-    input logic [     XLEN_W-1:0] xreq_nbytes,
-    input logic                   xdone_valid,
-    input logic [    CHUNK_W-1:0] xdone_chunk,
-    input logic                   alloc_valid,
-    input logic                   alloc_ready,
-    input logic [    CHUNK_W-1:0] alloc_chunk,
-    input logic                   free_valid,
-    input logic [    CHUNK_W-1:0] free_chunk,
-    input logic                   egr_valid,
-    input logic                   egr_ready,
-    input logic [      CTX_W-1:0] egr_ctx,
-    input logic [    CHUNK_W-1:0] egr_chunk,
-    input logic                   egr_abandon,
-    input logic [BLK_IN_UNIT_W:0] egr_nblk,
-    input logic                   egr_done_valid,
-    input logic [    CHUNK_W-1:0] egr_done_chunk,
-    input logic                   blk_valid,
-    input logic                   blk_ready,
-    input logic                   cplreq_valid,
-    input logic                   cplreq_ready,
-    input logic [      CTX_W-1:0] cplreq_ctx,
-    input logic [           15:0] cplreq_cid,
-    input logic                   fwxfer_valid,
-    input logic                   fwxfer_ready,
-    input logic                   fwcpl_valid,
-    input logic                   fwcpl_ready,
+    input logic                     sqe_valid,
+    input logic                     sqe_ready,
+    input logic                     mbox_valid,
+    input logic                     mbox_ready,
+    input logic [        CTX_W-1:0] mbox_ctx,
+    input logic                     ftl_cmd_valid,
+    input logic                     ftl_cmd_ready,
+    input logic [        CTX_W-1:0] ftl_cmd_tag,
+    input logic [       NSID_W-1:0] ftl_cmd_nsid,
+    input logic [        LBA_W-1:0] ftl_cmd_slba,
+    input logic [    FTL_OPC_W-1:0] ftl_cmd_opc,
+    input logic                     ftl_cpl_ready,
+    input logic                     xreq_valid,
+    input logic                     xreq_ready,
+    input logic [        CTX_W-1:0] xreq_ctx,
+    input logic [      CHUNK_W-1:0] xreq_chunk,
+    input logic [             31:0] xreq_byte_off,
+    input logic [       XLEN_W-1:0] xreq_nbytes,
+    input logic                     xdone_valid,
+    input logic [      CHUNK_W-1:0] xdone_chunk,
+    input logic                     alloc_valid,
+    input logic                     alloc_ready,
+    input logic [      CHUNK_W-1:0] alloc_chunk,
+    input logic                     free_valid,
+    input logic [      CHUNK_W-1:0] free_chunk,
+    input logic                     egr_valid,
+    input logic                     egr_ready,
+    input logic [        CTX_W-1:0] egr_ctx,
+    input logic [      CHUNK_W-1:0] egr_chunk,
+    input logic                     egr_abandon,
+    input logic [  BLK_IN_UNIT_W:0] egr_nblk,
+    input logic                     egr_done_valid,
+    input logic [      CHUNK_W-1:0] egr_done_chunk,
+    input logic                     open_valid,
+    input logic [      CHUNK_W-1:0] open_chunk,
+    input logic                     blk_valid,
+    input logic                     blk_ready,
+    input logic [      CHUNK_W-1:0] blk_chunk,
+    input logic [BLK_IN_UNIT_W-1:0] blk_idx,
+    input logic                     issued_valid,
+    input logic [        CTX_W-1:0] issued_ctx,
+    input logic [      CHUNK_W-1:0] issued_chunk,
+    input logic                     cplreq_valid,
+    input logic                     cplreq_ready,
+    input logic [        CTX_W-1:0] cplreq_ctx,
+    input logic [             15:0] cplreq_cid,
+    input logic                     fwxfer_valid,
+    input logic                     fwxfer_ready,
+    input logic                     fwcpl_valid,
+    input logic                     fwcpl_ready,
 
     // Internal state
     input logic [FreeCountW-1:0] free_stored,
@@ -63,6 +70,7 @@ module unv_cmd_chk
     input logic [ NumChunks-1:0] ch_held,
     input logic [ NumChunks-1:0] ch_read,
     input logic [ NumChunks-1:0] ch_landed,
+    input logic [     CTX_W-1:0] ch_ctx       [NumChunks],
     input logic                  order_push,
     input logic                  order_full,
     input logic                  release_take,
@@ -170,6 +178,27 @@ module unv_cmd_chk
       xdone_valid && xdone_chunk != FW_CHUNK |-> ch_held[xdone_chunk])
   else $error("host transfer report for chunk %0d that is not held", xdone_chunk);
 
+  a_open_free :
+  assert property (@(posedge clk) disable iff (!active)
+      open_valid |-> open_chunk != FW_CHUNK && !ch_held[open_chunk])
+  else $error("read packet opened on chunk %0d, which is held", open_chunk);
+
+  a_blk_held :
+  assert property (@(posedge clk) disable iff (!active)
+      blk_valid |-> ch_held[blk_chunk] && ch_read[blk_chunk])
+  else $error("read block report for chunk %0d that is not an open read unit", blk_chunk);
+
+  a_issued_held :
+  assert property (@(posedge clk) disable iff (!active)
+      issued_valid && issued_chunk != FW_CHUNK |-> ch_held[issued_chunk] && ch_read[issued_chunk]
+          && ch_ctx[issued_chunk] == issued_ctx)
+  else
+    $error(
+        "writes issued for chunk %0d, which is not a read unit of context %0d",
+        issued_chunk,
+        issued_ctx
+    );
+
   a_egr_done_held :
   assert property (@(posedge clk) disable iff (!active)
       egr_done_valid && egr_done_chunk != FW_CHUNK |-> ch_held[egr_done_chunk])
@@ -208,6 +237,9 @@ module unv_cmd_chk
 
   c_read_block :
   cover property (@(posedge clk) disable iff (!active) blk_valid && blk_ready);
+
+  c_read_eighth_block :
+  cover property (@(posedge clk) disable iff (!active) blk_valid && blk_idx == BLK_IN_UNIT_W'(7));
 
   c_fw_transfer :
   cover property (@(posedge clk) disable iff (!active) fwxfer_valid && fwxfer_ready);

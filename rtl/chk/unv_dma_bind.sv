@@ -39,5 +39,17 @@ bind unv_dma unv_dma_chk #(
     .seg_ready    (seg.ready),
     .seg_err      (seg.err),
     .seg_haddr    (seg.haddr),
-    .seg_len      (seg.len)
+    .seg_len      (seg.len),
+    .blk_valid    (blkchk.blk_valid),
+    .blk_count    (blkchk.blk_count),
+    .rel_valid    (rel_valid),
+    .rel_ready    (rel_ready),
+    .rel_drop     (rel_drop),
+    .rel_haddr    (rel_haddr),
+    .rel_len      (rel_len),
+    .rel_last     (rel_last),
+    .cqe_valid    (cqe_wr.valid),
+    .cqe_ready    (cqe_wr.ready),
+    .cur_pieces   (u_wr.cur_pieces),
+    .issued_valid (xdone.issued_valid)
 );

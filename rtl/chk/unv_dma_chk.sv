@@ -42,7 +42,21 @@ module unv_dma_chk
     input logic                   seg_ready,
     input logic                   seg_err,
     input logic [    HADDR_W-1:0] seg_haddr,
-    input logic [     XLEN_W-1:0] seg_len
+    input logic [     XLEN_W-1:0] seg_len,
+
+    // Read units
+    input logic                   blk_valid,
+    input logic [BLK_IN_UNIT_W:0] blk_count,
+    input logic                   rel_valid,
+    input logic                   rel_ready,
+    input logic                   rel_drop,
+    input logic [    HADDR_W-1:0] rel_haddr,
+    input logic [     XLEN_W-1:0] rel_len,
+    input logic                   rel_last,
+    input logic                   cqe_valid,
+    input logic                   cqe_ready,
+    input logic                   cur_pieces,
+    input logic                   issued_valid
 );
 
   logic active;
@@ -204,6 +218,32 @@ module unv_dma_chk
   assert property (@(posedge clk) disable iff (!active)
       seg_valid && seg_ready && !seg_err |-> (13'(seg_haddr[11:0]) + 13'(seg_len)) <= 13'd4096)
   else $error("segment %h of %0d bytes crosses a host page", seg_haddr, seg_len);
+
+  // READ UNITS
+  a_blk_count :
+  assert property (@(posedge clk) disable iff (!active)
+      blk_valid |-> blk_count != '0 && blk_count <= (BLK_IN_UNIT_W + 1)'(8))
+  else $error("block strobe with %0d pieces checked", blk_count);
+
+  a_rel_hold :
+  assert property (@(posedge clk) disable iff (!active)
+      rel_valid && !rel_ready && !rel_drop |=> rel_valid)
+  else $error("released part withdrawn before the splitter took it");
+
+  a_rel_part :
+  assert property (@(posedge clk) disable iff (!active)
+      rel_valid && !rel_drop |-> (13'(rel_haddr[11:0]) + 13'(rel_len)) <= 13'd4096)
+  else $error("released part %h of %0d bytes crosses a host page", rel_haddr, rel_len);
+
+  // A read's CQE may only enter the ordered queue behind every piece of its data
+  a_cqe_behind_pieces :
+  assert property (@(posedge clk) disable iff (!active) cqe_valid && cqe_ready |-> !cur_pieces)
+  else $error("CQE taken while the splitter holds data pieces");
+
+  a_issued_on_last :
+  assert property (@(posedge clk) disable iff (!active)
+      rel_valid && rel_ready && rel_last |=> issued_valid)
+  else $error("read unit's last segment taken without its issue report");
 
   a_idle_means_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !dma_busy && !$past(

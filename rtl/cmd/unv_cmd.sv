@@ -65,6 +65,7 @@ module unv_cmd
   logic release_ready;
   logic [CTX_W-1:0] release_ctx;
   logic [CHUNK_W-1:0] release_chunk;
+  logic release_issue;
   logic release_err;
   unv_status_t release_status;
   logic term_valid;
@@ -74,7 +75,7 @@ module unv_cmd
   logic query_exclude;
   logic [CHUNK_W-1:0] query_chunk;
   logic query_busy;
-  logic query_rd_all;
+  logic query_pending;
   logic ftl_evt_valid;
   logic [CTX_W-1:0] ftl_evt_ctx;
   logic ftl_evt_err;
@@ -145,7 +146,6 @@ module unv_cmd
   // DATA UNITS
   assign blk_in.ctx = ing.blk_ctx;
   assign blk_in.chunk = ing.blk_chunk;
-  assign blk_in.idx = ing.blk_idx;
   assign blk_in.last = ing.blk_last;
   assign blk_in.status = ing.blk_status;
 
@@ -170,6 +170,9 @@ module unv_cmd
       .xdone_dir         (xdone.dir),
       .xdone_chunk       (xdone.chunk),
       .xdone_status      (xdone.status),
+      .issued_valid      (xdone.issued_valid),
+      .issued_chunk      (xdone.issued_chunk),
+      .issued_drained    (xdone.issued_drained),
       .chunk_alloc_valid (chunk.alloc_valid),
       .chunk_alloc_ready (chunk.alloc_ready),
       .chunk_alloc_chunk (chunk.alloc_chunk),
@@ -189,6 +192,9 @@ module unv_cmd
       .egr_done_ctx      (egr.done_ctx),
       .egr_done_chunk    (egr.done_chunk),
       .egr_done_status   (egr.done_status),
+      .open_valid        (ing.open_valid),
+      .open_ctx          (ing.open_ctx),
+      .open_chunk        (ing.open_chunk),
       .blk_valid         (ing.blk_valid),
       .blk_ready         (ing.blk_ready),
       .blk_in            (blk_in),
@@ -207,6 +213,7 @@ module unv_cmd
       .release_ready     (release_ready),
       .release_ctx       (release_ctx),
       .release_chunk     (release_chunk),
+      .release_issue     (release_issue),
       .release_err       (release_err),
       .release_status    (release_status),
       .term_valid        (term_valid),
@@ -216,7 +223,7 @@ module unv_cmd
       .query_exclude     (query_exclude),
       .query_chunk       (query_chunk),
       .query_busy        (query_busy),
-      .query_rd_all      (query_rd_all),
+      .query_pending     (query_pending),
       .ftl_evt_valid     (ftl_evt_valid),
       .ftl_evt_ctx       (ftl_evt_ctx),
       .ftl_evt_err       (ftl_evt_err)
@@ -232,6 +239,21 @@ module unv_cmd
   assign xreq.prp1 = xreq_out.prp1;
   assign xreq.prp2 = xreq_out.prp2;
   assign xreq.layout = xreq_out.layout;
+
+  // A new read command clears what the host write side remembers of the context
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      xdone.open_valid <= 1'b0;
+    end else begin
+      xdone.open_valid <= alloc_valid && alloc_is_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      xdone.open_ctx <= alloc_ctx;
+    end
+  end
 
   // COMPLETION GATE
   unv_cmd_gate #(
@@ -257,6 +279,8 @@ module unv_cmd
       .cplreq_req       (cplreq.req),
       .cplreq_done_valid(cplreq.done_valid),
       .cplreq_done_ctx  (cplreq.done_ctx),
+      .cplreq_pre_valid (cplreq.pre_valid),
+      .cplreq_pre_sqid  (cplreq.pre_sqid),
       .alloc_valid      (alloc_valid),
       .alloc_ctx        (alloc_ctx),
       .alloc_sqid       (alloc_sqid),
@@ -271,6 +295,7 @@ module unv_cmd
       .release_ready    (release_ready),
       .release_ctx      (release_ctx),
       .release_chunk    (release_chunk),
+      .release_issue    (release_issue),
       .release_err      (release_err),
       .release_status   (release_status),
       .term_valid       (term_valid),
@@ -280,7 +305,7 @@ module unv_cmd
       .query_exclude    (query_exclude),
       .query_chunk      (query_chunk),
       .query_busy       (query_busy),
-      .query_rd_all     (query_rd_all),
+      .query_pending    (query_pending),
       .ftl_evt_valid    (ftl_evt_valid),
       .ftl_evt_ctx      (ftl_evt_ctx),
       .ftl_evt_err      (ftl_evt_err),

@@ -29,6 +29,9 @@ module unv_cmd_data
     input  unv_dir_e                    xdone_dir,
     input  logic          [CHUNK_W-1:0] xdone_chunk,
     input  unv_status_t                 xdone_status,
+    input  logic                        issued_valid,
+    input  logic          [CHUNK_W-1:0] issued_chunk,
+    input  logic                        issued_drained,
 
     // Write chunks
     output logic                   chunk_alloc_valid,
@@ -53,10 +56,13 @@ module unv_cmd_data
     input  logic        [    CHUNK_W-1:0] egr_done_chunk,
     input  unv_status_t                   egr_done_status,
 
-    // Read blocks from the FTL stream
-    input  logic         blk_valid,
-    output logic         blk_ready,
-    input  unv_cmd_blk_t blk_in,
+    // Read packets and blocks from the FTL stream
+    input  logic                       open_valid,
+    input  logic         [  CTX_W-1:0] open_ctx,
+    input  logic         [CHUNK_W-1:0] open_chunk,
+    input  logic                       blk_valid,
+    output logic                       blk_ready,
+    input  unv_cmd_blk_t               blk_in,
 
     // Firmware transfers
     input  logic                     fwxfer_valid,
@@ -71,11 +77,12 @@ module unv_cmd_data
     output unv_status_t              fwxfer_done_status,
     output logic                     fwxfer_busy,
 
-    // Chunk release through the gate
+    // Chunk release through the gate, or a read unit's writes issued
     output logic                      release_valid,
     input  logic                      release_ready,
     output logic        [  CTX_W-1:0] release_ctx,
     output logic        [CHUNK_W-1:0] release_chunk,
+    output logic                      release_issue,
     output logic                      release_err,
     output unv_status_t               release_status,
 
@@ -89,7 +96,7 @@ module unv_cmd_data
     input  logic               query_exclude,
     input  logic [CHUNK_W-1:0] query_chunk,
     output logic               query_busy,
-    output logic               query_rd_all,
+    output logic               query_pending,
 
     // FTL completion seen by the gate
     input logic             ftl_evt_valid,
@@ -100,32 +107,23 @@ module unv_cmd_data
   localparam int unsigned NumChunks = 1 << CHUNK_W;
   localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned WqCountW = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned CountW = BLK_IN_UNIT_W + 1;
   localparam logic [XLEN_W-1:0] UnitBytes = XLEN_W'(CHUNK_BYTES);
 
   // PER-CONTEXT FLAGS
   logic [NUM_CTX-1:0] failed_q;  // an error was seen, drop further data
   logic [NUM_CTX-1:0] ended_q;  // the FTL needs no abandon beat for it
-  logic [NUM_CTX-1:0] rd_all_q;  // the read's final block was reported
-  logic [NUM_CTX-1:0] rd_seen_q;  // the unit count of the read has been written
   logic [NUM_CTX-1:0] in_pi_q;  // a unit or abandon beat of the context is inside unv_pi
   logic [NUM_CTX-1:0] failed_set;
   logic [NUM_CTX-1:0] ended_set;
-  logic [NUM_CTX-1:0] rd_all_set;
-  logic [NUM_CTX-1:0] rd_seen_set;
   logic [NUM_CTX-1:0] flag_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      failed_q  <= '0;
-      ended_q   <= '0;
-      rd_all_q  <= '0;
-      rd_seen_q <= '0;
+      failed_q <= '0;
+      ended_q  <= '0;
     end else begin
-      failed_q  <= (failed_q & ~flag_clear) | failed_set;
-      ended_q   <= (ended_q & ~flag_clear) | ended_set;
-      rd_all_q  <= (rd_all_q & ~flag_clear) | rd_all_set;
-      rd_seen_q <= (rd_seen_q & ~flag_clear) | rd_seen_set;
+      failed_q <= (failed_q & ~flag_clear) | failed_set;
+      ended_q  <= (ended_q & ~flag_clear) | ended_set;
     end
   end
 
@@ -158,39 +156,18 @@ module unv_cmd_data
       .wdata(alloc_data)
   );
 
-  // Units of each read already finished, valid once the count has been written
-  logic unit_we;
-  logic [CtxAddrW-1:0] unit_waddr;
-  logic [NLB_W-1:0] unit_wdata;
-  logic [NLB_W-1:0] unit_rdata;
-  logic blk_pop;
-  unv_cmd_blk_t blk_head;
-  logic blk_bypass;
-  unv_cmd_blk_t blk_next;
-
-  unv_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(NLB_W)
-  ) u_unit_count (
-      .clk  (clk),
-      .re   (blk_pop),
-      .raddr(CtxAddrW'(blk_next.ctx)),
-      .rdata(unit_rdata),
-      .we   (unit_we),
-      .waddr(unit_waddr),
-      .wdata(unit_wdata)
-  );
-
   // CHUNK TABLE
   logic [NumChunks-1:0] ch_held;
   logic [NumChunks-1:0] ch_read;  // read direction, else write
   logic [NumChunks-1:0] ch_landed;
   logic [NumChunks-1:0] ch_last;  // read: the packet's last block was reported
+  logic [NumChunks-1:0] ch_request;  // read: a segment request was made or is coming
+  logic [NumChunks-1:0] ch_read_done;  // read: every buffer read of its request made
+  logic [NumChunks-1:0] ch_issued;  // read: every host write address issued
+  logic [NumChunks-1:0] ch_issue_event;  // read: the gate has not seen the issue yet
   logic [NumChunks-1:0] ch_release;
   logic [NumChunks-1:0] ch_err;
   logic [CTX_W-1:0] ch_ctx[NumChunks];
-  logic [CountW-1:0] ch_reported[NumChunks];
-  logic [CountW-1:0] ch_sent[NumChunks];
   unv_status_t ch_status[NumChunks];
   logic [BLK_IN_UNIT_W:0] ch_nblk[NumChunks];
   logic [NumChunks-1:0] ch_lba4k;
@@ -396,139 +373,50 @@ module unv_cmd_data
     end
   end
 
-  // READ BLOCKS
-  logic [1:0] blk_entry_valid;
-  unv_cmd_blk_t blk_fifo_entries[2];
-  logic blk_empty;
-  logic blk_full;
-  logic [1:0] blk_count_unused;
-
-  unv_fifo #(
-      .WIDTH($bits(unv_cmd_blk_t)),
-      .DEPTH(2)
-  ) u_blk_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (blk_valid && blk_ready && !blk_bypass),
-      .push_data  (blk_in),
-      .pop        (blk_pop && !blk_bypass),
-      .head       (blk_head),
-      .empty      (blk_empty),
-      .full       (blk_full),
-      .count      (blk_count_unused),
-      .entries    (blk_fifo_entries),
-      .entry_valid(blk_entry_valid)
-  );
-
-  assign blk_ready = !blk_full && !clear;
-
-  // Stage Q holds the block while the context tables are read; stage S uses the data.
-  // A block enters Q only when S is free next cycle, so the RAM outputs are captured once.
-  logic q_valid;
-  unv_cmd_blk_t q_blk;
-  logic q_fwd;
-  logic [NLB_W-1:0] q_fwd_units;
-  logic s_valid;
-  unv_cmd_blk_t s_blk;
-  logic s_fwd;
-  logic [NLB_W-1:0] s_fwd_units;
-  unv_cmd_data_t s_data;
-  logic [NLB_W-1:0] s_units_ram;
-  logic s_move;
-  logic [NLB_W-1:0] s_units;
-  logic [NLB_W-1:0] s_block;
-  logic s_final;
-  logic s_drain;
-  logic s_first_of_chunk;
-  logic rpend_valid;
-  unv_cmd_xreq_t rpend;
-  unv_cmd_xreq_t s_req;
-  logic s_offer;
-  logic offer_valid;
-  unv_cmd_xreq_t offer;
-  logic rpend_taken;
-
-  // A block offered to an empty FIFO goes straight to Q when Q can take it
-  assign blk_bypass = blk_empty && blk_valid && blk_ready && !q_valid && (!s_valid || s_move);
-  assign blk_next = blk_empty ? blk_in : blk_head;
-  assign blk_pop = (!blk_empty || blk_bypass) && !q_valid && (!s_valid || s_move) && !clear;
-
-  assign s_units = s_fwd ? s_fwd_units : (rd_seen_q[CtxAddrW'(s_blk.ctx)] ? s_units_ram : '0);
-  assign s_block = s_data.layout.lba4k ? s_units : {s_units[NLB_W-4:0], s_blk.idx};
-  assign s_final = (s_block == s_data.nlb);
-  assign s_drain = failed_q[CtxAddrW'(s_blk.ctx)] || (s_blk.status != STATUS_OK);
-  assign s_move = s_valid && !clear && (s_drain || !rpend_valid || rpend_taken);
-
-  // S offers its request to the port while nothing is pending, and parks it only if not taken
-  assign s_offer = s_valid && !s_drain && !rpend_valid && !clear;
-  assign offer_valid = rpend_valid || s_offer;
-  assign offer = rpend_valid ? rpend : s_req;
-  assign s_first_of_chunk = !ch_held[s_blk.chunk];
-
-  assign unit_we = s_move && s_blk.last;
-  assign unit_waddr = CtxAddrW'(s_blk.ctx);
-  assign unit_wdata = s_units + NLB_W'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      q_valid <= 1'b0;
-      s_valid <= 1'b0;
-      rpend_valid <= 1'b0;
-    end else begin
-      q_valid <= blk_pop;
-      if (q_valid) begin
-        s_valid <= 1'b1;
-      end else if (s_move) begin
-        s_valid <= 1'b0;
-      end
-      if (s_move && !s_drain && !(s_offer && rpend_taken)) begin
-        rpend_valid <= 1'b1;
-      end else if (rpend_taken) begin
-        rpend_valid <= 1'b0;
-      end
-    end
-  end
-
-  // A count written by S is forwarded to the block whose read happens in the same cycle
-  always_ff @(posedge clk) begin
-    if (blk_pop) begin
-      q_blk <= blk_next;
-      q_fwd <= unit_we && (blk_next.ctx == s_blk.ctx);
-      q_fwd_units <= unit_wdata;
-    end
-    if (q_valid) begin
-      s_blk <= q_blk;
-      s_fwd <= q_fwd;
-      s_fwd_units <= q_fwd_units;
-      s_data <= ctx_rdata;
-      s_units_ram <= unit_rdata;
-    end
-  end
-
-  always_comb begin
-    s_req.ctx = s_blk.ctx;
-    s_req.dir = DIR_C2H;
-    s_req.first = (s_block == '0);
-    s_req.chunk = s_blk.chunk;
-    s_req.byte_off = s_data.layout.lba4k ? (32'(s_block) << 12) : (32'(s_block) << 9);
-    s_req.nbytes = s_data.layout.lba4k ? UnitBytes : XLEN_W'(512);
-    s_req.total_bytes = s_data.total_bytes;
-    s_req.prp1 = s_data.prp1;
-    s_req.prp2 = s_data.prp2;
-    s_req.layout = s_data.layout;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_move && !s_drain) begin
-      rpend <= s_req;
-    end
-  end
-
-  // SEGMENT REQUESTS AND FIRMWARE TRANSFERS
+  // READ UNITS
   logic fx_read;
   logic [CTX_W-1:0] fx_ctx;
+  logic unit_read;
+  logic [CTX_W-1:0] unit_read_ctx;
+  logic [CTX_W-1:0] look_ctx;
+  logic unit_valid;
+  logic [CHUNK_W-1:0] unit_chunk;
+  logic unit_request;
+  logic rpend_valid;
+  unv_cmd_xreq_t rpend;
+  logic rpend_taken;
+  logic runit_busy;
 
+  unv_cmd_runit #(
+      .NUM_CTX(NUM_CTX)
+  ) u_runit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .alloc_valid (alloc_valid),
+      .alloc_ctx   (alloc_ctx),
+      .open_valid  (open_valid),
+      .open_ctx    (open_ctx),
+      .open_chunk  (open_chunk),
+      .table_read  (unit_read),
+      .table_ctx   (unit_read_ctx),
+      .table_data  (ctx_rdata),
+      .look_ctx    (look_ctx),
+      .look_failed (failed_q[CtxAddrW'(look_ctx)]),
+      .unit_valid  (unit_valid),
+      .unit_chunk  (unit_chunk),
+      .unit_request(unit_request),
+      .req_valid   (rpend_valid),
+      .req         (rpend),
+      .req_taken   (rpend_taken),
+      .query_ctx   (query_ctx),
+      .query_busy  (runit_busy)
+  );
+
+  // Block reports only update the chunk table, so they are taken whenever not clearing
+  assign blk_ready = !clear;
+
+  // SEGMENT REQUESTS AND FIRMWARE TRANSFERS
   unv_cmd_xreq u_xreq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -548,13 +436,13 @@ module unv_cmd_data
       .xdone_ctx         (xdone_ctx),
       .xdone_chunk       (xdone_chunk),
       .xdone_status      (xdone_status),
-      .table_busy        (blk_pop),
+      .table_busy        (unit_read),
       .table_read        (fx_read),
       .table_ctx         (fx_ctx),
       .table_prp1        (ctx_rdata.prp1),
       .table_prp2        (ctx_rdata.prp2),
-      .rpend_valid       (offer_valid),
-      .rpend             (offer),
+      .rpend_valid       (rpend_valid),
+      .rpend             (rpend),
       .rpend_taken       (rpend_taken),
       .wpend_valid       (wpend_valid),
       .wpend             (wpend),
@@ -564,26 +452,30 @@ module unv_cmd_data
       .xreq_out          (xreq_out)
   );
 
-  assign ctx_read  = blk_pop || fx_read;
-  assign ctx_raddr = blk_pop ? CtxAddrW'(blk_next.ctx) : CtxAddrW'(fx_ctx);
+  assign ctx_read  = unit_read || fx_read;
+  assign ctx_raddr = unit_read ? CtxAddrW'(unit_read_ctx) : CtxAddrW'(fx_ctx);
 
   // CHUNK TABLE UPDATES
-  logic [CountW-1:0] sent_add[NumChunks];
-
   logic xdone_write;
   logic xdone_read;
   logic xdone_err;
+  logic issued_use;
   logic egr_done_use;
   logic egr_done_err;
+  logic blk_err;
   logic [CHUNK_W-1:0] release_pick;
   logic release_any;
   logic release_take;
+  logic issue_take;
+  logic issue_direct;
 
   assign xdone_write = xdone_valid && (xdone_chunk != FW_CHUNK) && (xdone_dir == DIR_H2C);
   assign xdone_read = xdone_valid && (xdone_chunk != FW_CHUNK) && (xdone_dir == DIR_C2H);
   assign xdone_err = xdone_status != STATUS_OK;
+  assign issued_use = issued_valid && (issued_chunk != FW_CHUNK) && !issued_drained;
   assign egr_done_use = egr_done_valid && (egr_done_chunk != FW_CHUNK);
   assign egr_done_err = egr_done_status != STATUS_OK;
+  assign blk_err = blk_in.status != STATUS_OK;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -593,6 +485,10 @@ module unv_cmd_data
       ch_landed <= '0;
       ch_last <= '0;
       ch_read <= '0;
+      ch_request <= '0;
+      ch_read_done <= '0;
+      ch_issued <= '0;
+      ch_issue_event <= '0;
     end else begin
       for (int c = 0; c < NumChunks; c++) begin
         // Write unit taken, or granted to a command that has already failed
@@ -624,47 +520,60 @@ module unv_cmd_data
           ch_release[c] <= 1'b1;
         end
 
-        // Read blocks reported, and their host writes issued
-        if (xdone_read && xdone_chunk == CHUNK_W'(c)) begin
-          if (xdone_err && !ch_err[c]) begin
+        // Read packet opened: a request is assumed until the unit says otherwise
+        if (open_valid && open_chunk == CHUNK_W'(c)) begin
+          ch_held[c] <= 1'b1;
+          ch_read[c] <= 1'b1;
+          ch_last[c] <= 1'b0;
+          ch_err[c] <= 1'b0;
+          ch_release[c] <= 1'b0;
+          ch_request[c] <= 1'b1;
+          ch_read_done[c] <= 1'b0;
+          ch_issued[c] <= 1'b0;
+          ch_issue_event[c] <= 1'b0;
+        end
+        if (unit_valid && unit_chunk == CHUNK_W'(c) && !unit_request) begin
+          ch_request[c] <= 1'b0;
+        end
+
+        // Read blocks checked, host writes issued, buffer reads made
+        if (blk_valid && blk_in.chunk == CHUNK_W'(c)) begin
+          if (blk_in.last) begin
+            ch_last[c] <= 1'b1;
+          end
+          if (blk_err) begin
             ch_err[c] <= 1'b1;
           end
         end
-        if (s_move && s_blk.chunk == CHUNK_W'(c)) begin
-          if (s_first_of_chunk) begin
-            ch_held[c] <= 1'b1;
-            ch_read[c] <= 1'b1;
-            ch_err[c] <= (s_blk.status != STATUS_OK);
-            ch_last[c] <= s_blk.last;
-            ch_release[c] <= 1'b0;
-          end else begin
-            ch_last[c] <= ch_last[c] || s_blk.last;
-            if (s_blk.status != STATUS_OK && !ch_err[c]) begin
-              ch_err[c] <= 1'b1;
-            end
+        if (issued_use && issued_chunk == CHUNK_W'(c)) begin
+          ch_issued[c] <= 1'b1;
+          ch_issue_event[c] <= !(issue_direct && release_take);
+        end
+        if (xdone_read && xdone_chunk == CHUNK_W'(c)) begin
+          ch_read_done[c] <= 1'b1;
+          if (xdone_err) begin
+            ch_err[c] <= 1'b1;
           end
         end
-        // A host write report arriving this cycle already counts toward the release
+
+        // A read chunk goes back once its packet has landed and its buffer reads are made
         if (ch_held[c] && ch_read[c] && ch_last[c] && !ch_release[c]
-            && ch_reported[c] == ch_sent[c] + sent_add[c]) begin
+            && (ch_read_done[c] || !ch_request[c])) begin
           ch_release[c] <= 1'b1;
         end
 
+        if (issue_take && release_pick == CHUNK_W'(c)) begin
+          ch_issue_event[c] <= 1'b0;
+        end
+
         // Returned to the buffer
-        if (release_take && release_pick == CHUNK_W'(c)) begin
+        if (release_take && !release_issue && release_pick == CHUNK_W'(c)) begin
           ch_held[c] <= 1'b0;
           ch_release[c] <= 1'b0;
           ch_err[c] <= 1'b0;
+          ch_issue_event[c] <= 1'b0;
         end
       end
-    end
-  end
-
-  // Read blocks finished this cycle, by host write report or by being dropped
-  always_comb begin
-    for (int c = 0; c < NumChunks; c++) begin
-      sent_add[c] = CountW'(xdone_read && xdone_chunk == CHUNK_W'(c))
-          + CountW'(s_move && s_blk.chunk == CHUNK_W'(c) && s_drain);
     end
   end
 
@@ -682,21 +591,9 @@ module unv_cmd_data
         ch_picfg[c].reftag <= gen_reftag;
         ch_status[c] <= STATUS_OK;
       end
-      if (s_move && s_blk.chunk == CHUNK_W'(c)) begin
-        if (s_first_of_chunk) begin
-          ch_ctx[c] <= s_blk.ctx;
-          ch_reported[c] <= CountW'(1);
-          ch_sent[c] <= sent_add[c];
-          ch_status[c] <= s_blk.status;
-        end else begin
-          ch_reported[c] <= ch_reported[c] + CountW'(1);
-          ch_sent[c] <= ch_sent[c] + sent_add[c];
-          if (!ch_err[c]) begin
-            ch_status[c] <= s_blk.status;
-          end
-        end
-      end else if (sent_add[c] != '0) begin
-        ch_sent[c] <= ch_sent[c] + sent_add[c];
+      if (open_valid && open_chunk == CHUNK_W'(c)) begin
+        ch_ctx[c] <= open_ctx;
+        ch_status[c] <= STATUS_OK;
       end
 
       // First error of the chunk
@@ -705,35 +602,49 @@ module unv_cmd_data
           ch_status[c] <= xdone_status;
         end else if (egr_done_use && egr_done_chunk == CHUNK_W'(c) && egr_done_err) begin
           ch_status[c] <= egr_done_status;
+        end else if (blk_valid && blk_in.chunk == CHUNK_W'(c) && blk_err) begin
+          ch_status[c] <= blk_in.status;
         end
       end
     end
   end
 
-  // CHUNK RELEASE
+  // CHUNK RELEASE AND ISSUE EVENTS
+  // A chunk with both pending goes as a release, which the gate also evaluates. An issue
+  // report that finds no event waiting goes to the gate in the cycle it arrives.
+  logic [NumChunks-1:0] ch_event;
+
+  assign ch_event = ch_release | ch_issue_event;
+
   always_comb begin
     release_pick = '0;
     release_any  = 1'b0;
     for (int c = NumChunks - 1; c >= 0; c--) begin
-      if (ch_release[c]) begin
+      if (ch_event[c]) begin
         release_pick = CHUNK_W'(c);
         release_any  = 1'b1;
       end
     end
+    if (!release_any) begin
+      release_pick = issued_chunk;
+    end
   end
 
-  assign release_valid = release_any && !clear;
+  assign issue_direct = !release_any && issued_use;
+  assign release_valid = (release_any || issued_use) && !clear;
   assign release_ctx = ch_ctx[release_pick];
   assign release_chunk = release_pick;
+  assign release_issue = issue_direct || !ch_release[release_pick];
   assign release_err = ch_err[release_pick];
   assign release_status = ch_status[release_pick];
   assign release_take = release_valid && release_ready;
+  assign issue_take = release_take && release_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       chunk_free_valid <= 1'b0;
     end else begin
-      chunk_free_valid <= release_take;
+      chunk_free_valid <= release_take && !release_issue;
     end
   end
 
@@ -750,7 +661,7 @@ module unv_cmd_data
   ) | ctx_bit(
       egr_done_use && egr_done_err, egr_done_ctx
   ) | ctx_bit(
-      s_move && s_blk.status != STATUS_OK, s_blk.ctx
+      blk_valid && blk_err, blk_in.ctx
   ) | ctx_bit(
       ftl_evt_valid && ftl_evt_err, ftl_evt_ctx
   );
@@ -761,16 +672,20 @@ module unv_cmd_data
   ) | ctx_bit(
       ftl_evt_valid, ftl_evt_ctx
   );
-  assign rd_all_set = ctx_bit(s_move && s_final, s_blk.ctx);
-  assign rd_seen_set = ctx_bit(unit_we, s_blk.ctx);
 
   // GATE QUERY
+  // Busy: anything of the context left in the data path. Pending: a read unit whose host
+  // writes are not all issued yet.
   always_comb begin
-    query_busy = 1'b0;
+    query_busy = runit_busy;
+    query_pending = runit_busy;
     for (int c = 0; c < NumChunks; c++) begin
       if (ch_held[c] && ch_ctx[c] == query_ctx && !(query_exclude && query_chunk == CHUNK_W'(c)))
       begin
         query_busy = 1'b1;
+        if (!ch_issued[c] && !(issued_use && issued_chunk == CHUNK_W'(c))) begin
+          query_pending = 1'b1;
+        end
       end
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
@@ -778,17 +693,9 @@ module unv_cmd_data
         query_busy = 1'b1;
       end
     end
-    for (int i = 0; i < 2; i++) begin
-      if (blk_entry_valid[i] && blk_fifo_entries[i].ctx == query_ctx) begin
-        query_busy = 1'b1;
-      end
-    end
-    if ((gen_active && gen_cmd.ctx == query_ctx) || (q_valid && q_blk.ctx == query_ctx)
-        || (s_valid && s_blk.ctx == query_ctx)) begin
+    if (gen_active && gen_cmd.ctx == query_ctx) begin
       query_busy = 1'b1;
     end
   end
-
-  assign query_rd_all = rd_all_q[CtxAddrW'(query_ctx)];
 
 endmodule

@@ -30,6 +30,8 @@ module unv_cmd_gate
     output unv_cplreq_t             cplreq_req,
     input  logic                    cplreq_done_valid,
     input  logic        [CTX_W-1:0] cplreq_done_ctx,
+    output logic                    cplreq_pre_valid,
+    output logic        [QID_W-1:0] cplreq_pre_sqid,
 
     // Context allocation
     input logic             alloc_valid,
@@ -45,11 +47,12 @@ module unv_cmd_gate
     input  logic        [CTX_W-1:0] fail_ctx,
     input  unv_status_t             fail_status,
 
-    // Chunk release from the data path
+    // Chunk release from the data path, or a read unit's writes issued
     input  logic                      release_valid,
     output logic                      release_ready,
     input  logic        [  CTX_W-1:0] release_ctx,
     input  logic        [CHUNK_W-1:0] release_chunk,
+    input  logic                      release_issue,
     input  logic                      release_err,
     input  unv_status_t               release_status,
 
@@ -63,7 +66,7 @@ module unv_cmd_gate
     output logic               query_exclude,
     output logic [CHUNK_W-1:0] query_chunk,
     input  logic               query_busy,
-    input  logic               query_rd_all,
+    input  logic               query_pending,
 
     // FTL completion seen, for the data path
     output logic             ftl_evt_valid,
@@ -95,6 +98,7 @@ module unv_cmd_gate
   typedef enum logic [2:0] {
     EV_NONE,
     EV_RELEASE,
+    EV_ISSUE,
     EV_FTL,
     EV_TERM,
     EV_FW,
@@ -187,7 +191,10 @@ module unv_cmd_gate
     ev_status = STATUS_OK;
     ev_dw0 = '0;
     ev_dw1 = '0;
-    if (release_valid) begin
+    if (release_valid && release_issue) begin
+      ev = EV_ISSUE;
+      ev_ctx = release_ctx;
+    end else if (release_valid) begin
       ev = EV_RELEASE;
       ev_ctx = release_ctx;
       ev_err = release_err;
@@ -224,13 +231,15 @@ module unv_cmd_gate
   assign query_exclude = (ev == EV_RELEASE);
   assign query_chunk = release_chunk;
 
-  // The gate: FTL done, nothing left in the data path, and a read has reported every block
+  // The gate: FTL done, and nothing of a write left in the data path. A read opens once every
+  // unit has issued its host write addresses, which keeps the CQE behind its data on the one
+  // write ID, and a failed read unit counts as not issued until its chunk is released.
   always_comb begin
     ev_open = 1'b0;
     unique case (ev)
-      EV_RELEASE, EV_FTL, EV_TERM: begin
-        ev_open = !ev_flush && !sent_q[ev_addr] && ev_ftl_done && !query_busy
-            && (!is_read_q[ev_addr] || query_rd_all);
+      EV_RELEASE, EV_ISSUE, EV_FTL, EV_TERM: begin
+        ev_open = !ev_flush && !sent_q[ev_addr] && ev_ftl_done
+            && (is_read_q[ev_addr] ? !query_pending : !query_busy);
       end
       EV_FW, EV_FAIL: ev_open = 1'b1;
       default: ev_open = 1'b0;
@@ -240,7 +249,7 @@ module unv_cmd_gate
   // Every event waits for room in the completion pipeline, so the take does not hang on the
   // gate's own lookup, which is the longest path here.
   assign ev_take = (ev != EV_NONE) && pipe_free;
-  assign release_ready = ev_take && (ev == EV_RELEASE);
+  assign release_ready = ev_take && (ev == EV_RELEASE || ev == EV_ISSUE);
   assign ftl_in_take = ev_take && (ev == EV_FTL);
   assign term_ready = ev_take && (ev == EV_TERM);
   assign fw_in_take = ev_take && (ev == EV_FW);
@@ -262,6 +271,14 @@ module unv_cmd_gate
   assign ftl_write   = ev_take && (ev == EV_FTL) && ev_err;
   assign read_enable = ev_take && ev_open;
   assign read_addr   = ev_addr;
+
+  // A read whose FTL completion finds its data still leaving names its SQ to the CQ path,
+  // which then fetches the CQ base while the last writes go out
+  logic prep_read;
+  logic prep_q;
+
+  assign prep_read = ev_take && (ev == EV_FTL) && !ev_open && !ev_flush && is_read_q[ev_addr]
+      && !sent_q[ev_addr];
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -295,7 +312,7 @@ module unv_cmd_gate
       .WIDTH(QID_W + 16)
   ) u_ident (
       .clk  (clk),
-      .re   (read_enable),
+      .re   (read_enable || prep_read),
       .raddr(read_addr),
       .rdata(ident_rdata),
       .we   (alloc_valid),
@@ -417,6 +434,18 @@ module unv_cmd_gate
       cplreq_req.dw1 <= p1_dw1;
     end
   end
+
+  // The hint leaves straight from the RAM's output register
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      prep_q <= 1'b0;
+    end else begin
+      prep_q <= prep_read;
+    end
+  end
+
+  assign cplreq_pre_valid = prep_q;
+  assign cplreq_pre_sqid  = ident_rdata[16+:QID_W];
 
   // CONTEXT RETURN
   // The CQE write pulse always wins; the flush context waits a cycle if both come together.

@@ -35,11 +35,10 @@ package unv_cmd_pkg;
 
   // Read block report from the PI unit
   typedef struct packed {
-    logic [CTX_W-1:0]         ctx;
-    logic [CHUNK_W-1:0]       chunk;
-    logic [BLK_IN_UNIT_W-1:0] idx;
-    logic                     last;
-    unv_status_t              status;
+    logic [CTX_W-1:0]   ctx;
+    logic [CHUNK_W-1:0] chunk;
+    logic               last;
+    unv_status_t        status;
   } unv_cmd_blk_t;
 
 endpackage

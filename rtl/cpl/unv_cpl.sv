@@ -26,6 +26,11 @@ module unv_cpl
 
   typedef logic [QSZ_W-1:0] ptr_t;
 
+  typedef struct packed {
+    logic [HADDR_W-1:12] page;
+    logic [HADDR_W-1:20] upper_inc;  // page bits above the tail's reach, plus one
+  } base_t;
+
   // Completion on its way to a slot
   typedef struct packed {
     unv_cplreq_t    req;
@@ -36,16 +41,13 @@ module unv_cpl
   // Slot decision, in the order the base addresses were requested
   typedef struct packed {
     logic           take;   // else parked, only its base response is dropped
+    logic           known;  // base came from the cache, no response belongs to it
+    base_t          base;
     unv_cplreq_t    req;
     logic [CqW-1:0] cq;
     ptr_t           tail;
     logic           phase;
   } outcome_t;
-
-  typedef struct packed {
-    logic [HADDR_W-1:12] page;
-    logic [HADDR_W-1:20] upper_inc;  // page bits above the tail's reach, plus one
-  } base_t;
 
   typedef struct packed {
     logic [QID_W-1:0] cqid;
@@ -74,15 +76,15 @@ module unv_cpl
   logic [NQ-1:0] cq_valid_q;
 
   // INPUT FIFO
-  entry_t [InDepth-1:0] in_fifo;
+  // A request that finds the FIFO empty and stage 1 free goes straight to stage 1.
   logic [$clog2(InDepth+1)-1:0] in_count;
-  logic [$clog2(InDepth)-1:0] in_rd;
-  logic [$clog2(InDepth)-1:0] in_wr;
   logic in_push;
   logic in_pop;
+  logic in_direct;
+  logic in_empty;
+  logic in_full_unused;
   entry_t in_entry;
-
-  assign in_push = cplreq.valid && cplreq.ready;
+  entry_t in_head;
 
   always_comb begin
     in_entry.req = cplreq.req;
@@ -90,29 +92,31 @@ module unv_cpl
     in_entry.resumed = 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (in_push) begin
-      in_fifo[in_wr] <= in_entry;
-    end
-  end
+  assign in_push = cplreq.valid && cplreq.ready && !in_direct;
+
+  unv_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(InDepth)
+  ) u_in (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (in_push),
+      .push_data  (in_entry),
+      .pop        (in_pop),
+      .head       (in_head),
+      .empty      (in_empty),
+      .full       (in_full_unused),
+      .count      (in_count),
+      .entries    (),
+      .entry_valid()
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      in_count     <= '0;
-      in_rd        <= '0;
-      in_wr        <= '0;
       cplreq.ready <= 1'b0;
     end else begin
-      logic [$clog2(InDepth+1)-1:0] count_next;
-      count_next = in_count + $bits(in_count)'(in_push) - $bits(in_count)'(in_pop);
-      in_count <= count_next;
-      if (in_push) begin
-        in_wr <= in_wr + 1'b1;
-      end
-      if (in_pop) begin
-        in_rd <= in_rd + 1'b1;
-      end
-      cplreq.ready <= (int'(count_next) < InDepth);
+      cplreq.ready <= (int'(in_count) + (in_push ? 1 : 0) - (in_pop ? 1 : 0)) < InDepth;
     end
   end
 
@@ -248,71 +252,160 @@ module unv_cpl
     end
   end
 
+  // BASE CACHE
+  // The base of the CQ last read stays here, so a run of CQEs to one CQ, or a CQ that the gate
+  // named at a read's FTL completion, needs no base read. A CQ created or deleted since
+  // invalidates it.
+  logic cache_valid;
+  logic [CqW-1:0] cache_cq;
+  base_t cache_base;
+
+  // A hint is dropped when the cache has its CQ, and a newer one replaces an older one
+  logic prep_pending;
+  logic [CqW-1:0] prep_cq;
+  logic [CqW-1:0] pre_cq;
+  logic prep_fire;
+  logic req_prep;  // the request on the port is a hint
+
+  assign pre_cq = (int'(cplreq.pre_sqid) < NQ) ? cq_index(qstate.sq_cqid[cplreq.pre_sqid]) : '0;
+
+  logic prep_take;
+
+  // A hint offered on the port is kept there until taken
+  assign prep_take = cplreq.pre_valid && !(cq_base.req_valid && req_prep);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      prep_pending <= 1'b0;
+    end else if (prep_take) begin
+      prep_pending <= !(cache_valid && cache_cq == pre_cq);
+    end else if (prep_fire) begin
+      prep_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_take) begin
+      prep_cq <= pre_cq;
+    end
+  end
+
   // STAGE 1: CQ STATE READ
-  // The base address is requested here for every entry, taken or parked, and the answers
-  // are matched in order with the slot decisions.
-  logic                           s1_base_sent;
-  logic                           s1_advance;
-  logic [$clog2(BaseDepth+1)-1:0] base_owed;  // requested and not yet consumed
-  logic                           base_pop;
-  logic                           base_req_fire;
+  // The base address is requested here for every entry, taken or parked, whose CQ misses the
+  // cache, and the answers are matched in order with the slot decisions. A hint uses the port
+  // when stage 1 does not, and its answer only fills the cache.
+  logic                             s1_base_sent;
+  logic                             s1_known;
+  base_t                            s1_base;
+  logic                             s1_advance;
+  logic   [$clog2(BaseDepth+1)-1:0] base_owed;  // requested and not yet consumed
+  logic                             base_pop;
+  logic                             base_req_fire;
+  logic                             s1_fire;
+  entry_t                           s1_next;
+  logic                             s1_hit;
+  logic                             s1_fill;
 
   assign s1_from_resume = resume_valid;
-  assign s1_advance = s1_valid && (s1_base_sent || base_req_fire) && (!s2_valid || s2_advance);
-  assign s1_load = (!s1_valid || s1_advance) && (resume_valid || (in_count != '0));
-  assign in_pop = s1_load && !s1_from_resume;
-
   assign base_req_fire = cq_base.req_valid && cq_base.req_ready;
-  assign cq_base.req_qid = QID_W'(s1.cq);
+  assign s1_fire = base_req_fire && !req_prep;
+  assign prep_fire = base_req_fire && req_prep;
+  assign s1_advance = s1_valid && (s1_known || s1_base_sent || s1_fire) &&
+      (!s2_valid || s2_advance);
+  assign s1_fill = (!s1_valid || s1_advance) && !soft_reset;
+  assign s1_load = s1_fill && (resume_valid || !in_empty || (cplreq.valid && cplreq.ready));
+  assign in_direct = s1_fill && !resume_valid && in_empty;
+  assign in_pop = s1_load && !s1_from_resume && !in_empty;
+  assign s1_next = s1_from_resume ? resume_entry : (in_empty ? in_entry : in_head);
+  assign s1_hit = cache_valid && (cache_cq == s1_next.cq);
+  assign cq_base.req_qid = QID_W'(req_prep ? prep_cq : s1.cq);
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       s1_valid <= 1'b0;
       s1_base_sent <= 1'b0;
+      s1_known <= 1'b0;
       cq_base.req_valid <= 1'b0;
+      req_prep <= 1'b0;
     end else begin
       logic owed_room;
       logic sent_next;
+      logic want;
       owed_room = (int'(base_owed) + (base_req_fire ? 1 : 0)) < BaseDepth;
-      sent_next = s1_base_sent || base_req_fire;
+      sent_next = s1_base_sent || s1_fire;
       if (s1_load) begin
         s1_valid <= 1'b1;
         s1_base_sent <= 1'b0;
-        cq_base.req_valid <= owed_room;
+        s1_known <= s1_hit;
+        want = !s1_hit;
       end else if (s1_advance) begin
         s1_valid <= 1'b0;
         s1_base_sent <= 1'b0;
-        cq_base.req_valid <= 1'b0;
+        s1_known <= 1'b0;
+        want = 1'b0;
       end else begin
         s1_base_sent <= sent_next;
-        cq_base.req_valid <= s1_valid && !sent_next && owed_room;
+        want = s1_valid && !s1_known && !sent_next;
+      end
+      // A request on the port stays until taken
+      if (!cq_base.req_valid || base_req_fire) begin
+        cq_base.req_valid <= owed_room && (want || (prep_pending && !prep_fire));
+        req_prep <= !want;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_load) begin
-      s1 <= s1_from_resume ? resume_entry : in_fifo[in_rd];
+      s1 <= s1_next;
+      s1_base <= cache_base;
     end
   end
+
+  // Answers arrive in request order; a hint's answer is not queued
+  logic owed_prep;
+  logic [CqW-1:0] owed_cq;
+  logic owed_empty_unused;
+  logic owed_full_unused;
+
+  unv_fifo #(
+      .WIDTH(1 + CqW),
+      .DEPTH(BaseDepth)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (base_req_fire),
+      .push_data  ({req_prep, CqW'(cq_base.req_qid)}),
+      .pop        (cq_base.rsp_valid),
+      .head       ({owed_prep, owed_cq}),
+      .empty      (owed_empty_unused),
+      .full       (owed_full_unused),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       base_owed <= '0;
     end else begin
-      base_owed <= base_owed + $bits(base_owed)'(base_req_fire) - $bits(base_owed)'(base_pop);
+      base_owed <= base_owed + $bits(base_owed)'(base_req_fire) - $bits(base_owed)'(base_pop) -
+          $bits(base_owed)'(cq_base.rsp_valid && owed_prep);
     end
   end
 
   // STAGE 2: SLOT
   // Tail and phase advance here, and a completion that meets a full CQ, a CQ with waiters or
   // a CQ whose popped entry is still on its way joins the back of that CQ's list.
-  ptr_t s1_tail;
-  logic s1_phase;
-  ptr_t s2_head;
-  logic s2_full;
-  logic park_blocked;
-  logic out_room;
+  ptr_t  s1_tail;
+  logic  s1_phase;
+  ptr_t  s2_head;
+  logic  s2_full;
+  logic  s2_known;
+  base_t s2_base;
+  logic  park_blocked;
+  logic  out_room;
 
   always_comb begin
     s1_tail  = tail[s1.cq];
@@ -344,6 +437,8 @@ module unv_cpl
   always_ff @(posedge clk) begin
     if (s1_advance) begin
       s2 <= s1;
+      s2_known <= s1_known;
+      s2_base <= s1_base;
       s2_tail <= s1_tail;
       s2_tail_next <= ring_next(s1_tail, qstate.cq_size[s1.cq]);
       s2_phase <= s1_phase;
@@ -428,64 +523,72 @@ module unv_cpl
   assign qstate.cq_phase = phase;
 
   // OUTCOME AND BASE FIFOS
-  outcome_t [OutDepth-1:0] out_fifo;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [$clog2(OutDepth)-1:0] out_rd;
-  logic [$clog2(OutDepth)-1:0] out_wr;
-  base_t [BaseDepth-1:0] base_fifo;
-  logic [$clog2(BaseDepth+1)-1:0] base_count;
-  logic [$clog2(BaseDepth)-1:0] base_rd;
-  logic [$clog2(BaseDepth)-1:0] base_wr;
+  outcome_t out_in;
   outcome_t out_head;
+  base_t base_in;
   base_t base_head;
+  logic out_empty;
+  logic out_full;
+  logic base_empty;
+  logic base_full_unused;
+  logic out_push;
+  logic out_direct;
   logic w_pop;
 
-  assign out_room  = int'(out_count) < OutDepth;
-  assign out_head  = out_fifo[out_rd];
-  assign base_head = base_fifo[base_rd];
-  assign base_pop  = w_pop;
-
-  always_ff @(posedge clk) begin
-    if (s2_advance) begin
-      out_fifo[out_wr].take  <= s2_take;
-      out_fifo[out_wr].req   <= s2.req;
-      out_fifo[out_wr].cq    <= s2.cq;
-      out_fifo[out_wr].tail  <= s2_tail;
-      out_fifo[out_wr].phase <= s2_phase;
-    end
-    if (cq_base.rsp_valid) begin
-      base_fifo[base_wr].page <= cq_base.rsp_base[HADDR_W-1:12];
-      base_fifo[base_wr].upper_inc <= cq_base.rsp_base[HADDR_W-1:20] + 1'b1;
-    end
+  always_comb begin
+    out_in.take = s2_take;
+    out_in.known = s2_known;
+    out_in.base = s2_base;
+    out_in.req = s2.req;
+    out_in.cq = s2.cq;
+    out_in.tail = s2_tail;
+    out_in.phase = s2_phase;
+    base_in.page = cq_base.rsp_base[HADDR_W-1:12];
+    base_in.upper_inc = cq_base.rsp_base[HADDR_W-1:20] + 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      out_count  <= '0;
-      out_rd     <= '0;
-      out_wr     <= '0;
-      base_count <= '0;
-      base_rd    <= '0;
-      base_wr    <= '0;
-    end else begin
-      out_count <= out_count + $bits(out_count)'(s2_advance) - $bits(out_count)'(w_pop);
-      if (s2_advance) begin
-        out_wr <= out_wr + 1'b1;
-      end
-      if (w_pop) begin
-        out_rd <= out_rd + 1'b1;
-      end
-      base_count <= base_count + $bits(base_count)'(cq_base.rsp_valid) - $bits(base_count)'(w_pop);
-      if (cq_base.rsp_valid) begin
-        base_wr <= base_wr + 1'b1;
-      end
-      if (w_pop) begin
-        base_rd <= base_rd + 1'b1;
-      end
-    end
-  end
+  assign out_room = !out_full;
+  assign out_push = s2_advance && !out_direct;
+
+  unv_fifo #(
+      .WIDTH($bits(outcome_t)),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (out_push),
+      .push_data  (out_in),
+      .pop        (w_pop),
+      .head       (out_head),
+      .empty      (out_empty),
+      .full       (out_full),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
+
+  unv_fifo #(
+      .WIDTH($bits(base_t)),
+      .DEPTH(BaseDepth)
+  ) u_base (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (cq_base.rsp_valid && !owed_prep),
+      .push_data  (base_in),
+      .pop        (base_pop),
+      .head       (base_head),
+      .empty      (base_empty),
+      .full       (base_full_unused),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
 
   // CQE WRITE
+  // A slot decision whose base is known goes straight to the CQE register when nothing waits
+  // ahead of it.
   logic [$clog2(IrqDepth+1)-1:0] irq_count;
   logic cqe_accept;
   logic cqe_free;
@@ -493,17 +596,42 @@ module unv_cpl
   logic [CtxW-1:0] cqe_ctx;
   logic [QID_W-1:0] cqe_sqid;
   logic [CqW-1:0] cqe_cq;
+  logic cqe_load;
+  outcome_t cqe_next;
+  base_t cqe_base;
 
   assign cqe_accept = cqe_wr.valid && cqe_wr.ready;
   assign cqe_free = !cqe_wr.valid || cqe_accept;
   assign irq_room = (int'(irq_count) + (cqe_wr.valid ? 1 : 0)) < IrqDepth;
-  assign w_pop = (out_count != '0) && (base_count != '0)
+  assign out_direct = s2_advance && out_empty && s2_known && (!s2_take || (cqe_free && irq_room));
+  assign w_pop = !out_empty && (out_head.known || !base_empty)
       && (!out_head.take || (cqe_free && irq_room));
+  assign base_pop = w_pop && !out_head.known;
+  assign cqe_next = out_direct ? out_in : out_head;
+  assign cqe_base = cqe_next.known ? cqe_next.base : base_head;
+  assign cqe_load = (out_direct || w_pop) && cqe_next.take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      cache_valid <= 1'b0;
+    end else if (cq_base.rsp_valid) begin
+      cache_valid <= 1'b1;
+    end else if (qstate.cq_valid[cache_cq] != cq_valid_q[cache_cq]) begin
+      cache_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cq_base.rsp_valid) begin
+      cache_cq   <= owed_cq;
+      cache_base <= base_in;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       cqe_wr.valid <= 1'b0;
-    end else if (w_pop && out_head.take) begin
+    end else if (cqe_load) begin
       cqe_wr.valid <= 1'b1;
     end else if (cqe_accept) begin
       cqe_wr.valid <= 1'b0;
@@ -511,28 +639,28 @@ module unv_cpl
   end
 
   always_ff @(posedge clk) begin
-    if (w_pop && out_head.take) begin
+    if (cqe_load) begin
       logic [8:0] page_low;
       unv_cqe_t cqe;
-      page_low = {1'b0, base_head.page[19:12]} + {1'b0, out_head.tail[15:8]};
+      page_low = {1'b0, cqe_base.page[19:12]} + {1'b0, cqe_next.tail[15:8]};
       cqe_wr.addr <= {
-        page_low[8] ? base_head.upper_inc : base_head.page[HADDR_W-1:20],
+        page_low[8] ? cqe_base.upper_inc : cqe_base.page[HADDR_W-1:20],
         page_low[7:0],
-        out_head.tail[7:0],
+        cqe_next.tail[7:0],
         4'h0
       };
-      cqe.status = out_head.req.status;
-      cqe.phase = out_head.phase;
-      cqe.cid = out_head.req.cid;
-      cqe.sqid = 16'(out_head.req.sqid);
-      cqe.sqhd = (int'(out_head.req.sqid) < NQ) ? qstate.sq_head[out_head.req.sqid] : '0;
-      cqe.dw1 = out_head.req.dw1;
-      cqe.dw0 = out_head.req.dw0;
+      cqe.status = cqe_next.req.status;
+      cqe.phase = cqe_next.phase;
+      cqe.cid = cqe_next.req.cid;
+      cqe.sqid = 16'(cqe_next.req.sqid);
+      cqe.sqhd = (int'(cqe_next.req.sqid) < NQ) ? qstate.sq_head[cqe_next.req.sqid] : '0;
+      cqe.dw1 = cqe_next.req.dw1;
+      cqe.dw0 = cqe_next.req.dw0;
       cqe_wr.data <= cqe_bits(cqe);
       cqe_wr.len <= CqeBytes;
-      cqe_ctx <= out_head.req.ctx[CtxW-1:0];
-      cqe_sqid <= out_head.req.sqid;
-      cqe_cq <= out_head.cq;
+      cqe_ctx <= cqe_next.req.ctx[CtxW-1:0];
+      cqe_sqid <= cqe_next.req.sqid;
+      cqe_cq <= cqe_next.cq;
     end
   end
 
@@ -547,40 +675,40 @@ module unv_cpl
   end
 
   // INTERRUPT EVENTS
-  irq_t [IrqDepth-1:0] irq_fifo;
-  logic [$clog2(IrqDepth)-1:0] irq_rd;
-  logic [$clog2(IrqDepth)-1:0] irq_wr;
+  irq_t irq_in;
+  irq_t irq_head;
+  logic irq_empty;
+  logic irq_full_unused;
   logic irq_pop;
 
+  assign irq_in = '{
+          cqid: QID_W'(cqe_cq),
+          vector: qstate.cq_vector[cqe_cq],
+          ien: qstate.cq_ien[cqe_cq]
+      };
   assign irq_pop = irqev.valid && irqev.ready;
-  assign irqev.valid = (irq_count != '0);
-  assign irqev.cqid = irq_fifo[irq_rd].cqid;
-  assign irqev.vector = irq_fifo[irq_rd].vector;
-  assign irqev.ien = irq_fifo[irq_rd].ien;
+  assign irqev.valid = !irq_empty;
+  assign irqev.cqid = irq_head.cqid;
+  assign irqev.vector = irq_head.vector;
+  assign irqev.ien = irq_head.ien;
 
-  always_ff @(posedge clk) begin
-    if (cqe_accept) begin
-      irq_fifo[irq_wr].cqid   <= QID_W'(cqe_cq);
-      irq_fifo[irq_wr].vector <= qstate.cq_vector[cqe_cq];
-      irq_fifo[irq_wr].ien    <= qstate.cq_ien[cqe_cq];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      irq_count <= '0;
-      irq_rd    <= '0;
-      irq_wr    <= '0;
-    end else begin
-      irq_count <= irq_count + $bits(irq_count)'(cqe_accept) - $bits(irq_count)'(irq_pop);
-      if (cqe_accept) begin
-        irq_wr <= irq_wr + 1'b1;
-      end
-      if (irq_pop) begin
-        irq_rd <= irq_rd + 1'b1;
-      end
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(irq_t)),
+      .DEPTH(IrqDepth)
+  ) u_irq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (cqe_accept),
+      .push_data  (irq_in),
+      .pop        (irq_pop),
+      .head       (irq_head),
+      .empty      (irq_empty),
+      .full       (irq_full_unused),
+      .count      (irq_count),
+      .entries    (),
+      .entry_valid()
+  );
 
   // CREDITS AND BUSY COUNTS
   // A slot taken lowers the pending count one cycle late, so it meets the free count

@@ -22,7 +22,14 @@ module unv_dma_wr
     input  logic            [       11:0] seg_boff,
     input  logic                          seg_last,
     input  logic                          seg_err,
+    input  logic                          seg_drop,
     input  unv_status_t                   seg_status,
+
+    // READ UNIT ISSUED: every write address of the request is in the ordered queue
+    output logic               issued_valid,
+    output logic [  CTX_W-1:0] issued_ctx,
+    output logic [CHUNK_W-1:0] issued_chunk,
+    output logic               issued_drained,
 
     // REQUEST DONE
     output logic                      done_valid,
@@ -97,7 +104,8 @@ module unv_dma_wr
   logic [11:0] cur_boff;
   logic cur_last;
   logic cur_err;
-  logic cur_skip;  // failed or bit bucket: no host write
+  logic cur_skip;  // failed, dropped or bit bucket: no host write
+  logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
   logic [XLEN_W-1:0] mps_bytes;
   logic [XLEN_W-1:0] piece_len;
@@ -141,7 +149,7 @@ module unv_dma_wr
       cur_boff <= seg_boff;
       cur_last <= seg_last;
       cur_err <= seg_err;
-      cur_skip <= seg_err || (seg_target == SEG_DISCARD);
+      cur_skip <= seg_err || seg_drop || (seg_target == SEG_DISCARD);
       cur_status <= seg_status;
     end else if (take_piece) begin
       cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
@@ -200,13 +208,16 @@ module unv_dma_wr
   logic w_pop;
   logic r_pop;
 
+  // A CQE waits while the splitter holds pieces, which may belong to its own command
+  logic cur_pieces;
+
   assign queues_room = !aw_full && !w_full && !r_full && !clear;
-  assign cqe_wr.ready = queues_room;
-  assign take_cqe = cqe_wr.valid && queues_room;
-  assign take_irq = queues_room && !cqe_wr.valid && irq_held;
-  assign take_piece = queues_room && !cqe_wr.valid && !irq_held && cur_active && !cur_skip &&
-      (cur_left != '0);
-  assign take_close = queues_room && !cqe_wr.valid && !irq_held && cur_active &&
+  assign cur_pieces = cur_active && !cur_skip && (cur_left != '0);
+  assign cqe_wr.ready = queues_room && !cur_pieces;
+  assign take_cqe = cqe_wr.valid && cqe_wr.ready;
+  assign take_irq = queues_room && !take_cqe && irq_held;
+  assign take_piece = queues_room && !irq_held && cur_pieces;
+  assign take_close = queues_room && !take_cqe && !irq_held && cur_active &&
       (cur_skip || (cur_left == '0));
 
   logic [12:0] host_end;
@@ -247,6 +258,35 @@ module unv_dma_wr
     r_in.ctx = cur_ctx;
     r_in.chunk = cur_chunk;
     r_in.status = cur_err ? cur_status : STATUS_OK;
+  end
+
+  // ISSUED REPORT
+  // A read unit counts as issued once its last segment is in the splitter: the splitter keeps
+  // CQEs out of the ordered queue until it has pushed every piece it holds.
+  logic seg_take;
+  logic seg_skip;
+
+  assign seg_take = seg_valid && seg_ready;
+  assign seg_skip = seg_drop || seg_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      unit_drained <= 1'b0;
+      issued_valid <= 1'b0;
+    end else begin
+      issued_valid <= seg_take && seg_last;
+      if (seg_take) begin
+        unit_drained <= !seg_last && (unit_drained || seg_skip);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_take && seg_last) begin
+      issued_ctx <= seg_ctx;
+      issued_chunk <= seg_chunk;
+      issued_drained <= unit_drained || seg_skip;
+    end
   end
 
   unv_fifo #(

@@ -9,6 +9,11 @@ interface unv_ing_if;
   logic                       cfg_pi_en;
   unv_picfg_t                 cfg_picfg;
 
+  // Packet took a chunk at its first beat
+  logic                       open_valid;
+  logic [CTX_W-1:0]           open_ctx;
+  logic [CHUNK_W-1:0]         open_chunk;
+
   // Blocks landed and checked
   logic                       blk_valid;
   logic                       blk_ready;
@@ -19,9 +24,11 @@ interface unv_ing_if;
   unv_status_t                blk_status;
 
   modport pi(input cfg_valid, cfg_ctx, cfg_lba4k, cfg_pi_en, cfg_picfg,
+             output open_valid, open_ctx, open_chunk,
              output blk_valid, blk_ctx, blk_chunk, blk_idx, blk_last, blk_status,
              input blk_ready);
   modport cmd(output cfg_valid, cfg_ctx, cfg_lba4k, cfg_pi_en, cfg_picfg,
+              input open_valid, open_ctx, open_chunk,
               input blk_valid, blk_ctx, blk_chunk, blk_idx, blk_last, blk_status,
               output blk_ready);
 endinterface

@@ -10,6 +10,7 @@ module unv_pi_ing
     input  logic                                 clear,
     input  logic                                 discard,
            unv_ing_if.pi                         ing,
+           unv_blkchk_if.pi                      blkchk,
            unv_bufwr_if.src                      ing_wr,
            unv_chunk_if.client                   chunk,
     input  logic                                 ftl_rd_tvalid,
@@ -59,6 +60,8 @@ module unv_pi_ing
     logic [CTX_W-1:0]         ctx;
     logic [CHUNK_W-1:0]       chunk;
     logic [BLK_IN_UNIT_W-1:0] blk;
+    logic [BLK_IN_UNIT_W-1:0] piece;      // 512 B piece of the chunk
+    logic                     piece_end;
     logic                     blk_first;
     logic                     blk_end;
     logic                     last;
@@ -93,6 +96,7 @@ module unv_pi_ing
   logic                     grant;
   logic                     grant_q;
   logic [      CHUNK_W-1:0] packet_chunk;
+  logic [        CTX_W-1:0] packet_ctx;
   logic [              1:0] cfg_count;
   logic                     cfg_wr;
   logic                     cfg_rd;
@@ -130,6 +134,7 @@ module unv_pi_ing
   always_ff @(posedge clk) begin
     if (grant) begin
       packet_chunk <= chunk.alloc_chunk;
+      packet_ctx   <= ftl_rd_tid;
       in_word      <= '0;
       in_blk       <= '0;
       in_first     <= 1'b1;
@@ -143,6 +148,13 @@ module unv_pi_ing
   always_ff @(posedge clk) begin
     if (grant_q) cfg_slot[cfg_wr] <= cfg_read;
   end
+
+  // Packet opened, for the unit's host segments
+  assign ing.open_valid = grant_q;
+  assign ing.open_ctx = packet_ctx;
+  assign ing.open_chunk = packet_chunk;
+  assign blkchk.open_valid = grant_q;
+  assign blkchk.open_chunk = packet_chunk;
 
   // LANDING QUEUE
   beat_t            queue       [Depth];
@@ -286,6 +298,8 @@ module unv_pi_ing
           ctx: s1_beat.ctx,
           chunk: s1_beat.chunk,
           blk: s1_beat.blk,
+          piece: s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W],
+          piece_end: (s1_beat.word[WORD_OFF_W-BLK_IN_UNIT_W-1:0] == '1),
           blk_first: s1_beat.blk_first,
           blk_end: s1_beat.blk_end,
           last: s1_beat.last,
@@ -337,6 +351,26 @@ module unv_pi_ing
 
   always_ff @(posedge clk) begin
     if (s2_take) running <= block_crc;
+  end
+
+  // Block-checked strobe: the host write side releases the block's writes on it. Without a
+  // check each 512 B piece goes at its end, so a 4 KiB block does not wait for its last beat.
+  logic strobe;
+
+  assign strobe = report_push || (s2_take && !check_on && s2_beat.piece_end);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) blkchk.blk_valid <= 1'b0;
+    else blkchk.blk_valid <= strobe;
+  end
+
+  always_ff @(posedge clk) begin
+    if (strobe) begin
+      blkchk.blk_ctx   <= s2_beat.ctx;
+      blkchk.blk_chunk <= s2_beat.chunk;
+      blkchk.blk_count <= {1'b0, s2_beat.piece} + (BLK_IN_UNIT_W + 1)'(1);
+      blkchk.blk_ok    <= (report_new.status == STATUS_OK);
+    end
   end
 
   // BLOCK REPORTS

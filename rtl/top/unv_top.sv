@@ -180,6 +180,7 @@ module unv_top
   unv_chunk_if pi_chunk ();
   unv_egr_if egr ();
   unv_ing_if ing ();
+  unv_blkchk_if blkchk ();
   unv_cplreq_if cplreq ();
   unv_hwr_if cqe_wr ();
   unv_hwr_if irq_wr ();
@@ -335,7 +336,8 @@ module unv_top
 
   // HOST DMA
   unv_dma #(
-      .NUM_RTAGS(NUM_RTAGS)
+      .NUM_RTAGS(NUM_RTAGS),
+      .NUM_CTX  (NUM_CTX)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -376,6 +378,7 @@ module unv_top
       .list_rd         (list_rd.dma),
       .seg             (seg.dma),
       .xdone           (xdone.dma),
+      .blkchk          (blkchk.dma),
       .land_wr         (land_wr.src),
       .src_rd          (src_rd.src),
       .cqe_wr          (cqe_wr.dma),
@@ -410,6 +413,7 @@ module unv_top
       .ctrl         (ctrl.pi),
       .egr          (egr.pi),
       .ing          (ing.pi),
+      .blkchk       (blkchk.pi),
       .egr_rd       (egr_rd.src),
       .ing_wr       (ing_wr.src),
       .chunk        (pi_chunk.client),

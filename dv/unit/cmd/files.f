@@ -22,6 +22,7 @@ rtl/cmd/unv_cmd_pkg.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
+rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv

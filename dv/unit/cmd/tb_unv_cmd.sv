@@ -150,8 +150,8 @@ module tb_unv_cmd #(
   bit wr_ended[int];  // abandoned at the FTL by the unit
   bit wr_pi_ended[int];  // a PI check ended the command at the FTL
   bit ftl_cpl_queued[int];
-  int rd_xreq_blocks[int];
-  int xdone_pending[int];  // requests without their report yet
+  int rd_xreq_units[int];  // next read unit expected to ask for its segments
+  int xdone_pending[int];  // requests without their report yet (read units: their issue)
   bit cfg_seen[int];
   unv_picfg_t cfg_picfg[int];
 
@@ -160,7 +160,13 @@ module tb_unv_cmd #(
   int pool_read[$];
   int chunk_owner[int];  // chunk to context while held
   bit chunk_is_read[int];
-  int chunk_blocks_left[int];  // read chunk: host writes still to be reported
+  int chunk_blocks_left[int];  // read chunk: block reports still to be taken
+  int chunk_unit[int];  // read chunk: unit of its command
+  bit chunk_requested[int];  // read chunk: its segments were asked for
+  bit chunk_drained[int];  // read chunk: its host writes are dropped
+  bit chunk_issue_due[int];  // read chunk: the issue report is scheduled
+  bit chunk_issued_ok[int];  // read chunk: writes issued, none dropped
+  bit chunk_read_done[int];  // read chunk: buffer reads reported
   bit chunk_work_done[int];  // write chunk: egress done or landed and dropped
   bit chunk_landed[int];
 
@@ -195,6 +201,14 @@ module tb_unv_cmd #(
   } done_t;
   done_t cpl_done_q[$];
 
+  typedef struct {
+    int                 due;
+    logic [CTX_W-1:0]   ctx;
+    logic [CHUNK_W-1:0] chunk;
+    logic               drained;
+  } issued_t;
+  issued_t issued_q[$];
+
   // Read packets waiting for a chunk: context and unit
   typedef struct {
     int ctx;
@@ -208,6 +222,7 @@ module tb_unv_cmd #(
     logic                     last;
     unv_status_t              status;
     logic                     final_cpl;  // the FTL completes once this report is taken
+    int                       opened;     // cycle the packet opened; its reports come later
   } blk_t;
   blk_t blk_q[$];
   blk_t blk_shown;
@@ -468,6 +483,10 @@ module tb_unv_cmd #(
     xdone.dir = DIR_H2C;
     xdone.chunk = '0;
     xdone.status = '0;
+    xdone.issued_valid = 1'b0;
+    xdone.issued_ctx = '0;
+    xdone.issued_chunk = '0;
+    xdone.issued_drained = 1'b0;
     chunk.alloc_ready = 1'b0;
     chunk.alloc_chunk = '0;
     egr.ready = 1'b0;
@@ -481,6 +500,9 @@ module tb_unv_cmd #(
     ing.blk_idx = '0;
     ing.blk_last = 1'b0;
     ing.blk_status = '0;
+    ing.open_valid = 1'b0;
+    ing.open_ctx = '0;
+    ing.open_chunk = '0;
     cplreq.ready = 1'b0;
     cplreq.done_valid = 1'b0;
     cplreq.done_ctx = '0;
@@ -586,6 +608,8 @@ module tb_unv_cmd #(
 
     // Pulses last one cycle
     xdone.valid = 1'b0;
+    xdone.issued_valid = 1'b0;
+    ing.open_valid = 1'b0;
     egr.done_valid = 1'b0;
     cplreq.done_valid = 1'b0;
     chunk.alloc_ready = 1'b0;
@@ -598,6 +622,16 @@ module tb_unv_cmd #(
         xdone.chunk = xdone_q[i].chunk;
         xdone.status = xdone_q[i].status;
         xdone_q.delete(i);
+        break;
+      end
+    end
+    for (int i = 0; i < issued_q.size(); i++) begin
+      if (issued_q[i].due <= cycle) begin
+        xdone.issued_valid = 1'b1;
+        xdone.issued_ctx = issued_q[i].ctx;
+        xdone.issued_chunk = issued_q[i].chunk;
+        xdone.issued_drained = issued_q[i].drained;
+        issued_q.delete(i);
         break;
       end
     end
@@ -647,6 +681,15 @@ module tb_unv_cmd #(
       first = c.lba4k ? p.unit : p.unit * 8;
       count = c.lba4k ? 1 : ((c.blocks - first < 8) ? c.blocks - first : 8);
       chunk_blocks_left[chunk_id] = count;
+      chunk_unit[chunk_id] = p.unit;
+      chunk_requested[chunk_id] = 1'b0;
+      chunk_drained[chunk_id] = 1'b0;
+      chunk_issue_due[chunk_id] = 1'b0;
+      chunk_issued_ok[chunk_id] = 1'b0;
+      chunk_read_done[chunk_id] = 1'b0;
+      ing.open_valid = 1'b1;
+      ing.open_ctx = CTX_W'(p.ctx);
+      ing.open_chunk = CHUNK_W'(chunk_id);
       for (int b = 0; b < count; b++) begin
         blk_t k;
         k.ctx = CTX_W'(p.ctx);
@@ -656,6 +699,7 @@ module tb_unv_cmd #(
         k.status = (c.inj == INJ_PI && c.inj_index == first + b) ?
             mk_status(SCT_MEDIA, SC_GUARD_CHECK) : STATUS_OK;
         k.final_cpl = (c.inj == INJ_FTL) && (p.unit == c.unit_count - 1) && (b == count - 1);
+        k.opened = cycle;
         blk_q.push_back(k);
       end
       // The completion follows the last packet, possibly before its blocks are reported. A
@@ -670,7 +714,7 @@ module tb_unv_cmd #(
       end
     end
 
-    if (!ing.blk_valid && blk_q.size() > 0 && chance(60)) begin
+    if (!ing.blk_valid && blk_q.size() > 0 && blk_q[0].opened < cycle && chance(60)) begin
       blk_t k;
       k = blk_q.pop_front();
       blk_shown = k;
@@ -682,8 +726,39 @@ module tb_unv_cmd #(
       ing.blk_status = k.status;
     end
 
+    // The host write side reports a unit issued once its blocks are checked, or at once when
+    // its writes are dropped, and its buffer reads some cycles later
+    foreach (chunk_requested[k]) begin
+      if (chunk_requested[k] && !chunk_issue_due[k]
+          && (chunk_drained[k] || chunk_blocks_left[k] == 0) && chance(
+              30
+          )) begin
+        issued_t i;
+        xdone_t d;
+        cmd_t c;
+        c = cmds[ctx_cmd[chunk_owner[k]]];
+        chunk_issue_due[k] = 1'b1;
+        i.due = cycle + 1 + int'($urandom % 8);
+        i.ctx = CTX_W'(chunk_owner[k]);
+        i.chunk = CHUNK_W'(k);
+        i.drained = chunk_drained[k];
+        issued_q.push_back(i);
+        d.due = i.due + 1 + int'($urandom % 30);
+        d.ctx = i.ctx;
+        d.dir = DIR_C2H;
+        d.chunk = i.chunk;
+        d.status = (c.inj == INJ_XDONE && inj_unit(c) == chunk_unit[k]) ?
+            mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR) : STATUS_OK;
+        xdone_q.push_back(d);
+      end
+    end
+
     fw_drive();
   endtask
+
+  function automatic int inj_unit(input cmd_t c);
+    return c.lba4k ? c.inj_index : c.inj_index / 8;
+  endfunction
 
   // FIRMWARE MODEL
   // Firmware takes a command, may move one unit of data for it, and posts its completion. Half
@@ -895,7 +970,7 @@ module tb_unv_cmd #(
     wr_ended[tag] = 1'b0;
     wr_pi_ended[tag] = 1'b0;
     ftl_cpl_queued[tag] = 1'b0;
-    rd_xreq_blocks[tag] = 0;
+    rd_xreq_units[tag] = 0;
     xdone_pending[tag] = 0;
     if (c.opc == OPC_READ) begin
       if (!cfg_seen.exists(tag) || !cfg_seen[tag]) begin
@@ -966,19 +1041,29 @@ module tb_unv_cmd #(
       end
       wr_xreq_units[tag] = unit + 1;
     end else begin
-      int block;
-      block = int'(xreq.byte_off) / (c.lba4k ? 4096 : 512);
+      int unit;
+      int chunk_id;
+      int left;
+      unit = int'(xreq.byte_off) / 4096;
+      chunk_id = int'(xreq.chunk);
+      left = int'(c.total_bytes) - unit * 4096;
       if (c.opc != OPC_READ) fail("host write for a command without one");
       if (!chunk_owner.exists(
-              int'(xreq.chunk)
-          ) || chunk_owner[int'(xreq.chunk)] != tag || !chunk_is_read[int'(xreq.chunk)]) begin
-        fail("read block from a chunk the command does not hold");
-      end
-      if (block != rd_xreq_blocks[tag] || xreq.first != (block == 0)
-          || xreq.nbytes != 13'(c.lba4k ? 4096 : 512) || xreq.total_bytes != c.total_bytes) begin
+              chunk_id
+          ) || chunk_owner[chunk_id] != tag || !chunk_is_read[chunk_id] ||
+              chunk_unit[chunk_id] != unit) begin
         fail($sformatf(
-             "read block %0d of command %0d: offset %h first %b length %0d total %0d",
-             block,
+             "read unit %0d of command %0d asks for chunk %0d, not its own", unit, c.id, chunk_id));
+        return;
+      end
+      // A unit of a command that has failed may go without a request
+      if (unit < rd_xreq_units[tag] || (unit > rd_xreq_units[tag] && c.inj == INJ_NONE)
+          || xreq.first != (unit == 0) || xreq.byte_off != 32'(unit) * 4096
+          || xreq.nbytes != 13'((left > 4096) ? 4096 : left) || xreq.total_bytes != c.total_bytes
+          || xreq.prp1 != c.prp1 || xreq.prp2 != c.prp2 || xreq.layout.lba4k != c.lba4k) begin
+        fail($sformatf(
+             "read unit %0d of command %0d: offset %h first %b length %0d total %0d",
+             unit,
              c.id,
              xreq.byte_off,
              xreq.first,
@@ -986,10 +1071,11 @@ module tb_unv_cmd #(
              xreq.total_bytes
              ));
       end
-      if (c.inj == INJ_XDONE && c.inj_index == block) begin
-        d.status = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
-      end
-      rd_xreq_blocks[tag] = block + 1;
+      rd_xreq_units[tag] = unit + 1;
+      chunk_requested[chunk_id] = 1'b1;
+      // Once a unit fails, it and every later unit drop their writes
+      chunk_drained[chunk_id] = (c.inj == INJ_XDONE || c.inj == INJ_PI) && unit >= inj_unit(c);
+      return;
     end
     xdone_q.push_back(d);
   endtask
@@ -1071,13 +1157,12 @@ module tb_unv_cmd #(
     end
     if (chunk_is_read[id]) begin
       if (chunk.free_dir != DIR_C2H) fail("read chunk freed to the write quota");
-      if (chunk_blocks_left[id] != 0 && cmds[ctx_cmd[chunk_owner[id]]].inj == INJ_NONE) begin
+      if (chunk_blocks_left[id] != 0) begin
         fail($sformatf(
-             "read chunk %0d freed with %0d blocks left, command %0d",
-             id,
-             chunk_blocks_left[id],
-             ctx_cmd[chunk_owner[id]]
-             ));
+             "read chunk %0d freed with %0d blocks still landing", id, chunk_blocks_left[id]));
+      end
+      if (chunk_requested[id] && !chunk_read_done[id]) begin
+        fail($sformatf("read chunk %0d freed before its buffer reads were made", id));
       end
       pool_read.push_back(id);
     end else begin
@@ -1147,8 +1232,9 @@ module tb_unv_cmd #(
            xdone_pending[tag]
            ));
     end
+    // A read may complete while its chunks are still read out, once every write is issued
     foreach (chunk_owner[k]) begin
-      if (chunk_owner[k] == tag) begin
+      if (chunk_owner[k] == tag && !(chunk_is_read[k] && chunk_issued_ok[k])) begin
         fail($sformatf("completion of command %0d while it holds chunk %0d", id, k));
       end
     end
@@ -1166,7 +1252,9 @@ module tb_unv_cmd #(
     fwxfer.valid = 1'b0;
     fwcpl.valid = 1'b0;
     ing.blk_valid = 1'b0;
+    ing.open_valid = 1'b0;
     xdone.valid = 1'b0;
+    xdone.issued_valid = 1'b0;
     egr.done_valid = 1'b0;
     cplreq.done_valid = 1'b0;
     chunk.alloc_ready = 1'b0;
@@ -1212,6 +1300,13 @@ module tb_unv_cmd #(
     chunk_owner.delete();
     chunk_is_read.delete();
     chunk_blocks_left.delete();
+    chunk_unit.delete();
+    chunk_requested.delete();
+    chunk_drained.delete();
+    chunk_issue_due.delete();
+    chunk_issued_ok.delete();
+    chunk_read_done.delete();
+    issued_q.delete();
     chunk_work_done.delete();
     chunk_landed.delete();
     pool_write.delete();
@@ -1263,15 +1358,20 @@ module tb_unv_cmd #(
       int tag;
       int id;
       tag = int'(xdone.ctx);
-      xdone_pending[tag] = xdone_pending[tag] - 1;
-      id = int'(xdone.chunk);
-      if (xdone.chunk != FW_CHUNK) begin
-        if (xdone.dir == DIR_C2H) begin
-          chunk_blocks_left[id] = chunk_blocks_left[id] - 1;
-        end else begin
-          chunk_landed[id] = 1'b1;
-        end
+      id  = int'(xdone.chunk);
+      if (xdone.chunk != FW_CHUNK && xdone.dir == DIR_C2H) begin
+        chunk_read_done[id] = 1'b1;
+      end else begin
+        xdone_pending[tag] = xdone_pending[tag] - 1;
+        if (xdone.chunk != FW_CHUNK) chunk_landed[id] = 1'b1;
       end
+    end
+    if (xdone.issued_valid) begin
+      xdone_pending[int'(xdone.issued_ctx)] = xdone_pending[int'(xdone.issued_ctx)] - 1;
+      chunk_issued_ok[int'(xdone.issued_chunk)] = !xdone.issued_drained;
+    end
+    if (ing.blk_valid && ing.blk_ready) begin
+      chunk_blocks_left[int'(ing.blk_chunk)] = chunk_blocks_left[int'(ing.blk_chunk)] - 1;
     end
     if (egr.done_valid) begin
       chunk_work_done[int'(egr.done_chunk)] = 1'b1;

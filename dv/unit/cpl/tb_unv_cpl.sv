@@ -7,6 +7,8 @@ module tb_unv_cpl;
   localparam int CqCount = 4;
   localparam int RandomCompletions = 3000;
   localparam int LatencyMax = 5;  // accept 1, CQ slot 2, address 2
+  localparam int LatencyKnown = 3;  // the CQ base already fetched
+  int   hint_pct = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -138,6 +140,8 @@ module tb_unv_cpl;
       expect_cq[sq_to_cq[c.sqid]].push_back(c);
       cplreq.valid <= 1'b0;
     end
+    cplreq.pre_valid <= chance(hint_pct);
+    cplreq.pre_sqid  <= QID_W'($urandom % Queues);
     if (clearing) begin
       cplreq.valid <= 1'b0;
     end else if ((!cplreq.valid || cplreq.ready) && send_queue.size() != 0 && chance(
@@ -511,6 +515,8 @@ module tb_unv_cpl;
     end
     cplreq.valid = 1'b0;
     cplreq.req = '0;
+    cplreq.pre_valid = 1'b0;
+    cplreq.pre_sqid = '0;
     cq_base.rsp_valid = 1'b0;
     cq_base.rsp_base = '0;
     cq_base.req_ready = 1'b0;
@@ -554,9 +560,30 @@ module tb_unv_cpl;
         errors++;
       end
       wait_drained(1000);
+
+      // A hint for SQ 4 fetches the base of CQ 3, so its completion needs no base read
+      @(posedge clk);
+      force cplreq.pre_sqid = QID_W'(4);
+      force cplreq.pre_valid = 1'b1;
+      @(posedge clk);
+      release cplreq.pre_valid;
+      release cplreq.pre_sqid;
+      repeat (8) @(posedge clk);
+      queue_completion(4);
+      wait (cplreq.valid);
+      start = cycle;
+      wait (cqe_wr.valid);
+      latency = cycle - start;
+      $display("idle latency after a hint: %0d cycles", latency);
+      if (latency > LatencyKnown) begin
+        $error("completion latency after a hint %0d above %0d cycles", latency, LatencyKnown);
+        errors++;
+      end
+      wait_drained(1000);
       base_fast = 1'b0;
       base_ready_pct = 80;
       wr_ready_pct = 70;
+      hint_pct = 10;
     end
 
     // Random completions to every CQ

@@ -10,6 +10,7 @@ rtl/if/unv_ctrl_if.sv
 rtl/if/unv_rd_if.sv
 rtl/if/unv_seg_if.sv
 rtl/if/unv_xdone_if.sv
+rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_hwr_if.sv
@@ -17,6 +18,7 @@ rtl/if/unv_event_if.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv
+rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_wr.sv
 rtl/dma/unv_dma.sv
 rtl/chk/unv_fifo_chk.sv

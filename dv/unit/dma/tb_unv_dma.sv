@@ -48,6 +48,7 @@ module tb_unv_dma;
   unv_rd_if #(.TAG_W(LTAG_W)) list_rd ();
   unv_seg_if seg ();
   unv_xdone_if xdone ();
+  unv_blkchk_if blkchk ();
   unv_bufwr_if land_wr ();
   unv_bufrd_if src_rd ();
   unv_hwr_if cqe_wr ();
@@ -96,6 +97,7 @@ module tb_unv_dma;
       .list_rd         (list_rd.dma),
       .seg             (seg.dma),
       .xdone           (xdone.dma),
+      .blkchk          (blkchk.dma),
       .land_wr         (land_wr.src),
       .src_rd          (src_rd.src),
       .cqe_wr          (cqe_wr.dma),
@@ -157,9 +159,18 @@ module tb_unv_dma;
     bit pi[$];
     bit discard[$];  // bit bucket, controller-to-host only
     int unsigned boff[$];
+    int unsigned fail_piece;  // controller to host: 512 B piece whose check fails, 0 for none
   } request_t;
 
   request_t pending[$];
+  request_t open_queue[$];
+  request_t check_queue[$];
+  bit opened[int unsigned];
+  bit issued_seen[int unsigned];
+  bit maybe_host[longint unsigned];  // bytes a failed read may leave unwritten
+  bit forbid_host[longint unsigned];  // bytes of a failed read's failed and later pieces
+  int unsigned drained_count = 0;
+  int unsigned issued_count = 0;
   bit cut_word[NumChunks][128];  // words holding a segment's first or last byte
   request_t to_send[$];
   bit chunk_busy[NumChunks];
@@ -222,12 +233,14 @@ module tb_unv_dma;
     longint unsigned h;
     r.id = next_id++;
     r.dir = perf ? unv_dir_e'(r.id % 2) : unv_dir_e'(rnd(0, 1));
-    r.ctx = rnd(0, 1023);
+    r.ctx = r.id % 1024;
+    r.fail_piece = 0;
     r.chunk = chunk;
     r.err = !perf && (rnd(0, 40) == 0);
     r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
     shape = perf ? 0 : rnd(0, 3);
     if (r.err) return r;
+    if (r.dir == DIR_C2H && inject_errors && rnd(0, 11) == 0) r.fail_piece = rnd(1, 8);
     case (shape)
       0: begin
         // Extended LBA: each block's data, its PI, then the next block
@@ -276,6 +289,8 @@ module tb_unv_dma;
       request_t r;
       while (to_send.size() == 0) @(negedge clk);
       r = to_send.pop_front();
+      // A read unit's segments follow the opening of its packet
+      while (r.dir == DIR_C2H && !opened.exists(r.id)) @(negedge clk);
       for (int i = 0; i < (r.err ? 1 : r.haddr.size()); i++) begin
         seg.valid = 1'b1;
         seg.ctx = CTX_W'(r.ctx);
@@ -333,6 +348,12 @@ module tb_unv_dma;
         for (int unsigned i = 0; i < (r.discard[s] ? 0 : r.len[s]); i++) begin
           expect_host[r.haddr[s]+i] = r.pi[s] ? buf_pi[chunk*64+r.boff[s]+i] :
               buf_data[chunk*4096+r.boff[s]+i];
+          if (r.fail_piece != 0) begin
+            int unsigned piece;
+            piece = r.pi[s] ? (r.boff[s] + i) / 8 + 1 : (r.boff[s] + i) / 512 + 1;
+            maybe_host[r.haddr[s]+i] = 1'b1;
+            if (piece >= r.fail_piece) forbid_host[r.haddr[s]+i] = 1'b1;
+          end
         end
       end
     end
@@ -345,7 +366,76 @@ module tb_unv_dma;
     end
     pending.push_back(r);
     to_send.push_back(r);
+    if (r.dir == DIR_C2H) begin
+      open_queue.push_back(r);
+      check_queue.push_back(r);
+    end
   endtask
+
+  // READ STREAM: packet opens and block-checked strobes, one packet at a time as the FTL
+  // stream gives them. A failed piece is followed by the rest of the packet's strobes.
+
+  task automatic drive_opens();
+    forever begin
+      request_t r;
+      while (open_queue.size() == 0) @(negedge clk);
+      r = open_queue.pop_front();
+      xdone.open_valid = 1'b1;
+      xdone.open_ctx = CTX_W'(r.ctx);
+      blkchk.open_valid = 1'b1;
+      blkchk.open_chunk = CHUNK_W'(r.chunk);
+      @(negedge clk);
+      xdone.open_valid = 1'b0;
+      blkchk.open_valid = 1'b0;
+      opened[r.id] = 1'b1;
+    end
+  endtask
+
+  task automatic drive_checks();
+    forever begin
+      request_t r;
+      bit whole;
+      while (check_queue.size() == 0) @(negedge clk);
+      r = check_queue.pop_front();
+      while (!opened.exists(r.id)) @(negedge clk);
+      // A 4 KiB block is checked once, 512 B blocks one by one
+      whole = !perf && rnd(0, 4) == 0;
+      for (int unsigned k = whole ? 8 : 1; k <= 8; k++) begin
+        repeat (perf ? 4 : rnd(0, 24)) @(negedge clk);
+        blkchk.blk_valid = 1'b1;
+        blkchk.blk_chunk = CHUNK_W'(r.chunk);
+        blkchk.blk_count = (BLK_IN_UNIT_W + 1)'(k);
+        blkchk.blk_ok = !(r.fail_piece != 0 && (whole || k == r.fail_piece));
+        @(negedge clk);
+        blkchk.blk_valid = 1'b0;
+      end
+    end
+  endtask
+
+  // ISSUE REPORTS: once for every read unit, before its buffer reads are reported
+  always @(posedge clk) begin
+    if (rst_n && xdone.issued_valid) begin
+      int found;
+      found = -1;
+      foreach (pending[i]) begin
+        if (pending[i].chunk == xdone.issued_chunk && pending[i].dir == DIR_C2H) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("writes issued for chunk %0d with no read unit", xdone.issued_chunk));
+      end else if (issued_seen.exists(pending[found].id)) begin
+        fail($sformatf("request %0d issued twice", pending[found].id));
+      end else begin
+        issued_seen[pending[found].id] = 1'b1;
+        issued_count++;
+        if (xdone.issued_drained && pending[found].fail_piece != 0) drained_count++;
+        if (xdone.issued_ctx != CTX_W'(pending[found].ctx))
+          fail($sformatf("request %0d issued with ctx %0d", pending[found].id, xdone.issued_ctx));
+        if (xdone.issued_drained != pending[found].err && pending[found].fail_piece == 0)
+          fail($sformatf(
+               "request %0d issued with drained %0d", pending[found].id, xdone.issued_drained));
+      end
+    end
+  end
 
   // XDONE CHECKER
   always @(posedge clk) begin
@@ -368,6 +458,8 @@ module tb_unv_dma;
           fail($sformatf("request %0d xdone status %h, expected %h", r.id, xdone.status, want));
         end
         if (r.dir == DIR_H2C && want == STATUS_OK) check_landed(r);
+        if (r.dir == DIR_C2H && !issued_seen.exists(r.id))
+          fail($sformatf("request %0d reported before its writes were issued", r.id));
         if (want != STATUS_OK) failed_reports++;
         foreach (r.len[s]) begin
           if (r.dir == DIR_H2C) h2c_bytes += r.len[s];
@@ -879,6 +971,14 @@ module tb_unv_dma;
     ctrl.shutdown = 1'b0;
     bus_master_en = 1'b1;
     seg.valid = 1'b0;
+    xdone.open_valid = 1'b0;
+    xdone.open_ctx = '0;
+    blkchk.open_valid = 1'b0;
+    blkchk.open_chunk = '0;
+    blkchk.blk_valid = 1'b0;
+    blkchk.blk_chunk = '0;
+    blkchk.blk_count = '0;
+    blkchk.blk_ok = 1'b0;
     fetch_rd.req_valid = 1'b0;
     list_rd.req_valid = 1'b0;
     cqe_wr.valid = 1'b0;
@@ -902,25 +1002,21 @@ module tb_unv_dma;
     fork
       drive_segments();
       drive_clients();
+      drive_opens();
+      drive_checks();
     join_none
 
     for (int unsigned n = 0; n < num_requests; n++) begin
       issue_request();
-      // Every tenth C2H request is followed by its CQE and interrupt
-      if (!perf && pending[$].dir == DIR_C2H && !pending[$].err && rnd(0, 9) == 0) begin
+      // Every tenth C2H request is followed by its CQE and interrupt, offered as soon as the
+      // request's writes are reported issued
+      if (!perf && pending[$].dir == DIR_C2H && !pending[$].err && pending[$].fail_piece == 0 &&
+          rnd(
+              0, 9
+          ) == 0) begin
         request_t r;
-        int unsigned id;
-        r  = pending[$];
-        id = r.id;
-        begin
-          bit still;
-          still = 1'b1;
-          while (still) begin
-            still = 1'b0;
-            foreach (pending[i]) if (pending[i].id == id) still = 1'b1;
-            if (still) @(negedge clk);
-          end
-        end
+        r = pending[$];
+        while (!issued_seen.exists(r.id)) @(negedge clk);
         completion_writes(r);
       end
       if (!perf && rnd(0, 3) == 0) repeat (rnd(1, 20)) @(negedge clk);
@@ -955,13 +1051,14 @@ module tb_unv_dma;
     // Host image after every C2H request
     foreach (expect_host[a]) begin
       if (!host_image.exists(a)) begin
-        fail($sformatf("host byte %h never written", a));
+        if (!maybe_host.exists(a)) fail($sformatf("host byte %h never written", a));
       end else if (host_image[a] != expect_host[a]) begin
         fail($sformatf("host byte %h is %h, expected %h", a, host_image[a], expect_host[a]));
       end
     end
     foreach (host_image[a]) begin
       if (!expect_host.exists(a)) fail($sformatf("host byte %h written by no request", a));
+      if (forbid_host.exists(a)) fail($sformatf("host byte %h written after its block failed", a));
     end
     if (evt_expected.size() != 0)
       fail($sformatf("%0d write errors not reported", evt_expected.size()));
@@ -981,6 +1078,8 @@ module tb_unv_dma;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d requests (%0d failed), %0d client reads, %0d ordering checks", done_count,
              failed_reports, client_reads, ordering_checks);
+    $display("%0d read units issued, %0d of them drained after a failed check", issued_count,
+             drained_count);
     $display("%0d write errors reported, %0d cycles", events_seen, cycle);
     if (ordering_checks != 0) begin
       $display("CQE handshake to AW valid: %0d to %0d cycles", cqe_latency_min, cqe_latency_max);

@@ -9,6 +9,7 @@ rtl/ram/unv_ram_1r1w.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_egr_if.sv
 rtl/if/unv_ing_if.sv
+rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_chunk_if.sv

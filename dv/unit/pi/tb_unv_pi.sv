@@ -16,6 +16,7 @@ module tb_unv_pi;
   unv_ctrl_if ctrl ();
   unv_egr_if egr ();
   unv_ing_if ing ();
+  unv_blkchk_if blkchk ();
   unv_bufrd_if egr_rd ();
   unv_bufwr_if ing_wr ();
   unv_chunk_if chunk ();
@@ -42,6 +43,7 @@ module tb_unv_pi;
       .ctrl         (ctrl.pi),
       .egr          (egr.pi),
       .ing          (ing.pi),
+      .blkchk       (blkchk.pi),
       .egr_rd       (egr_rd.src),
       .ing_wr       (ing_wr.src),
       .chunk        (chunk.client),

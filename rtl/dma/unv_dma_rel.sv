@@ -1,0 +1,223 @@
+// Controller-to-host segments held per read unit until the FTL read stream has checked their blocks.
+module unv_dma_rel
+  import unv_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned DEPTH   = 16     // segments held, a power of two
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // SEGMENTS IN, CONTROLLER TO HOST
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  logic            [  CTX_W-1:0] in_ctx,
+    input  logic            [HADDR_W-1:0] in_haddr,
+    input  logic            [ XLEN_W-1:0] in_len,
+    input  unv_seg_target_e               in_target,
+    input  logic            [CHUNK_W-1:0] in_chunk,
+    input  logic            [       11:0] in_boff,
+    input  logic                          in_last,
+    input  logic                          in_err,
+    input  unv_status_t                   in_status,
+
+    // Packets opened and blocks checked
+    unv_blkchk_if.dma blkchk,
+
+    // A new command took the context
+    input logic             open_valid,
+    input logic [CTX_W-1:0] open_ctx,
+
+    // SEGMENTS OUT, RELEASED OR DROPPED
+    output logic                          out_valid,
+    input  logic                          out_ready,
+    output logic            [  CTX_W-1:0] out_ctx,
+    output logic            [HADDR_W-1:0] out_haddr,
+    output logic            [ XLEN_W-1:0] out_len,
+    output unv_seg_target_e               out_target,
+    output logic            [CHUNK_W-1:0] out_chunk,
+    output logic            [       11:0] out_boff,
+    output logic                          out_last,
+    output logic                          out_err,
+    output logic                          out_drop,
+    output unv_status_t                   out_status
+);
+
+  localparam int unsigned NumChunks = 1 << CHUNK_W;
+  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int unsigned CountW = BLK_IN_UNIT_W + 1;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [HADDR_W-1:0] haddr;
+    logic [XLEN_W-1:0]  len;
+    unv_seg_target_e    target;
+    logic [CHUNK_W-1:0] chunk;
+    logic [11:0]        boff;
+    logic               last;
+    logic               err;
+    unv_status_t        status;
+    logic               free;    // firmware chunk, bit bucket or error: no block to wait for
+    logic [CountW-1:0]  need;    // PI: pieces of the chunk checked before release
+  } held_t;
+
+  // INTAKE
+  // A PI slot k belongs to block k of a 512 B format or to the one block of a 4 KiB format,
+  // and both are checked once k + 1 pieces of the chunk are.
+  held_t in_rec;
+  held_t head;
+  logic store_full;
+  logic store_empty;
+  logic pop;
+  logic [BLK_IN_UNIT_W-1:0] pi_slot;  // slot of the segment's last PI byte
+
+  // A PI segment never passes its chunk's 64 PI bytes
+  assign pi_slot = BLK_IN_UNIT_W'((in_boff[5:0] + in_len[5:0] - 6'd1) >> 3);
+
+  always_comb begin
+    in_rec.ctx = in_ctx;
+    in_rec.haddr = in_haddr;
+    in_rec.len = in_len;
+    in_rec.target = in_target;
+    in_rec.chunk = in_chunk;
+    in_rec.boff = in_boff;
+    in_rec.last = in_last;
+    in_rec.err = in_err;
+    in_rec.status = in_status;
+    in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_target == SEG_DISCARD) || (in_len == '0);
+    in_rec.need = CountW'(pi_slot) + CountW'(1);
+  end
+
+  assign in_ready = !store_full && !clear;
+
+  unv_fifo #(
+      .WIDTH($bits(held_t)),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (in_valid && in_ready),
+      .push_data  (in_rec),
+      .pop        (pop),
+      .head       (head),
+      .empty      (store_empty),
+      .full       (store_full),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
+
+  // CHUNK STATE
+  logic [CountW-1:0] checked[NumChunks];  // 512 B pieces checked
+  logic [NumChunks-1:0] chunk_failed;
+  logic [NUM_CTX-1:0] ctx_failed;  // a block or segment of the command failed
+
+  function automatic logic [NUM_CTX-1:0] ctx_bit(input logic enable, input logic [CTX_W-1:0] ctx);
+    logic [NUM_CTX-1:0] bits;
+    bits = '0;
+    if (enable) begin
+      bits[CtxAddrW'(ctx)] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  logic blk_fail;
+  logic err_pop;
+
+  assign blk_fail = blkchk.blk_valid && !blkchk.blk_ok;
+  assign err_pop  = pop && head.err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      chunk_failed <= '0;
+      ctx_failed   <= '0;
+    end else begin
+      for (int c = 0; c < NumChunks; c++) begin
+        if (blkchk.open_valid && blkchk.open_chunk == CHUNK_W'(c)) begin
+          chunk_failed[c] <= 1'b0;
+        end else if (blk_fail && blkchk.blk_chunk == CHUNK_W'(c)) begin
+          chunk_failed[c] <= 1'b1;
+        end
+      end
+      ctx_failed <= (ctx_failed & ~ctx_bit(
+          open_valid, open_ctx
+      )) | ctx_bit(
+          blk_fail, blkchk.blk_ctx
+      ) | ctx_bit(
+          err_pop, head.ctx
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChunks; c++) begin
+      if (blkchk.open_valid && blkchk.open_chunk == CHUNK_W'(c)) begin
+        checked[c] <= '0;
+      end else if (blkchk.blk_valid && blkchk.blk_ok && blkchk.blk_chunk == CHUNK_W'(c)) begin
+        checked[c] <= blkchk.blk_count;
+      end
+    end
+  end
+
+  // RELEASE
+  // A data segment leaves in parts as its 512 B pieces pass, so a block's writes go in the
+  // cycle its check passes. The strobe of the cycle counts at once. Segments never cross a
+  // host page, so a part's address needs no carry past bit 11.
+  logic [CountW-1:0] head_count;
+  logic [11:0] head_sent;  // bytes of the head segment already out
+  logic [11:0] part_boff;
+  logic [12:0] ready_end;  // chunk data offset up to which the pieces have passed
+  logic [12:0] head_end;
+  logic [12:0] part_end;
+  logic head_ready;
+  logic part_final;
+
+  assign head_count = (blkchk.blk_valid && blkchk.blk_ok && blkchk.blk_chunk == head.chunk) ?
+      blkchk.blk_count : checked[head.chunk];
+  assign part_boff = head.boff + head_sent;
+  assign ready_end = {head_count, 9'd0};
+  assign head_end = 13'(head.boff) + 13'(head.len);
+
+  always_comb begin
+    head_ready = 1'b0;
+    part_end   = head_end;
+    if (head.free) begin
+      head_ready = 1'b1;
+    end else if (head.target == SEG_DATA) begin
+      head_ready = ready_end > 13'(part_boff);
+      if (ready_end < head_end) begin
+        part_end = ready_end;
+      end
+    end else begin
+      head_ready = head_count >= head.need;
+    end
+  end
+
+  assign part_final = (part_end == head_end);
+  assign out_drop = !head.free && (chunk_failed[head.chunk] || ctx_failed[CtxAddrW'(head.ctx)]
+      || (blk_fail && blkchk.blk_chunk == head.chunk));
+  assign out_valid = !store_empty && !clear && (out_drop || head_ready);
+  assign pop = out_valid && out_ready && (out_drop || part_final);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_sent <= '0;
+    end else if (out_valid && out_ready) begin
+      head_sent <= pop ? '0 : head_sent + out_len[11:0];
+    end
+  end
+
+  // A dropped segment goes whole
+  assign out_ctx = head.ctx;
+  assign out_haddr = {head.haddr[HADDR_W-1:12], head.haddr[11:0] + head_sent};
+  assign out_len = out_drop ? head.len - XLEN_W'(head_sent) : XLEN_W'(part_end - 13'(part_boff));
+  assign out_target = head.target;
+  assign out_chunk = head.chunk;
+  assign out_boff = part_boff;
+  assign out_last = head.last && (out_drop || part_final);
+  assign out_err = head.err;
+  assign out_status = head.status;
+
+endmodule
