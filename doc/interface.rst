@@ -391,8 +391,8 @@ without an FTL command:
    * - NSID not active (Flush with FFFFFFFFh is allowed)
      - 0/0Bh
      - decode
-   * - PSDT not 00b while SGL is not built, PRINFO not valid for the namespace format,
-       transfer above MDTS
+   * - PSDT 11b, PSDT not 00b while SGL is not built, PRINFO not valid for the namespace
+       format, transfer above MDTS
      - 0/02h
      - decode
    * - SLBA + NLB beyond the namespace size
@@ -403,6 +403,13 @@ without an FTL command:
      - 0/13h
      - data transfer
    * - host read error on data or a PRP list
+     - 0/04h
+     - data transfer
+   * - SGL descriptor type, segment, descriptor count and length faults (see Scatter gather
+       lists)
+     - 0/11h, 0/0Dh, 0/0Eh, 0/0Fh, 0/10h
+     - data transfer
+   * - host read error on an SGL segment
      - 0/04h
      - data transfer
    * - guard, application tag, reference tag
@@ -432,6 +439,109 @@ Metadata is either inline after each block (extended LBA) or a contiguous buffer
 (8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
 stripped by the controller and does not cross the host link.
 
+Scatter gather lists
+^^^^^^^^^^^^^^^^^^^^
+
+Where ``SGL_EN`` is set, Read, Write and Compare take PSDT 01b and 10b, and DPTR holds the
+first descriptor of the data SGL (SGL1). The build reports SGL in bit 0 of the firmware
+BUILD register, and firmware then returns SGLS 000F0001h in Identify Controller: SGLs with
+byte alignment and granularity, Bit Bucket descriptors, a byte-aligned contiguous metadata
+buffer, SGLs longer than the data, and MPTR holding an SGL. Where ``SGL_EN`` is clear, BUILD
+bit 0 reads 0, SGLS is 0 and PSDT 01b and 10b end with Invalid Field in Command. PSDT 11b
+always ends that way. Admin commands use PRP.
+
+A descriptor is 16 bytes: the address in bytes 7:0, the length in bytes 11:8 and the
+identifier in byte 15 (type in bits 7:4, subtype in bits 3:0). These descriptors are
+supported, each with subtype 0h:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - descriptor
+     - type
+     - use
+   * - Data Block
+     - 0h
+     - the next ``length`` bytes of the stream are at ``address`` in host memory
+   * - Bit Bucket
+     - 1h
+     - on a read, the next ``length`` bytes of the stream are dropped and nothing is written
+       to the host. On a write or compare the descriptor is ignored and stands for no bytes.
+   * - Segment
+     - 2h
+     - the next segment is ``length / 16`` descriptors at ``address``
+   * - Last Segment
+     - 3h
+     - as Segment, and the segment it points to is the last one
+
+The stream of a command is the data the host sees, in data order. It is the blocks' data
+with each block's 8 bytes of metadata after it in extended-LBA layout when the metadata
+crosses the link, and the blocks' data alone otherwise. Descriptors are used in order, and
+a descriptor of length 0 stands for no bytes. SGL1 counts as a segment of one descriptor. A
+Segment or Last Segment descriptor must be the last descriptor of its segment, and the walk
+goes on in the segment it points to. The SGL ends with the last descriptor of a segment
+whose last descriptor is a Data Block or a Bit Bucket. Data Block addresses and lengths may
+have any byte alignment, and a Data Block may cross host pages. A segment must be qword
+aligned and may cross host pages.
+
+In separate-metadata layout, when the metadata crosses the link (8 bytes a block, PRACT
+clear), the metadata stream of 8 bytes a block is placed by MPTR. With PSDT 01b MPTR is the
+address of a contiguous buffer at any byte alignment, as with PRP. With PSDT 10b MPTR is the
+qword-aligned address of a segment of exactly one descriptor, the first of the metadata SGL,
+which is walked by the same rules over the metadata stream. MPTR is not read in the other
+layouts.
+
+An SGL that describes more bytes than the transfer is accepted. The walk reaches, in order,
+the descriptors that hold the transfer's bytes, the zero-length descriptors among them and
+the Segment and Last Segment descriptors that lead to them. Nothing after the descriptor
+that holds the last byte is reached. Descriptors that are not reached are never checked.
+They may still be read, because segments are read ahead of use and a Segment or Last
+Segment descriptor is followed as soon as it has been read, but a read never goes past the
+end of a segment and never crosses a 4 KiB boundary. A command's descriptors are reached
+unit by unit, in each unit the data stream's and then the metadata stream's, and the first
+error reached sets the status:
+
+.. list-table:: SGL errors
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - error reached
+     - status (SCT/SC)
+     - name
+   * - a type other than 0h to 3h, or a subtype other than 0h
+     - 0/11h
+     - SGL Descriptor Type Invalid
+   * - a Segment or Last Segment descriptor in a last segment (a segment that a Last
+       Segment descriptor points to)
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - a Segment or Last Segment descriptor that is not the last descriptor of its segment
+     - 0/0Eh
+     - Invalid Number of SGL Descriptors
+   * - a Segment or Last Segment descriptor whose length is 0 or not a multiple of 16, or
+       whose address is not qword aligned, and MPTR not qword aligned with PSDT 10b
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - the data SGL ends before the transfer does
+     - 0/0Fh
+     - Data SGL Length Invalid
+   * - the metadata SGL ends before the metadata transfer does
+     - 0/10h
+     - Metadata SGL Length Invalid
+   * - an error response on the read of a descriptor that is reached, or of any byte of the
+       segment before it
+     - 0/04h
+     - Data Transfer Error
+
+A descriptor that meets several rows takes the first of them. SGL Offset Invalid (0/16h) is
+never returned, because the offset subtype belongs to the fabrics transports and takes
+0/11h here. Errors on data reads are reported as for PRP. SGL errors are found during the
+data transfer, so a read that fails may already have written the host bytes of its failing
+unit that come before the failing descriptor. No later byte is written. A write or compare
+that fails after its FTL command was sent is abandoned at the FTL as described under
+Commands.
+
 Host memory master
 ------------------
 
@@ -448,7 +558,7 @@ Host memory master
    * - ARID 80h to 9Fh
      - SQE fetches
    * - ARID A0h to AFh
-     - PRP list reads
+     - PRP list and SGL segment reads
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
