@@ -432,6 +432,184 @@ Metadata is either inline after each block (extended LBA) or a contiguous buffer
 (8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
 stripped by the controller and does not cross the host link.
 
+Protection information
+----------------------
+
+The block checks, inserts and strips end-to-end protection information (PI) with a 16-bit
+guard, as the NVM Command Set Specification section 5.2 defines it. The PI of a block is
+an 8-byte tuple: the guard in bytes 0 and 1, the application tag in bytes 2 and 3 and the
+reference tag in bytes 4 to 7, each field big-endian in host memory.
+
+Formats
+^^^^^^^
+
+A namespace format (``NS_TABLE``) has 512 B or 4 KiB blocks, with no metadata or with
+8 bytes of metadata a block, and a PI type of 0 (none), 1, 2 or 3. With a PI type the
+tuple is the whole of the metadata. The metadata sits after each block in host memory
+(extended LBA) or in a contiguous buffer at MPTR, 8 bytes a block in block order (separate
+metadata). A PI type on a format without metadata is not valid.
+
+On a format with metadata, the FTL streams carry each block's 8 metadata bytes in TUSER on
+the block's last beat and ``ftl_cmd_pi`` is set. Without a PI type the metadata bytes are
+carried unchecked in both directions and PRINFO is ignored. The buffer and the FTL always
+see the same layout, whatever the host layout and PRACT.
+
+Command fields
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - use
+   * - CDW12 bit 29, PRACT
+     - 1: the controller inserts the PI on a write and strips it on a read, so no
+       metadata crosses the host link. 0: the PI crosses the host link.
+   * - CDW12 bit 28, PRCHK guard
+     - check the guard
+   * - CDW12 bit 27, PRCHK application tag
+     - check the application tag under its mask
+   * - CDW12 bit 26, PRCHK reference tag
+     - check the reference tag
+   * - CDW14
+     - initial reference tag, used by types 2 and 3
+   * - CDW15 bits 15:0
+     - application tag: the expected value, and the value inserted under PRACT
+   * - CDW15 bits 31:16
+     - application tag mask: a 1 bit is compared
+
+These fields apply to Read, Write and Compare on a namespace with a PI type. Write Zeroes
+and Flush move no data and are never checked.
+
+Reference tags
+^^^^^^^^^^^^^^
+
+Block i of a command (i = 0 for the block at SLBA) has an expected reference tag that
+depends on the type. All sums are modulo 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - type
+     - expected and inserted reference tag
+     - reference tag check
+   * - 1
+     - SLBA bits 31:0 plus i
+     - as PRCHK says. CDW14 is not used.
+   * - 2
+     - CDW14 plus i
+     - as PRCHK says
+   * - 3
+     - CDW14 for every block, when inserted
+     - never made. PRCHK bit 26 set ends the command with 0/02h.
+
+Guard
+^^^^^
+
+The guard is the CRC-16 of the block's data bytes (512 or 4,096, not the metadata) with
+the T10-DIF polynomial 8BB7h, initial value 0000h, no reflection and no final XOR. Bytes
+enter in address order, each most significant bit first. The CRC of the nine ASCII bytes
+"123456789" is D0DBh.
+
+Checks
+^^^^^^
+
+A block is checked when its namespace has a PI type, in both directions, against the
+tuple it carries: the host's tuple on a write without PRACT, and the FTL's tuple on every
+read. A write with PRACT has no host tuple, so nothing is checked and PRCHK is ignored.
+For each PRCHK bit that is set:
+
+- guard: the tuple's guard must equal the CRC-16 of the block.
+- application tag: (tuple application tag AND mask) must equal (CDW15 application tag AND
+  mask).
+- reference tag: the tuple's reference tag must equal the expected reference tag.
+
+Escape values turn every check of one block off. For types 1 and 2 a tuple whose
+application tag is FFFFh is not checked. For type 3 a tuple whose application tag is FFFFh
+and whose reference tag is FFFFFFFFh is not checked. The escapes apply in both directions.
+
+When several checks fail on one block, the guard is reported first, then the application
+tag, then the reference tag. The command's status comes from the first failing block in
+LBA order, unless an earlier error of the command has already set it.
+
+.. list-table:: PI statuses
+   :header-rows: 1
+   :widths: 40 20
+
+   * - check
+     - status (SCT/SC)
+   * - guard
+     - 2/82h
+   * - application tag
+     - 2/83h
+   * - reference tag
+     - 2/84h
+
+The error log entry of a PI error records the status, the SQ ID,
+the CID, the namespace, and the LBA of the failing block (SLBA + i) in its LBA field. Its
+parameter error location is FFFFh, as the error is not in a command field.
+
+Writes
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - PRACT
+     - from the host
+     - to the FTL, TUSER[63:0] of each block
+   * - 0
+     - data and PI, inline (extended LBA) or at MPTR
+     - the host's tuple, unchanged
+   * - 1
+     - data only
+     - the inserted tuple: the guard computed over the block, the CDW15 application tag
+       (unmasked) and the expected reference tag
+
+Compare is handled exactly as a Write. When a check fails, the packet that holds the
+failing block ends at that block's last beat, which carries ``tlast`` and the abandon bit.
+The blocks before it in the packet are sent whole. Nothing more of the command is sent,
+its later units are dropped, and the command completes with the PI status after the FTL
+completion. The FTL must not store the block that carries the abandon bit, and the media
+contents of the command's blocks are then undefined.
+
+Reads
+^^^^^
+
+The FTL sends every block's stored tuple on its last beat. The block is checked before any
+of its bytes are written to the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - PRACT
+     - to the host
+   * - 0
+     - data and the FTL's tuple, unchanged, inline (extended LBA) or at MPTR
+   * - 1
+     - data only. The tuple is checked and then dropped.
+
+When a check fails, no byte of the failing block or of any later block of the command is
+written to the host. The blocks before it are written. The FTL still sends all of the
+command's packets, which are taken and dropped, and the CQE carries the PI status.
+
+Refused commands
+^^^^^^^^^^^^^^^^
+
+Read, Write, Compare and Write Zeroes end with Invalid Field in Command (0/02h), without
+an FTL command, when PRINFO is not valid for the namespace format:
+
+- the format has a PI type but no metadata
+- the type is 3 and PRCHK bit 26 (reference tag) is set
+- in a build without ``PI_EN``, the format has metadata or a PI type, or PRINFO is not
+  zero.
+
+A build without ``PI_EN`` reports so in ``BUILD`` bit 1.
+
 Host memory master
 ------------------
 
