@@ -376,8 +376,9 @@ host memory or posts a CQE after the delete completes.
 Commands
 --------
 
-Read, Write, Write Zeroes, Flush and Compare on I/O queues run in hardware. Admin commands,
-fused commands and every other I/O opcode are handed to firmware with their context. The
+Read, Write, Write Zeroes, Flush and Compare on I/O queues run in hardware, and so do fused
+Compare and Write pairs and the admin Abort command (see "Fused commands and abort"). Other
+admin commands and every other I/O opcode are handed to firmware with their context. The
 hardware checks each I/O command in this order, and the first failing check completes it
 without an FTL command:
 
@@ -549,7 +550,9 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 00010000h
    * - 004h
      - IRQ_STATUS
-     - write 1 to clear: 0 mailbox, 1 event, 2 transfer done, 3 queue command done
+     - write 1 to clear: 0 mailbox, 1 event, 2 transfer done, 3 queue command done, 4 error
+       log entries waiting, 5 asynchronous event pending (bits 0, 1, 4 and 5 follow their
+       source and are not cleared by the write)
    * - 008h
      - IRQ_ENABLE
      - same bits; ``fw_irq`` is the OR of status and enable
@@ -644,10 +647,50 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
    * - 140h
      - BUILD
      - 0 SGL, 1 PI, 2 WRR built; 15:8 I/O queue pairs; 31:16 contexts
+   * - 144h
+     - FEAT_NQ
+     - 15:0 I/O SQs allocated, 31:16 I/O CQs allocated, both 0's based
+   * - 148h
+     - FEAT_AEC
+     - asynchronous event configuration as the host set it, 31:0
+   * - 150h
+     - ERRLOG_STATUS
+     - 4:0 entries waiting, 31 overflow (write 1 to clear)
+   * - 154h
+     - ERRLOG_POP
+     - write 1: latch the next entry into the ERRLOG registers
+   * - 158h
+     - ERRLOG_ID
+     - 15:0 CID, 23:16 SQ ID, 31 valid
+   * - 15Ch
+     - ERRLOG_STATUS_LOC
+     - 14:0 status field, 31:16 parameter error location
+   * - 160h, 164h
+     - ERRLOG_LBA_LO, ERRLOG_LBA_HI
+     - the command's SLBA
+   * - 168h
+     - ERRLOG_NSID
+     - the command's NSID
+   * - 16Ch
+     - ERRLOG_TOTAL
+     - errors recorded since ``rst_n``, counting overflowed ones
+   * - 170h
+     - AEN_PENDING
+     - write 1 to clear: 0 invalid doorbell register, 1 invalid doorbell write value, 2
+       persistent internal error
+   * - 174h
+     - AEN_DW0
+     - read-only, the completion DW0 of the lowest pending event (2:0 type 0, 15:8
+       information 00h, 01h or 03h, 23:16 log page 01h), zero when none is pending
+   * - 180h to 18Ch
+     - LBAF
+     - read-only LBA format table, formats 0 to 3: 15:0 metadata size, 23:16 LBA data size
+       (log2), 25:24 relative performance 0
    * - 400h to 5FCh
      - NS_TABLE
      - 16 bytes for namespace n at 400h + 16 (n - 1): size in blocks low, high, format (0
-       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type)
+       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type, 9:8
+       read-only LBAF index of bits 2:1)
    * - 1000h to 1FFCh
      - WINDOW
      - the firmware chunk, 4 KiB
@@ -661,14 +704,123 @@ Events
 which are reported in the command's status (0/04h) and raise no event. The event FIFO holds
 16 events. When it is full, new events are counted in the overflow bit and dropped.
 
+Features
+^^^^^^^^
+
+The hardware keeps the features it acts on, and firmware answers Set Features and Get
+Features from these registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - feature (FID)
+     - register
+     - used by the hardware for
+   * - Arbitration (01h)
+     - FEAT_ARB
+     - arbitration burst and the three weights
+   * - Number of Queues (07h)
+     - FEAT_NQ
+     - QCFG_CMD creates of an SQ above FEAT_NQ bits 15:0 plus one, or of a CQ above bits 31:16
+       plus one, end with QCFG_STATUS error
+   * - Interrupt Coalescing (08h)
+     - FEAT_COAL
+     - aggregation threshold and time
+   * - Interrupt Vector Configuration (09h)
+     - FEAT_CD
+     - coalescing disable of each vector
+   * - Asynchronous Event Configuration (0Bh)
+     - FEAT_AEC
+     - nothing; the hardware events below are of the error type, which the host cannot mask
+
+LBA formats
+^^^^^^^^^^^
+
+The hardware supports four LBA formats, which LBAF lists for Identify Namespace: format 0
+is 512 B blocks with no metadata (00090000h), 1 is 512 B with 8 bytes (00090008h), 2 is
+4 KiB with none (000C0000h) and 3 is 4 KiB with 8 bytes (000C0008h). Each of the 32
+namespaces selects one through NS_TABLE format bits 1 and 2, and bits 9:8 read back its
+index. Extended LBA, the PI type and the size are set for each namespace on their own.
+
+Error log
+^^^^^^^^^
+
+Every CQE with a non-zero status that the hardware completes itself is recorded in a
+16-entry error log, in the order the completions are released. Completions posted by
+firmware are not recorded. An entry holds the SQ ID, CID, status field, parameter error
+location, and the NSID and SLBA of the command (both zero for an Abort). Firmware pops
+entries through ERRLOG_POP, with the same latch timing as MBOX_POP, and builds the Error
+Information log page from them. When the log is full a new error is dropped, sets the
+overflow bit and is still counted in ERRLOG_TOTAL.
+
+.. list-table:: Parameter error location
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - status and cause
+     - location
+     - field
+   * - 0/0Bh, NSID not active
+     - 0004h
+     - NSID
+   * - 0/02h, PSDT
+     - 0601h
+     - CDW0 bit 14
+   * - 0/02h, PRINFO
+     - 0233h
+     - CDW12 bit 26
+   * - 0/02h, transfer above MDTS
+     - 0030h
+     - NLB
+   * - 0/02h, fused halves that differ, 0/0Ah
+     - 0001h
+     - FUSE
+   * - 0/80h
+     - 0028h
+     - SLBA
+   * - every other status
+     - FFFFh
+     - none
+
+Asynchronous events
+^^^^^^^^^^^^^^^^^^^
+
+Firmware holds the host's Asynchronous Event Requests and completes them. The hardware
+sets an AEN_PENDING bit for each event source, and AEN_DW0 gives the completion DW0 of the
+lowest pending bit. A bit stays set until firmware writes 1 to it, so an event repeats
+only after firmware has cleared it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - bit
+     - source
+     - information (log page 01h)
+   * - 0
+     - ``EVT_DB_NO_QUEUE``
+     - 00h, write to an invalid doorbell register
+   * - 1
+     - ``EVT_DB_SQ_TAIL``, ``EVT_DB_CQ_HEAD``
+     - 01h, invalid doorbell write value
+   * - 2
+     - CSTS.CFS rising, for any reason
+     - 03h, persistent internal error
+
+Protection information errors are reported in the command's status and the error log, and
+raise no asynchronous event.
+
 Reset values
 ^^^^^^^^^^^^
 
-Every firmware register resets to zero except VERSION, BUILD and BUF_QUOTA, which gives the
-write direction half of the chunks other than the firmware chunk (rounded down) and the read
-direction the rest. A function-level reset or NSSR returns FEAT_ARB, FEAT_MDTS, FEAT_COAL,
-FEAT_CD and BUF_QUOTA to these values. The namespace table and IRQ_ENABLE see only
-``rst_n``, and the event FIFO is kept across every other reset, so firmware learns of it.
+Every firmware register resets to zero except VERSION, BUILD, LBAF, BUF_QUOTA, which gives
+the write direction half of the chunks other than the firmware chunk (rounded down) and the
+read direction the rest, and FEAT_NQ, which resets to NUM_IOQ - 1 in both halves. A
+function-level reset or NSSR returns FEAT_ARB, FEAT_MDTS, FEAT_COAL, FEAT_CD, FEAT_NQ,
+FEAT_AEC and BUF_QUOTA to these values. The namespace table, IRQ_ENABLE, the error log,
+ERRLOG_TOTAL and AEN_PENDING see only ``rst_n``, and the event FIFO is kept across every
+other reset, so firmware learns of it.
 
 Firmware commands
 ^^^^^^^^^^^^^^^^^
@@ -685,16 +837,110 @@ one is rejected, counted and raised as ``EVT_STALE``.
 Fused commands and abort
 ------------------------
 
-In this build fused commands and Abort are handled by firmware, and the hardware lock and
-abort slots are not built yet. They will follow these rules:
+Fused Compare and Write
+^^^^^^^^^^^^^^^^^^^^^^^
 
-- A fused Compare and Write pair waits, before it takes a lock entry or issues its Compare,
-  until no held entry overlaps its range. The pair's own entry never blocks its Write. A
-  write that overlaps a held entry waits before FTL issue.
-- Arming an abort slot records the SQ's tail at that moment. Only commands before that tail
-  can match. When every one of them has been issued to the FTL or completed, the slot
-  disarms and the Abort reports that nothing was aborted. A command that reuses the CID
-  after its CQE never matches.
+A fused pair is a Compare with FUSE 01b followed by a Write with FUSE 10b, the next SQE of
+the same I/O SQ. SQEs of other SQs may be delivered between the two halves. The pair runs
+in hardware with the usual checks on each half, and each half gets its own CQE.
+
+We hold the pair's LBA range in a lock table of 4 entries from before the Compare is
+issued to the FTL until the Write's completion is released. The pair runs as follows:
+
+- The first half waits in one of 4 pairing entries until the next SQE of its SQ arrives.
+- Both halves pass the decode checks. The Compare then waits at the FTL issue stage until
+  no held entry of the same namespace overlaps its range and an entry is free, and takes
+  the entry.
+- It then waits until every Write and Write Zeroes issued to the FTL before it has been
+  completed by the FTL, whatever its range, and is issued.
+- The Write waits for the Compare's completion. When the Compare completes with success,
+  the Write is issued to the FTL. Its own entry never holds it back.
+- The entry is released when the Write's completion is released to the CQ.
+
+While an entry is held, a Write or Write Zeroes of the same namespace whose range overlaps
+it waits at the issue stage until the entry is released. Reads, Compares and Flushes are
+never held. The issue stage is in order, so every hardware command behind a waiting command
+waits with it. A wait therefore lasts at most as long as the FTL takes to complete the
+writes issued before the pair, plus its Compare and Write. Only one pair at a time can
+have its Compare issued and its Write not yet issued, and a second pair waits at the issue
+stage meanwhile.
+
+.. list-table:: Fused outcomes
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - case
+     - first half
+     - second half
+   * - both halves pass, Compare matches
+     - success
+     - the Write's own result
+   * - Compare fails (2/85h from the FTL, or any error of its own)
+     - its own status
+     - 0/09h, not issued
+   * - either half fails a decode check
+     - its own status, or 0/09h when only the Write failed
+     - its own status, or 0/09h when only the Compare failed
+   * - halves with different NSID, SLBA or NLB, or opcodes other than Compare then Write
+     - 0/02h
+     - 0/02h
+   * - the next SQE of the SQ is not FUSE 10b
+     - 0/0Ah
+     - that SQE runs on its own
+   * - FUSE 10b without a waiting first half
+     - (none)
+     - 0/0Ah
+   * - FUSE 01b when all 4 pairing entries are busy
+     - 0/0Ah
+     - 0/0Ah, as a second half without a first
+   * - FUSE 11b
+     - 0/02h
+     -
+
+A pair that is waiting when a reset starts is cleared with every other command and gets no
+CQE, and the lock table and pairing entries are empty after the reset.
+
+Abort
+^^^^^
+
+The admin Abort command (08h) runs in hardware. CDW10 bits 15:0 give the SQ ID and bits
+31:16 the CID of the command to abort. Abort is best effort. A command is aborted only
+while it has not been issued to the FTL, and the aborted command completes with Command
+Abort Requested (0/07h). The Abort completes with success, and its DW0 bit 0 is 0 when a
+command was aborted and 1 when none was. The other DW0 bits are zero.
+
+The Abort takes one of 4 abort slots. Arming a slot records the tail of the named SQ at
+that moment. Only commands before that tail can match. A command of that SQ with that CID
+is matched in two places, when it is delivered from the SQ and when it reaches the FTL
+issue stage. A slot stays armed until one of these happens:
+
+- a command matches, which is aborted, and the Abort reports 0;
+- every command before the recorded tail has been delivered and has then been issued to the
+  FTL, handed to firmware or completed, and the Abort reports 1;
+- the SQ is deleted, and the Abort reports 1.
+
+A command that reuses the CID after the recorded tail is never matched. An Abort can
+therefore wait for the commands ahead of it in its SQ to be fetched, and it never completes
+while the host leaves them unfetched (a full CQ, for example).
+
+.. list-table:: Abort outcomes
+   :header-rows: 1
+   :widths: 60 40
+
+   * - case
+     - Abort CQE
+   * - command still in the SQ, or delivered and waiting for FTL issue
+     - success, DW0 0; the command gets 0/07h
+   * - command already issued to the FTL, handed to firmware, or completed
+     - success, DW0 1 once the slot disarms
+   * - SQ ID 0, or an SQ that is not created
+     - success, DW0 1 at once
+   * - all 4 slots busy
+     - Abort Command Limit Exceeded (1/03h) at once
+
+The Write of a fused pair is matched only when it is delivered. A Compare aborted at the
+issue stage makes its Write complete with 0/09h. Firmware reports an Abort Command Limit of
+3 (0's based) in Identify Controller.
 
 Where requests meet
 -------------------
@@ -726,6 +972,17 @@ Where requests meet
    * - firmware completion and a reset
      - A completion posted before the drain finishes is dropped with its context. One
        posted after it carries an old generation and is rejected.
+   * - two fused pairs with overlapping ranges, on any SQs
+     - The pair that reaches the FTL issue stage first runs. The other's Compare is issued
+       only after the first pair's Write completion has been released, so it compares
+       against the data the first Write left.
+   * - fused pair and an overlapping Write
+     - A Write that reaches the issue stage before the pair's Compare runs first, and the
+       Compare waits for its FTL completion. One that arrives while the entry is held waits
+       until the pair's Write completion is released.
+   * - Abort arming and FTL issue of the named command in one cycle
+     - The order is free. Either the command gets 0/07h and the Abort reports 0, or the
+       command runs and the Abort reports 1.
    * - CQE and its data
      - The CQE address is issued after the last data address of the command.
    * - interrupt and its CQE

@@ -111,6 +111,19 @@
 #define UNV_FW_ERR_ADDR_LO   0x0138u
 #define UNV_FW_ERR_ADDR_HI   0x013Cu
 #define UNV_FW_BUILD         0x0140u
+#define UNV_FW_FEAT_NQ       0x0144u
+#define UNV_FW_FEAT_AEC      0x0148u
+#define UNV_FW_ERRLOG_STATUS 0x0150u
+#define UNV_FW_ERRLOG_POP    0x0154u
+#define UNV_FW_ERRLOG_ID     0x0158u
+#define UNV_FW_ERRLOG_STATUS_LOC 0x015Cu
+#define UNV_FW_ERRLOG_LBA_LO 0x0160u
+#define UNV_FW_ERRLOG_LBA_HI 0x0164u
+#define UNV_FW_ERRLOG_NSID   0x0168u
+#define UNV_FW_ERRLOG_TOTAL  0x016Cu
+#define UNV_FW_AEN_PENDING   0x0170u
+#define UNV_FW_AEN_DW0       0x0174u
+#define UNV_FW_LBAF          0x0180u /* four formats, read-only */
 #define UNV_FW_NS_TABLE      0x0400u /* 16 bytes a namespace */
 #define UNV_FW_WINDOW        0x1000u /* the firmware chunk, 4 KiB */
 
@@ -121,6 +134,34 @@
 #define UNV_FW_IRQ_EVENT     (1u << 1)
 #define UNV_FW_IRQ_XFER      (1u << 2)
 #define UNV_FW_IRQ_QCFG      (1u << 3)
+#define UNV_FW_IRQ_ERRLOG    (1u << 4)
+#define UNV_FW_IRQ_AEN       (1u << 5)
+
+/* FW_ERRLOG fields */
+#define UNV_FW_ERRLOG_COUNT(x)    ((x) & 0x1Fu)
+#define UNV_FW_ERRLOG_OVERFLOW    (1u << 31)
+#define UNV_FW_ERRLOG_CID(x)      ((x) & 0xFFFFu)
+#define UNV_FW_ERRLOG_SQID(x)     (((x) >> 16) & 0xFFu)
+#define UNV_FW_ERRLOG_VALID       (1u << 31)
+#define UNV_FW_ERRLOG_SC(x)       ((x) & 0x7FFFu)
+#define UNV_FW_ERRLOG_LOC(x)      (((x) >> 16) & 0xFFFFu)
+
+/* FW_AEN_PENDING bits and the information field of AEN_DW0 */
+#define UNV_FW_AEN_DB_REG    (1u << 0) /* information 00h */
+#define UNV_FW_AEN_DB_VALUE  (1u << 1) /* information 01h */
+#define UNV_FW_AEN_INTERNAL  (1u << 2) /* information 03h */
+
+/* FW_FEAT_NQ fields, 0's based */
+#define UNV_FW_NQ_SQ(x)      ((x) & 0xFFFFu)
+#define UNV_FW_NQ_CQ(x)      (((x) & 0xFFFFu) << 16)
+
+/* FW_NS_TABLE format field */
+#define UNV_FW_NS_ACTIVE     (1u << 0)
+#define UNV_FW_NS_LBA4K      (1u << 1)
+#define UNV_FW_NS_MS8        (1u << 2)
+#define UNV_FW_NS_EXT        (1u << 3)
+#define UNV_FW_NS_PIT(x)     (((x) & 0x3u) << 4)
+#define UNV_FW_NS_LBAF(x)    (((x) >> 8) & 0x3u) /* read-only */
 
 /* FW_FEAT_COAL fields */
 #define UNV_FW_COAL_THR(x)   ((x) & 0xFFu)          /* CQEs, 0's based */
