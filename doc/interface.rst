@@ -258,14 +258,15 @@ Enabling
 ^^^^^^^^
 
 When CC.EN is written from 0 to 1, the controller checks CC and AQA. CC.MPS must be 0,
-CC.CSS must select the NVM command set, CC.AMS must be round robin or, where ``WRR_EN`` is
-set, weighted round robin with urgent, and both AQA sizes must be at least 1 (two
-entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0 until CC.EN is
-written 0, which runs the drain and clears CFS. CSTS.CFS set by a fetch error or by firmware
-stays set until the end of the next reset. Otherwise it
-loads the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware
-does not take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are
-64 and 16 bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
+CC.CSS must select the NVM command set, CC.AMS must be round robin (000b) or, where
+``WRR_EN`` is set, weighted round robin with urgent (001b), and both AQA sizes must be at
+least 1 (two entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0
+until CC.EN is written 0, which runs the drain and clears CFS. A build without ``WRR_EN``
+reads CAP.AMS as 0 and refuses CC.AMS 001b this way. CSTS.CFS set by a fetch error or by
+firmware stays set until the end of the next reset. With good values the controller loads
+the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware does not
+take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are 64 and 16
+bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
 
 Resets
 ^^^^^^
@@ -293,37 +294,114 @@ Resets
      - everything
      - nothing
 
-Every reset but ``rst_n`` runs the same drain: fetch and arbitration stop, no new host read
-or write request is started (a write burst whose address has left finishes its beats), the
-controller waits for every outstanding read response and write response, finishes any FTL
-write packet already started, and runs the FTL abort handshake. From ``ftl_abort_req`` to
-``ftl_abort_ack`` the FTL read stream and completion port take every beat (ready held high)
-and drop it. The acknowledge means that the FTL will send nothing more for any tag.
-Clearing (``NUM_CTX + 64`` cycles) starts after it, then the reset generation advances and
-CSTS.RDY falls (CC.EN) or ``ep_flr_done`` pulses (function-level reset). No new command is
-started before that. Firmware handles quoted from before the reset are rejected.
+Every reset but ``rst_n`` runs the same sequence of three phases:
 
-``ep_flr_req`` is taken on its rising edge. A function-level reset or NSSR that arrives during
-another reset's drain joins it, and one that arrives during its clear restarts the clear.
+- Quiesce. Arbitration and fetch stop, and no unit starts a host read or write request, an
+  FTL command or an FTL write packet. A write burst whose address has left finishes its
+  beats, and an FTL write packet already started finishes too. The controller waits at
+  least 8 cycles and then until every outstanding host read has returned its last beat and
+  every host write has its response.
+- Abort. ``ftl_abort_req`` rises. Until ``ftl_abort_ack`` the FTL read stream and
+  completion port take every beat (ready held high) and drop it. The acknowledge means
+  that the FTL will send nothing more for any tag.
+- Clear. The soft state is cleared for ``NUM_CTX + 64`` cycles (1,088 at the default
+  size). At its end the reset generation advances, and CSTS.RDY falls (CC.EN, NSSR) or
+  ``ep_flr_done`` pulses (function-level reset). No command is started before that, and
+  firmware handles quoted from before the reset are rejected.
+
+From the third cycle after the BAR0 write that clears CC.EN (or writes NSSR, or the cycle
+``ep_flr_req`` rises) until the clear ends, no host read or write address is offered that
+had not been offered before. While a unit is being cleared none of its ports accepts
+a transfer: the FTL ports take nothing but the beats dropped during the abort, and BAR0
+follows the rules given under BAR0. A function-level reset clears CC, AQA, ASQ and ACQ in
+the first cycle of its clear, so the host may write them again while the tables are still
+being cleared.
+
+``rst_n`` clears every register at once and then runs the clear phase alone. In the first
+cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers.
+
+Resets that meet
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - ``ep_flr_req`` or NSSR during another reset's quiesce or abort
+     - It joins that reset. The sequence runs once, and ends as a function-level reset
+       (CC, AQA, ASQ, ACQ and features cleared, ``ep_flr_done`` pulsed if an FLR took
+       part).
+   * - ``ep_flr_req`` or NSSR during a clear
+     - The clear restarts from its first cycle as a function-level clear, so the bound
+       grows by up to one more clear.
+   * - CC.EN written 0 during a function-level reset
+     - Nothing more happens. The reset in progress clears CC anyway.
+   * - CC.EN written 1 again before CSTS.RDY falls
+     - The reset runs to its end and CSTS.RDY falls for at least one cycle. The controller
+       then sees CC.EN set and enables again as if the write had come after RDY fell.
+   * - ``rst_n`` during any reset
+     - Everything is cleared at once and the clear phase starts again from its first
+       cycle. No port accepts a transfer during ``rst_n``.
+   * - CC.SHN written during a reset
+     - It is kept in CC and takes effect when the controller runs again. With CC.EN 0,
+       SHST reads 10b once the reset has ended.
+
+``ep_flr_req`` is taken on its rising edge and must stay high until ``ep_flr_done``.
 CC.SHN written while CC.EN is 0 gives SHST 10b at once.
 
+Drain bound
+^^^^^^^^^^^
+
 The drain bound, in cycles from the CC.EN write to CSTS.RDY falling, is
-``16 + R + W + P + A + NUM_CTX + 64``, where ``R`` is the longest time the host takes to
-return the last beat of a read, ``W`` the longest time from a write's last beat to its
-response, ``P`` the longest time the FTL takes to accept the remaining beats of one packet
-(at most 128 beats), and ``A`` the time the FTL takes to acknowledge the abort. CAP.TO must
-cover it (the controller's own share is 8 cycles plus the clear). The bound with these terms unlimited is not finite, so a host or FTL that never
-answers holds the controller in reset.
+``16 + R + W + P + A + NUM_CTX + 64``, where:
+
+- ``R`` is the longest time the host takes from a read address to that read's last beat,
+- ``W`` the longest time from a write address to its response, the write's data beats
+  included,
+- ``P`` the longest time the FTL takes to accept the rest of one write packet (at most 128
+  beats), and
+- ``A`` the time the FTL takes to acknowledge the abort.
+
+The same bound applies from ``ep_flr_req`` rising to ``ep_flr_done`` and from the NSSR write
+to CSTS.RDY falling, plus one clear for each reset that restarts a clear. CAP.TO must cover
+it (the controller's own share is 16 cycles plus the clear). With any of these terms
+unlimited the bound is not finite, so a host or FTL that never answers holds the controller
+in reset.
+
+The bound rests on these promises of the units, each held by an assertion in every
+top-level simulation and assumed by the ``drain_bound`` proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - promise from the first cycle of quiesce
+   * - unv_dma
+     - Offers no new read or write address after its second cycle. ``dma_busy`` falls within
+       ``8 + R + W`` cycles and stays low until the clear ends.
+   * - unv_pi
+     - Starts no FTL write packet. ``pi_busy`` falls within ``8 + P`` cycles and stays low
+       until the clear ends.
+   * - unv_fetch, unv_xlat, unv_cpl, unv_irq
+     - Ask unv_dma for no new read or write. unv_dma refuses them in any case.
+   * - unv_cmd
+     - Sends no new FTL command and takes no new chunk.
+   * - unv_arb
+     - Makes no grant from the cycle after quiesce rises until the controller runs again.
 
 Shutdown
 ^^^^^^^^
 
-CC.SHN set to 01b or 10b sets CSTS.SHST to 01b and stops new fetches. Commands already
-fetched run to their CQE. When every command has finished, the controller sends one FTL
-flush (NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL
-completes it. Commands that the shutdown does not wait for: Asynchronous Event Requests held
-by firmware, and completions waiting only for a slot in a full CQ, because the host may
-have stopped serving that CQ.
+CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new fetches. The
+controller treats the two alike. Commands already fetched run to their CQE. When every
+command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
+own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
+not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
+a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
+during a shutdown runs the reset drain described above, and SHST returns to 00b at its end.
 
 Queues
 ------
@@ -359,10 +437,6 @@ SQ are executed and reported in SQ order, and the SQ head in a CQE is the index 
 next SQE the controller has not yet taken from its landing buffer: it is at least one past
 the completed command's slot and never beyond the tail.
 
-Arbitration is round robin (CC.AMS 000b) or, with ``WRR_EN``, admin first, then urgent in
-strict priority, then weighted round robin over high, medium and low (CC.AMS 001b) with
-the weights and burst set by firmware from Set Features Arbitration.
-
 A fetch is granted to an SQ only while the commands already fetched for its CQ, counting
 grants still inside the arbiter, leave a free slot in that CQ. A fetched command therefore
 rarely waits for a CQ slot. When one does (the CQ was shrunk by a head doorbell race or a
@@ -372,6 +446,80 @@ whenever the CQ has a free slot, not only on the cycle of a head doorbell.
 Deleting an SQ stops its fetches at once. Firmware completes the delete only when the
 SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
 host memory or posts a CQE after the delete completes.
+
+Arbitration
+-----------
+
+The arbiter picks an SQ and grants it one fetch of up to one arbitration burst of SQEs.
+The burst is 2^AB SQEs, with AB in FEAT_ARB bits 2:0 (Set Features Arbitration), and AB
+111b means no limit. A fetch also ends at the SQEs the host has published, at the end of the
+queue, at a 4 KiB boundary, at the max read request size (2 << ``ep_max_read_req`` SQEs),
+at the free slots of the SQ's CQ and at the fetch resources its class may use, so one fetch
+reads at most 64 SQEs. Both arbitration methods grant an SQ only when all of these hold:
+
+- the SQ exists and its fetch head is not at its tail,
+- no grant to the SQ, or to another SQ of its CQ, is still in flight (a grant is in flight
+  until its new fetch head and CQ credit are visible to the arbiter, about ten cycles),
+- its CQ exists and has a free slot not promised to a command already fetched, and
+- the fetch tags, landing space and contexts its class may use leave room for at least one
+  SQE after every grant in flight has taken a full burst.
+
+Round robin (CC.AMS 000b) takes every SQ, admin included, in turn by SQ ID, regardless of
+the priority field.
+
+Weighted round robin with urgent priority (CC.AMS 001b, built with ``WRR_EN``) sorts the
+SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - class
+     - SQs
+     - rule
+   * - admin
+     - SQ 0
+     - granted before every other class
+   * - urgent
+     - priority 00b
+     - granted before high, medium and low, in turn by SQ ID among the urgent SQs
+   * - high, medium, low
+     - priority 01b, 10b, 11b
+     - weighted round robin, in turn by SQ ID within each class
+
+High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
+bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
+in that order, that has an SQ to grant and credit left, and takes one credit from that class.
+When no class with an SQ to grant has credit left, all three credits are reloaded. With every
+class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
+A weight written while credits are partly used applies from the next reload.
+
+Each class keeps its own round-robin position and its credit. An SQ that empties, is
+deleted, or waits for room in its CQ is passed over without moving either, and a class with
+nothing to grant keeps its credit, so no SQ starves while its class is granted.
+
+Admin and urgent fetches have a reserve that weighted grants always leave free: one maximal
+burst of landing space (64 SQEs), two fetch tags and ``NUM_CTX / 16`` contexts. The admin SQ
+has a further ``NUM_CTX / 64`` contexts of its own. A weighted grant takes whatever is left
+outside the reserve, up to one burst.
+
+Urgent bound
+^^^^^^^^^^^^
+
+With the admin SQ empty, an urgent SQ that the host has made non-empty gets its fetch read
+address (ARVALID) after at most one burst of each other non-empty urgent SQ, besides the
+grants of other classes that had already left the arbiter. In cycles, from
+the doorbell's BAR0 data beat to the fetch read address, the bound is::
+
+   T = 40 + k * (R + 2 * 128 + 16)
+
+where ``k`` is the number of other non-empty urgent SQs and ``R`` the longest time the host
+takes from a read address to that read's last beat (``R`` as in the drain bound). Each
+burst ahead of it may hold the reserve's landing space until its SQEs, and the at most 128
+SQEs landed before them, have been handed on at two cycles an SQE. The bound in cycles
+assumes that the urgent SQ's CQ has a free slot, that ARREADY is not held low, and that
+fewer than ``NUM_CTX / 16`` admin and urgent commands (64 at the default size) are in
+flight, since contexts come back only when commands complete.
 
 Commands
 --------
@@ -750,7 +898,8 @@ Targets
    * - CQE last beat to MSI-X write, idle, coalescing off
      - 4 cycles
    * - urgent doorbell's fetch, all 128 I/O queues 64 deep
-     - one arbitration burst per other non-empty urgent SQ
+     - one arbitration burst per other non-empty urgent SQ, in cycles as given under
+       Urgent bound
    * - 128 KiB sequential reads and writes mixed evenly, 512 B payloads, 1 us host latency,
        protection on
      - 13.5 GB/s each way
