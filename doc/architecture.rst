@@ -112,8 +112,8 @@ partners:
      - Arbitration burst and weights, MDTS, coalescing, buffer quotas and the namespace table.
    * - ``unv_xreq_if``
      - cmd to xlat
-     - One request a write unit or read block, in data order within a context. ``first``
-       restarts the walker at PRP1.
+     - One request a data unit, in data order within a context. A read unit asks when its
+       packet takes its chunk, ahead of the data. ``first`` restarts the walker at PRP1.
    * - ``unv_seg_if``
      - xlat to dma
      - The request's segments, contiguous on the port (no other request's segments between
@@ -121,11 +121,15 @@ partners:
        ``last`` and no transfer.
    * - ``unv_xdone_if``
      - dma to cmd
-     - One pulse a request, in the order the requests arrived on ``seg`` within each
-       direction. Host to controller: every byte has landed in the buffer. Controller to
-       host: every write address of the request is in the ordered write queue and every
-       buffer read for it has returned, so the chunk may be freed and a later CQE cannot pass
-       the data.
+     - ``valid`` pulses once a request. Host to controller: every byte has landed in the
+       buffer, reported as soon as it has, so requests of different commands report in any
+       order. Controller to host: every buffer read for it has returned, so the chunk may be
+       freed, in the order the requests arrived on ``seg``.
+       ``issued_valid`` pulses once a read unit, before its ``valid``, when its last segment
+       is in the write splitter, so a CQE offered later cannot pass its data.
+       ``issued_drained`` says that some of its writes were dropped after a failure.
+       ``open_valid`` (cmd to dma) names a context just taken by a read, whose earlier
+       failures dma forgets.
    * - ``unv_bufwr_if``, ``unv_bufrd_if``
      - dma, pi to buf
      - Word writes with byte enables (a partial word is merged inside unv_buf) and word reads
@@ -143,16 +147,25 @@ partners:
        with abandon no later unit of that tag is inside it.
    * - ``unv_ing_if``
      - pi to cmd
-     - Read blocks landed and checked, one report a block. Cmd writes a context's check
-       settings before its FTL read command leaves.
+     - ``open_valid`` pulses when a read packet takes its chunk, before any of its blocks is
+       reported. Then one report a block, landed and checked. Cmd takes every report and
+       writes a context's check settings before its FTL read command leaves.
+   * - ``unv_blkchk_if``
+     - pi to dma
+     - The same packet opens, and a strobe for every block that passes or fails its check
+       with the count of 512 B pieces of the chunk now landed and checked. Without a check
+       a strobe comes at the end of every 512 B piece, also inside a 4 KiB block.
    * - ``unv_cplreq_if``
      - cmd to cpl
      - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
-       ordered write queue, and the context is freed then.
+       ordered write queue, and the context is freed then. ``pre_valid`` with ``pre_sqid``
+       is a hint, taken from the RAM's output register, that a completion for that SQ will
+       follow. It may be dropped.
    * - ``unv_hwr_if``
      - cpl, irq to dma
      - Single-beat writes accepted into the ordered write queue behind every data write
-       already committed. ``beat_done`` pulses when the beat leaves on W.
+       already committed. A CQE is not accepted while the write splitter holds data pieces.
+       ``beat_done`` pulses when the beat leaves on W.
    * - ``unv_irqev_if``
      - cpl to irq
      - One event for every CQE accepted by dma.
@@ -192,9 +205,21 @@ unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
   mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
-  The data part generates write units, keeps them in chunk order and schedules read blocks.
-  The gate keeps its per-context counters in flops, so a completion leaves three cycles
-  after the FTL completion when nothing else is pending.
+  The data part generates write units and keeps them in chunk order. For reads it keeps a
+  chunk table entry from the packet's open, and a read unit stage turns each open into the
+  unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
+  from the context RAM), or drains the unit without one once the command has failed. A read
+  chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
+
+  The gate keeps its per-context flags in flops. A write, and a read that has failed, opens
+  when the FTL has completed and nothing of the context is left in the data path. A read
+  opens when the FTL has completed and every unit is issued, so its CQE follows the issue
+  report of the last unit, and chunks still being read out do not hold it. A unit that
+  dropped writes counts as not issued until its chunk goes back, by which time its error is
+  in the status table. The issue report goes to the gate in the cycle it arrives when no
+  other chunk event waits. A completion leaves three cycles after the event that opens the
+  gate. At a read's FTL completion that finds data still leaving, the gate reads the
+  context's SQ and gives cpl a hint.
 
 unv_xlat
   Four PRP walker engines with eight prefetched list entries each and one list tag each. The
@@ -203,9 +228,27 @@ unv_xlat
 
 unv_dma
   The read side joins host-contiguous segments into one read of up to the max read request
-  size and lands beats through per-tag leftover bytes, so whole buffer words are written. The
+  size and lands beats through per-tag leftover bytes, so whole buffer words are written. Its
+  16 request slots are taken in ring order, and each reports once all of its tags have landed,
+  so a read waiting on a slow host delays only its own report. A fetch or list read held for
+  the AR channel does not count as busy for the reset drain, and the clear drops it. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
   payload size. Up to 63 writes may await their B response.
+
+  Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
+  The head's data leaves in parts as the pieces of its chunk pass their checks, counting the
+  strobe of the same cycle, so a block's first write address is on AW two cycles after its
+  strobe. A PI segment leaves once its slot's block has passed. A segment of a chunk whose
+  block failed, or of a context with a failed block or segment, is dropped whole. Firmware,
+  bit-bucket and error segments leave at once. The splitter reports a unit issued when it
+  takes the unit's last segment and keeps CQEs out of the ordered queue while it still holds
+  pieces, which is what lets the gate open before the pieces reach the AW queue.
+
+  A segment is made only for a unit whose packet already holds its chunk, and that packet
+  lands whatever the host side does. Every stored segment is therefore released or dropped
+  once its own packet has landed, the store waits on nothing but the read stream, and read
+  chunks still drain to posted writes, so the buffer's argument against deadlock holds. A
+  full store only holds up the segment port, and with it the write units behind it.
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
@@ -219,10 +262,16 @@ unv_pi
   running CRC is combined across beats by a second matrix.
 
 unv_cpl
-  An input FIFO, the CQ slot stage with forwarding, the address stage and the CQE write. A
-  completion that finds its CQ full, or finds waiters on it, joins that CQ's wait list, a
-  linked list through the context index in a 1R1W RAM. The list resumes whenever its CQ has a
-  free slot.
+  An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base
+  FIFOs and the CQE write, each queue a ``unv_fifo``. A completion that finds the input FIFO
+  empty goes straight to the CQ read stage, and a slot decision whose base is known goes
+  straight to the CQE register, so the CQE is requested three cycles after the completion.
+  The base of the CQ last read is kept and used without a read. A hint from the gate reads
+  the base of its CQ when the port is free, so a read's completion finds it. A completion
+  that finds its CQ full, or finds waiters on it, joins that CQ's wait list, a linked list
+  through the context index in a 1R1W RAM. The list resumes whenever its CQ has a free slot.
+  Slots are still taken in the order completions arrive, so CQEs to one CQ keep the order in
+  which their commands became ready.
 
 unv_irq
   The MSI-X table and PBA in flops, one counter and the aggregation state per vector, a

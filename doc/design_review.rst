@@ -79,9 +79,15 @@ First review
      - A read cannot reach its CQE address within 12 cycles of the FTL completion, because
        its last unit goes to the host only after the whole packet.
      - high
-     - Read blocks go to the host as each is checked, and the CQ lookup runs beside the last
-       block's writes.
-     - ``tests/latency`` measures it. The target is missed and listed in the known issues.
+     - A read unit's segments are made when its packet takes its chunk. unv_dma holds them
+       and lets each block's writes go in the cycle its check passes. The gate opens a read
+       when its last unit is issued to the write splitter, which keeps CQEs behind the pieces
+       it holds, and unv_cpl reads the CQ base from a hint given at the FTL completion.
+     - ``tests/latency`` fails on any figure above 12: 11 cycles for a 4 KiB read and 7 for
+       a 4 KiB write, at the 512 B and 4 KiB formats without PI. No top-level test runs a
+       PI format yet, so the PI figures are not measured. ``dma/dma_seed1`` to
+       ``dma/dma_seed3`` check the release, the drop after a failed block and the CQE order
+       at unit level.
    * - DR-10
      - Misaligned host reads need two read-modify-writes a beat and overload the banks.
      - high
@@ -99,7 +105,10 @@ First review
      - A separate read for every 8-byte PI piece needs more than the link carries.
      - medium
      - unv_dma joins host-contiguous segments into one read and routes bytes per segment.
+       The write side does not join yet. A separate-metadata read writes its PI as one
+       piece a unit, while an extended-LBA read still writes each block's PI apart.
      - ``dma/dma_perf`` reports 1.18 reads per 512 B block in extended LBA at unit level.
+       Writes per block are not measured.
 
 Second review
 -------------

@@ -570,7 +570,10 @@ without an FTL command:
 
 The first error of a command sets its status. Every error the controller finds itself
 carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
-by the FTL. Its later blocks are dropped without host writes. A write-direction command
+by the FTL. Its later blocks are dropped without host writes, and so may earlier blocks
+that passed their checks but whose host writes had not started, so the host buffer of a read
+that completes with an error is undefined. No host write of a command follows its CQE. A
+write-direction command
 (Write, Compare) that fails after its FTL command was sent is abandoned at the FTL and gets
 one CQE with the first error.
 
@@ -892,7 +895,9 @@ beats, never cross a 4 KiB boundary, and are never longer than the max read requ
 (reads) or the max payload size (writes). These limits are lengths, not aligned windows,
 and a read's length runs from its first byte to the end of its last beat. The CQE address
 leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
-writes, then its CQE, then the interrupt. Nothing waits for a write response. A write
+writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
+of its last data are still being sent, and the one write ID keeps the CQE's data beat behind
+them. Nothing waits for a write response. A write
 error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
 

@@ -72,6 +72,8 @@ module unv_dma_rd
   logic [SlotW:0] ring_count;
   logic [7:0] slot_tags[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_closed;
+  logic [NUM_SLOTS-1:0] slot_reported;
+  logic [SlotW-1:0] done_slot;  // slot of the report offered
   logic [NUM_SLOTS-1:0] slot_read_err;
   logic [NUM_SLOTS-1:0] slot_xlat_err;
   unv_status_t slot_status[NUM_SLOTS];
@@ -239,7 +241,7 @@ module unv_dma_rd
 
   assign ring_push = seg_take && !open_request;
   assign close_now = (seg_take && seg_skip && seg_last) || (issue && piece_final && cur_last);
-  assign ring_pop  = done_valid && done_ready;
+  assign ring_pop  = slot_closed[ring_head] && slot_reported[ring_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -248,6 +250,7 @@ module unv_dma_rd
       ring_count <= '0;
       open_request <= 1'b0;
       slot_closed <= '0;
+      slot_reported <= '0;
       slot_read_err <= '0;
       slot_xlat_err <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -274,7 +277,12 @@ module unv_dma_rd
       if (tag_done && tag_done_err) begin
         slot_read_err[tag_done_slot] <= 1'b1;
       end
+      if (done_valid && done_ready) begin
+        slot_reported[done_slot] <= 1'b1;
+      end
       if (ring_pop) begin
+        slot_closed[ring_head] <= 1'b0;
+        slot_reported[ring_head] <= 1'b0;
         ring_head <= ring_head + 1'b1;
       end
       ring_count <= ring_count + (SlotW + 1)'(ring_push) - (SlotW + 1)'(ring_pop);
@@ -291,15 +299,29 @@ module unv_dma_rd
     end
   end
 
-  // In-order retirement: a request reports once every tag of it and of the ones before it landed
-  assign done_valid = (ring_count != '0) && slot_closed[ring_head] && (slot_tags[ring_head] == '0);
-  assign done_ctx   = slot_ctx[ring_head];
-  assign done_chunk = slot_chunk[ring_head];
+  // A request reports once every tag of it has landed, oldest first, so a slow request holds up
+  // only its own report. Slots are reused in ring order once reported.
+
+  always_comb begin
+    logic [SlotW-1:0] slot;
+    done_valid = 1'b0;
+    done_slot  = ring_head;
+    for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
+      slot = ring_head + SlotW'(k);
+      if (slot_closed[slot] && !slot_reported[slot] && slot_tags[slot] == '0) begin
+        done_valid = 1'b1;
+        done_slot  = slot;
+      end
+    end
+  end
+
+  assign done_ctx   = slot_ctx[done_slot];
+  assign done_chunk = slot_chunk[done_slot];
   always_comb begin
     done_status = STATUS_OK;
-    if (slot_xlat_err[ring_head]) begin
-      done_status = slot_status[ring_head];
-    end else if (slot_read_err[ring_head]) begin
+    if (slot_xlat_err[done_slot]) begin
+      done_status = slot_status[done_slot];
+    end else if (slot_read_err[done_slot]) begin
       done_status = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
     end
   end
@@ -671,8 +693,8 @@ module unv_dma_rd
   end
 
   // Only reads whose address has been offered, and their data still landing, count for the
-  // reset drain: requests still queued are never started while new requests are held.
-  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || land_busy || fetch_held ||
-      list_held;
+  // reset drain: requests still queued or held for a client are never started while new
+  // requests are held, and the clear drops them.
+  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || land_busy;
 
 endmodule

@@ -244,6 +244,7 @@ module tb_unv_cmd #(
   function automatic void fail(input string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
+    if (errors > 50) $fatal(1, "too many errors");
   endfunction
 
   function automatic bit chance(input int percent);

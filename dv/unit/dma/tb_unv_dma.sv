@@ -163,6 +163,7 @@ module tb_unv_dma;
   } request_t;
 
   request_t pending[$];
+  bit hold_forced = 1'b0;  // a phase holds new requests itself
   request_t open_queue[$];
   request_t check_queue[$];
   bit opened[int unsigned];
@@ -170,6 +171,8 @@ module tb_unv_dma;
   bit maybe_host[longint unsigned];  // bytes a failed read may leave unwritten
   bit forbid_host[longint unsigned];  // bytes of a failed read's failed and later pieces
   int unsigned drained_count = 0;
+  bit checks_done[int unsigned];  // read unit: every block strobe given
+  int unsigned landing_wait[int unsigned];  // read unit reported, its strobes still coming
   int unsigned issued_count = 0;
   bit cut_word[NumChunks][128];  // words holding a segment's first or last byte
   request_t to_send[$];
@@ -240,7 +243,10 @@ module tb_unv_dma;
     r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
     shape = perf ? 0 : rnd(0, 3);
     if (r.err) return r;
-    if (r.dir == DIR_C2H && inject_errors && rnd(0, 11) == 0) r.fail_piece = rnd(1, 8);
+    // The firmware chunk is not checked by the read stream, so its units never fail there
+    if (r.dir == DIR_C2H && chunk != FW_CHUNK && inject_errors && rnd(0, 11) == 0) begin
+      r.fail_piece = rnd(1, 8);
+    end
     case (shape)
       0: begin
         // Extended LBA: each block's data, its PI, then the next block
@@ -409,6 +415,11 @@ module tb_unv_dma;
         @(negedge clk);
         blkchk.blk_valid = 1'b0;
       end
+      checks_done[r.id] = 1'b1;
+      if (landing_wait.exists(r.id)) begin
+        chunk_busy[landing_wait[r.id]] = 1'b0;
+        landing_wait.delete(r.id);
+      end
     end
   endtask
 
@@ -466,7 +477,13 @@ module tb_unv_dma;
           else c2h_bytes += r.len[s];
         end
         perf_end = cycle;
-        chunk_busy[r.chunk] = 1'b0;
+        // A read chunk goes back only once its packet has landed
+        if (r.dir == DIR_C2H) begin
+          if (checks_done.exists(r.id)) chunk_busy[r.chunk] = 1'b0;
+          else landing_wait[r.id] = r.chunk;
+        end else begin
+          chunk_busy[r.chunk] = 1'b0;
+        end
         pending.delete(found);
         done_count++;
       end
@@ -871,6 +888,59 @@ module tb_unv_dma;
     end
   endtask
 
+  // HELD CLIENT REQUESTS
+  // A fetch and a list read taken while new requests are held never reach AR. The drain must
+  // not wait for them, and after the clear they must never be issued.
+  localparam longint unsigned StaleFetch = 64'h0000_0200_0000_0000;
+  localparam longint unsigned StaleList = 64'h0000_0200_0000_1000;
+  bit stale_ar_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && (araddr == StaleFetch || araddr == StaleList)) begin
+      stale_ar_seen = 1'b1;
+    end
+  end
+
+  task automatic offer_held(input bit is_list);
+    if (is_list) begin
+      list_rd.req_valid = 1'b1;
+      list_rd.req_addr  = StaleList;
+      list_rd.req_len   = XLEN_W'(64);
+      list_rd.req_tag   = '0;
+    end else begin
+      fetch_rd.req_valid = 1'b1;
+      fetch_rd.req_addr  = StaleFetch;
+      fetch_rd.req_len   = XLEN_W'(64);
+      fetch_rd.req_tag   = '0;
+    end
+    forever begin
+      bit taken;
+      @(posedge clk);
+      taken = is_list ? list_rd.req_ready : fetch_rd.req_ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    list_rd.req_valid  = 1'b0;
+    fetch_rd.req_valid = 1'b0;
+  endtask
+
+  task automatic held_requests_cleared();
+    hold_forced  = 1'b1;
+    ctrl.quiesce = 1'b1;
+    repeat (4) @(negedge clk);
+    offer_held(1'b0);
+    offer_held(1'b1);
+    repeat (16) @(negedge clk);
+    if (ctrl.dma_busy) fail("dma_busy held up by client requests that never reached AR");
+    ctrl.clear = 1'b1;
+    repeat (64 + 16) @(negedge clk);
+    ctrl.clear   = 1'b0;
+    ctrl.quiesce = 1'b0;
+    hold_forced  = 1'b0;
+    repeat (300) @(negedge clk);
+    if (stale_ar_seen) fail("a client request taken before the clear was issued after it");
+  endtask
+
   // CQE AND INTERRUPT ORDER: after a C2H request reports, its CQE then its MSI-X
   int unsigned single_seq[longint unsigned];
   int unsigned ordering_checks = 0;
@@ -936,7 +1006,7 @@ module tb_unv_dma;
     if (hold_windows && rnd(0, 300) == 0) begin
       if (rnd(0, 1)) ctrl.quiesce = 1'b1;
       else bus_master_en = 1'b0;
-    end else if (rnd(0, 20) == 0) begin
+    end else if (!hold_forced && rnd(0, 20) == 0) begin
       ctrl.quiesce  = 1'b0;
       bus_master_en = 1'b1;
     end
@@ -1030,6 +1100,8 @@ module tb_unv_dma;
     repeat (10) @(negedge clk);
     while (client_done != client_reads || ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
     repeat (20) @(negedge clk);
+
+    if (!perf) held_requests_cleared();
 
     // Soft clear once drained, then traffic again, with a segment offered in the first cycle
     if (!perf) begin
