@@ -2,6 +2,7 @@
 rtl/pkg/unv_pkg.sv
 rtl/ram/unv_ram_pkg.sv
 rtl/cmd/unv_cmd_pkg.sv
+rtl/dma/unv_dma_pkg.sv
 
 // INTERFACES
 rtl/if/unv_bufrd_if.sv
@@ -50,6 +51,7 @@ rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
+rtl/cmd/unv_cmd_wunit.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
@@ -57,6 +59,8 @@ rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
+rtl/dma/unv_dma_bresp.sv
+rtl/dma/unv_dma_wbeat.sv
 rtl/dma/unv_dma_wr.sv
 rtl/buf/unv_buf.sv
 rtl/buf/unv_buf_alloc.sv
@@ -65,6 +69,8 @@ rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
 rtl/pi/unv_pi_ing.sv
+rtl/cpl/unv_cpl_credit.sv
+rtl/cpl/unv_cpl_wait.sv
 rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
 rtl/fw/unv_fw.sv

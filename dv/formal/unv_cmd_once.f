@@ -8,6 +8,9 @@ rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
+rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd.sv
+rtl/cpl/unv_cpl_credit.sv
+rtl/cpl/unv_cpl_wait.sv
 rtl/cpl/unv_cpl.sv

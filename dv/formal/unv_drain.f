@@ -2,9 +2,12 @@
 -f dv/formal/unv_queue_formal.f
 rtl/regs/unv_regs.sv
 rtl/common/unv_fifo.sv
+rtl/dma/unv_dma_pkg.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rel.sv
+rtl/dma/unv_dma_bresp.sv
+rtl/dma/unv_dma_wbeat.sv
 rtl/dma/unv_dma_wr.sv
 rtl/dma/unv_dma.sv
 dv/formal/unv_formal_bar0.sv

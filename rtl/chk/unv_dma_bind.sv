@@ -50,6 +50,6 @@ bind unv_dma unv_dma_chk #(
     .rel_last     (rel_last),
     .cqe_valid    (cqe_wr.valid),
     .cqe_ready    (cqe_wr.ready),
-    .cur_pieces   (u_wr.cur_pieces),
+    .cur_pieces   (u_wr.split_busy),
     .issued_valid (xdone.issued_valid)
 );

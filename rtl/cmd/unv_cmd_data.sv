@@ -106,8 +106,6 @@ module unv_cmd_data
 
   localparam int unsigned NumChunks = 1 << CHUNK_W;
   localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
-  localparam int unsigned WqCountW = $clog2(WQ_DEPTH + 1);
-  localparam logic [XLEN_W-1:0] UnitBytes = XLEN_W'(CHUNK_BYTES);
 
   // PER-CONTEXT FLAGS
   logic [NUM_CTX-1:0] failed_q;  // an error was seen, drop further data
@@ -174,121 +172,46 @@ module unv_cmd_data
   logic [NumChunks-1:0] ch_pi_en;
   unv_picfg_t ch_picfg[NumChunks];
 
-  // WRITE COMMAND QUEUE
-  unv_cmd_wcmd_t wq_head;
-  logic wq_empty;
-  logic wq_full_unused;
-  logic [WqCountW-1:0] wq_count;
-  unv_cmd_wcmd_t wq_entries[WQ_DEPTH];
-  logic [WQ_DEPTH-1:0] wq_entry_valid;
-  logic gen_load;
-
-  unv_fifo #(
-      .WIDTH($bits(unv_cmd_wcmd_t)),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (wq_push),
-      .push_data  (wq_cmd),
-      .pop        (gen_load),
-      .head       (wq_head),
-      .empty      (wq_empty),
-      .full       (wq_full_unused),
-      .count      (wq_count),
-      .entries    (wq_entries),
-      .entry_valid(wq_entry_valid)
-  );
-
-  assign wq_free = WqCountW'(WQ_DEPTH) - wq_count;
-
-  // UNIT GENERATOR
-  logic gen_active;
-  unv_cmd_wcmd_t gen_cmd;
-  logic [NLB_W-1:0] gen_unit;
-  logic [31:0] gen_left;  // bytes not yet given a unit
-  logic [31:0] gen_reftag;
-  logic gen_failed;
-  logic gen_last;
+  // WRITE UNITS
   logic gen_grant;
-  logic gen_take;  // granted chunk becomes a unit
-  logic gen_drop;  // granted chunk of a failed command goes straight back
+  logic gen_drop;
   logic [CHUNK_W-1:0] gen_chunk;
+  unv_cmd_unit_t gen_unit;
+  logic [CTX_W-1:0] gen_ctx;
   logic wpend_valid;
   unv_cmd_xreq_t wpend;
   logic wpend_taken;
   logic order_push;
+  logic wunit_busy;
 
-  assign gen_failed = failed_q[CtxAddrW'(gen_cmd.ctx)];
-  assign gen_last   = (gen_left <= 32'(CHUNK_BYTES));
-  assign gen_grant  = chunk_alloc_valid && chunk_alloc_ready;
-  assign gen_chunk  = chunk_alloc_chunk;
-  assign gen_take   = gen_grant && !gen_failed;
-  assign gen_drop   = gen_grant && gen_failed;
-  assign gen_load   = !gen_active && !wq_empty && !clear;
-  assign term_valid = gen_active && gen_failed && !chunk_alloc_valid;
-  assign term_ctx   = gen_cmd.ctx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      gen_active <= 1'b0;
-      chunk_alloc_valid <= 1'b0;
-    end else begin
-      if (gen_load) begin
-        gen_active <= 1'b1;
-      end else if ((gen_take && gen_last) || (term_valid && term_ready)) begin
-        gen_active <= 1'b0;
-      end
-
-      // Once raised, the request stays up until a chunk is granted
-      if (chunk_alloc_valid) begin
-        chunk_alloc_valid <= !chunk_alloc_ready;
-      end else begin
-        chunk_alloc_valid <= gen_active && !gen_failed && !wpend_valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gen_load) begin
-      gen_cmd <= wq_head;
-      gen_unit <= '0;
-      gen_left <= wq_head.data.total_bytes;
-      gen_reftag <= wq_head.picfg.reftag;
-    end else if (gen_take) begin
-      gen_unit   <= gen_unit + NLB_W'(1);
-      gen_left   <= gen_left - 32'(CHUNK_BYTES);
-      gen_reftag <= gen_reftag + (gen_cmd.data.layout.lba4k ? 32'd1 : 32'd8);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      wpend_valid <= 1'b0;
-    end else if (gen_take) begin
-      wpend_valid <= 1'b1;
-    end else if (wpend_taken) begin
-      wpend_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gen_take) begin
-      wpend.ctx <= gen_cmd.ctx;
-      wpend.dir <= DIR_H2C;
-      wpend.first <= (gen_unit == '0);
-      wpend.chunk <= gen_chunk;
-      wpend.byte_off <= 32'(gen_unit) << 12;
-      wpend.nbytes <= gen_last ? gen_left[XLEN_W-1:0] : UnitBytes;
-      wpend.total_bytes <= gen_cmd.data.total_bytes;
-      wpend.prp1 <= gen_cmd.data.prp1;
-      wpend.prp2 <= gen_cmd.data.prp2;
-      wpend.layout <= gen_cmd.data.layout;
-    end
-  end
-
-  assign order_push = gen_take;
+  unv_cmd_wunit #(
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_wunit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .wq_push          (wq_push),
+      .wq_cmd           (wq_cmd),
+      .wq_free          (wq_free),
+      .look_ctx         (gen_ctx),
+      .look_failed      (failed_q[CtxAddrW'(gen_ctx)]),
+      .chunk_alloc_valid(chunk_alloc_valid),
+      .chunk_alloc_ready(chunk_alloc_ready),
+      .chunk_alloc_chunk(chunk_alloc_chunk),
+      .grant            (gen_grant),
+      .grant_drop       (gen_drop),
+      .grant_chunk      (gen_chunk),
+      .grant_unit       (gen_unit),
+      .order_push       (order_push),
+      .req_valid        (wpend_valid),
+      .req              (wpend),
+      .req_taken        (wpend_taken),
+      .term_valid       (term_valid),
+      .term_ready       (term_ready),
+      .term_ctx         (term_ctx),
+      .query_ctx        (query_ctx),
+      .query_busy       (wunit_busy)
+  );
 
   // EGRESS ORDER
   logic [CHUNK_W-1:0] order_head;
@@ -582,13 +505,11 @@ module unv_cmd_data
     for (int c = 0; c < NumChunks; c++) begin
 
       if (gen_grant && gen_chunk == CHUNK_W'(c)) begin
-        ch_ctx[c] <= gen_cmd.ctx;
-        ch_nblk[c] <= gen_cmd.data.layout.lba4k ? (BLK_IN_UNIT_W + 1)'(1)
-            : (gen_last ? gen_left[12:9] : (BLK_IN_UNIT_W + 1)'(8));
-        ch_lba4k[c] <= gen_cmd.data.layout.lba4k;
-        ch_pi_en[c] <= gen_cmd.pi_en;
-        ch_picfg[c] <= gen_cmd.picfg;
-        ch_picfg[c].reftag <= gen_reftag;
+        ch_ctx[c] <= gen_unit.ctx;
+        ch_nblk[c] <= gen_unit.nblk;
+        ch_lba4k[c] <= gen_unit.lba4k;
+        ch_pi_en[c] <= gen_unit.pi_en;
+        ch_picfg[c] <= gen_unit.picfg;
         ch_status[c] <= STATUS_OK;
       end
       if (open_valid && open_chunk == CHUNK_W'(c)) begin
@@ -688,12 +609,7 @@ module unv_cmd_data
         end
       end
     end
-    for (int i = 0; i < WQ_DEPTH; i++) begin
-      if (wq_entry_valid[i] && wq_entries[i].ctx == query_ctx) begin
-        query_busy = 1'b1;
-      end
-    end
-    if (gen_active && gen_cmd.ctx == query_ctx) begin
+    if (wunit_busy) begin
       query_busy = 1'b1;
     end
   end

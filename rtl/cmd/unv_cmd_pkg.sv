@@ -19,6 +19,15 @@ package unv_cmd_pkg;
     unv_picfg_t       picfg;
   } unv_cmd_wcmd_t;
 
+  // Write unit as the chunk table keeps it for its trip to the FTL
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [BLK_IN_UNIT_W:0] nblk;
+    logic                   lba4k;
+    logic                   pi_en;
+    unv_picfg_t             picfg;  // reference tag of the unit's first block
+  } unv_cmd_unit_t;
+
   // Segment request as sent to the translation unit
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;

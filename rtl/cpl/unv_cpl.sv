@@ -21,7 +21,6 @@ module unv_cpl
   localparam int unsigned BaseDepth = 4;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned IrqDepth = 4;
-  localparam int unsigned RecW = $bits(unv_cplreq_t);
   localparam logic [4:0] CqeBytes = 5'd16;
 
   typedef logic [QSZ_W-1:0] ptr_t;
@@ -120,137 +119,74 @@ module unv_cpl
     end
   end
 
-  // RESUME PICK
-  // One CQ is popped at a time. The pick uses the full flags of the previous cycle, so a
-  // popped entry can still find its CQ full, and then it goes back to the front of the list.
-  logic   [  NQ-1:0] full_q;
-  logic              pick_valid;
-  logic   [ CqW-1:0] pick_cq;
-  logic              pop_valid;  // pointer and record being read
-  logic   [ CqW-1:0] pop_cq;
-  logic   [CtxW-1:0] pop_ctx;
-  logic              resume_valid;
-  entry_t            resume_entry;
-  logic   [CtxW-1:0] next_rdata;
-  logic   [CtxW-1:0] pop_next;
-  logic   [RecW-1:0] rec_rdata;
+  // WAIT LISTS
+  // One CQ is popped at a time, and a popped entry waits in the resume register for stage 1.
+  logic        [  NQ-1:0] full_q;
+  logic                   pop_start;
+  logic        [ CqW-1:0] pick_cq;
+  logic                   pop_valid;  // pointer and record being read
+  logic        [ CqW-1:0] pop_cq;
+  logic        [CtxW-1:0] pop_ctx;
+  logic        [CtxW-1:0] pop_next;
+  logic                   resume_valid;
+  entry_t                 resume_entry;
+  unv_cplreq_t            resume_req;
+  logic        [ CqW-1:0] resume_cq;
+  logic        [CtxW-1:0] link_waddr;
+  logic        [CtxW-1:0] link_wdata;
+  logic        [CtxW-1:0] park_ctx;
+  logic                   link_write;
+  logic                   s1_load;
+  logic                   s1_from_resume;
 
-  logic              s1_valid;
-  entry_t            s1;
-  logic              s2_valid;
-  entry_t            s2;
-  ptr_t              s2_tail;
-  ptr_t              s2_tail_next;
-  logic              s2_phase;
-  logic              s2_take;
-  logic              s2_park;
-  logic              s2_repark;
-  logic              s2_advance;
+  logic                   s1_valid;
+  entry_t                 s1;
+  logic                   s2_valid;
+  entry_t                 s2;
+  ptr_t                   s2_tail;
+  ptr_t                   s2_tail_next;
+  logic                   s2_phase;
+  logic                   s2_take;
+  logic                   s2_park;
+  logic                   s2_repark;
+  logic                   s2_advance;
 
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_cq = '0;
-    for (int c = NQ - 1; c >= 0; c--) begin
-      if (waiters[c] && !inflight[c] && !full_q[c]) begin
-        pick_valid = 1'b1;
-        pick_cq = CqW'(c);
-      end
-    end
-  end
-
-  logic pop_start;
-  assign pop_start = pick_valid && !pop_valid && !resume_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      pop_valid <= 1'b0;
-      pop_cq    <= '0;
-      pop_ctx   <= '0;
-    end else begin
-      pop_valid <= pop_start;
-      pop_cq    <= pick_cq;
-      pop_ctx   <= list_head[pick_cq];
-    end
-  end
-
-  // WAIT LIST RAMS
-  // A link written in the cycle the popped entry's pointer is read would be missed by the
-  // read, so it is forwarded.
-  logic [CtxW-1:0] link_waddr;
-  logic [CtxW-1:0] link_wdata;
-  logic [CtxW-1:0] park_ctx;
-  logic            link_write;
-  logic            link_fwd_valid;
-  logic [CtxW-1:0] link_fwd_addr;
-  logic [CtxW-1:0] link_fwd_data;
-
+  // A parked entry goes to its list's tail, a re-parked one back to its head
   assign park_ctx   = s2.req.ctx[CtxW-1:0];
   assign link_write = s2_advance && ((s2_park && waiters[s2.cq]) || (s2_repark && waiters[s2.cq]));
   assign link_waddr = s2_repark ? park_ctx : list_tail[s2.cq];
   assign link_wdata = s2_repark ? list_head[s2.cq] : park_ctx;
 
-  unv_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CtxW)
-  ) u_next (
-      .clk  (clk),
-      .re   (pop_start),
-      .raddr(list_head[pick_cq]),
-      .rdata(next_rdata),
-      .we   (link_write),
-      .waddr(link_waddr),
-      .wdata(link_wdata)
+  unv_cpl_wait #(
+      .NQ     (NQ),
+      .NUM_CTX(NUM_CTX)
+  ) u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (soft_reset),
+      .waiters     (waiters),
+      .inflight    (inflight),
+      .full        (full_q),
+      .list_head   (list_head),
+      .link_write  (link_write),
+      .link_waddr  (link_waddr),
+      .link_wdata  (link_wdata),
+      .park_write  (s2_park && s2_advance),
+      .park_ctx    (park_ctx),
+      .park_req    (s2.req),
+      .pop_start   (pop_start),
+      .pick_cq     (pick_cq),
+      .pop_valid   (pop_valid),
+      .pop_cq      (pop_cq),
+      .pop_ctx     (pop_ctx),
+      .pop_next    (pop_next),
+      .resume_valid(resume_valid),
+      .resume_take (s1_load && s1_from_resume),
+      .resume_req  (resume_req),
+      .resume_cq   (resume_cq)
   );
 
-  unv_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(RecW)
-  ) u_record (
-      .clk  (clk),
-      .re   (pop_start),
-      .raddr(list_head[pick_cq]),
-      .rdata(rec_rdata),
-      .we   (s2_park && s2_advance),
-      .waddr(park_ctx),
-      .wdata(s2.req)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      link_fwd_valid <= 1'b0;
-    end else begin
-      link_fwd_valid <= link_write && pop_start;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    link_fwd_addr <= link_waddr;
-    link_fwd_data <= link_wdata;
-  end
-
-  assign pop_next = (link_fwd_valid && (link_fwd_addr == pop_ctx)) ? link_fwd_data : next_rdata;
-
-  // RESUMED ENTRY
-  logic s1_load;
-  logic s1_from_resume;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      resume_valid <= 1'b0;
-    end else if (pop_valid) begin
-      resume_valid <= 1'b1;
-    end else if (s1_load && s1_from_resume) begin
-      resume_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_valid) begin
-      resume_entry.req     <= unv_cplreq_t'(rec_rdata);
-      resume_entry.cq      <= pop_cq;
-      resume_entry.resumed <= 1'b1;
-    end
-  end
+  assign resume_entry = '{req: resume_req, cq: resume_cq, resumed: 1'b1};
 
   // BASE CACHE
   // The base of the CQ last read stays here, so a run of CQEs to one CQ, or a CQ that the gate
@@ -711,69 +647,36 @@ module unv_cpl
   );
 
   // CREDITS AND BUSY COUNTS
-  // A slot taken lowers the pending count one cycle late, so it meets the free count
-  // computed from the advanced tail in the same cycle and the credit never jumps up.
-  ptr_t [ NQ-1:0] pending;
-  ptr_t [ NQ-1:0] free_q;
-  ptr_t [ NQ-1:0] credit_q;
-  ptr_t [ NQ-1:0] busy;
-  logic           take_q;
-  logic [CqW-1:0] take_cq_q;
   logic [CqW-1:0] grant_cq;
+  ptr_t [ NQ-1:0] credit;
+  logic [ NQ-1:0] sq_busy;
 
   assign grant_cq = (int'(qstate.grant_sqid) < NQ) ? cq_index(
       qstate.sq_cqid[qstate.grant_sqid]
   ) : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      take_q <= 1'b0;
-      take_cq_q <= '0;
-    end else begin
-      take_q <= s2_advance && s2_take;
-      take_cq_q <= s2.cq;
-    end
-  end
+  unv_cpl_credit #(
+      .NQ(NQ)
+  ) u_credit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (soft_reset),
+      .grant_valid(qstate.grant_valid),
+      .grant_sqid (qstate.grant_sqid),
+      .grant_cq   (grant_cq),
+      .grant_count(qstate.grant_count),
+      .take_valid (s2_advance && s2_take),
+      .take_cq    (s2.cq),
+      .cqe_valid  (cqe_accept),
+      .cqe_sqid   (cqe_sqid),
+      .cq_head    (qstate.cq_head),
+      .cq_size    (qstate.cq_size),
+      .cq_tail    (tail),
+      .credit     (credit),
+      .sq_busy    (sq_busy)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      pending  <= '0;
-      free_q   <= '0;
-      credit_q <= '0;
-      busy     <= '0;
-    end else begin
-      for (int c = 0; c < NQ; c++) begin
-        ptr_t add;
-        ptr_t sub;
-        add = (qstate.grant_valid && (int'(grant_cq) == c)) ? qstate.grant_count : '0;
-        sub = (take_q && (int'(take_cq_q) == c)) ? ptr_t'(1) : '0;
-        pending[c] <= pending[c] + add - sub;
-
-        if (qstate.cq_head[c] > tail[c]) begin
-          free_q[c] <= qstate.cq_head[c] - tail[c] - ptr_t'(1);
-        end else begin
-          free_q[c] <= qstate.cq_head[c] + qstate.cq_size[c] - tail[c];
-        end
-
-        credit_q[c] <= (free_q[c] > pending[c]) ? free_q[c] - pending[c] : '0;
-      end
-
-      for (int s = 0; s < NQ; s++) begin
-        ptr_t add;
-        ptr_t sub;
-        add = (qstate.grant_valid && (int'(qstate.grant_sqid) == s)) ? qstate.grant_count : '0;
-        sub = (cqe_accept && (int'(cqe_sqid) == s)) ? ptr_t'(1) : '0;
-        busy[s] <= busy[s] + add - sub;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NQ; s++) begin
-      qstate.sq_busy[s] = (busy[s] != '0);
-    end
-  end
-
-  assign qstate.cq_credit = credit_q;
+  assign qstate.cq_credit = credit;
+  assign qstate.sq_busy   = sq_busy;
 
 endmodule

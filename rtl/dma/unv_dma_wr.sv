@@ -1,6 +1,7 @@
 // Host write side: one ordered queue for data, CQE and interrupt writes on a single AXI ID.
 module unv_dma_wr
   import unv_pkg::*;
+  import unv_dma_pkg::*;
 #(
     parameter int unsigned DATA_DEPTH = 8,  // buffer words in flight, a power of two
     parameter int unsigned WRITES_MAX = 64  // writes awaiting B, a power of two
@@ -118,7 +119,61 @@ module unv_dma_wr
   always_ff @(posedge clk) begin
     mps_bytes <= XLEN_W'(13'd128 << ((max_payload > 3'd5) ? 3'd5 : max_payload));
   end
-  assign seg_ready = !cur_active && !clear;
+  // A second segment waits in the next register, so a block's PI follows its data at once
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [HADDR_W-1:0] haddr;
+    logic [XLEN_W-1:0]  len;
+    logic               pi;
+    logic [CHUNK_W-1:0] chunk;
+    logic [11:0]        boff;
+    logic               last;
+    logic               err;
+    logic               skip;
+    unv_status_t        status;
+  } split_seg_t;
+
+  split_seg_t seg_in;
+  split_seg_t next_seg;
+  split_seg_t load_seg;
+  logic next_valid;
+  logic cur_free;
+  logic load_from_seg;
+  logic load_from_next;
+
+  assign seg_in = '{
+          ctx: seg_ctx,
+          haddr: seg_haddr,
+          len: seg_len,
+          pi: (seg_target == SEG_PI),
+          chunk: seg_chunk,
+          boff: seg_boff,
+          last: seg_last,
+          err: seg_err,
+          skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
+          status: seg_status
+      };
+  assign seg_ready = !next_valid && !clear;
+  assign cur_free = !cur_active || (take_piece && piece_final) || take_close;
+  assign load_from_next = next_valid && cur_free && !clear;
+  assign load_from_seg = seg_valid && seg_ready && cur_free;
+  assign load_seg = next_valid ? next_seg : seg_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_valid <= 1'b0;
+    end else if (seg_valid && seg_ready && !cur_free) begin
+      next_valid <= 1'b1;
+    end else if (load_from_next) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_valid && seg_ready && !cur_free) begin
+      next_seg <= seg_in;
+    end
+  end
 
   always_comb begin
     piece_len = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
@@ -132,7 +187,7 @@ module unv_dma_wr
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       cur_active <= 1'b0;
-    end else if (seg_valid && seg_ready) begin
+    end else if (load_from_next || load_from_seg) begin
       cur_active <= 1'b1;
     end else if ((take_piece && piece_final) || take_close) begin
       cur_active <= 1'b0;
@@ -140,17 +195,17 @@ module unv_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (seg_valid && seg_ready) begin
-      cur_ctx <= seg_ctx;
-      cur_haddr <= seg_haddr;
-      cur_left <= seg_len;
-      cur_pi <= (seg_target == SEG_PI);
-      cur_chunk <= seg_chunk;
-      cur_boff <= seg_boff;
-      cur_last <= seg_last;
-      cur_err <= seg_err;
-      cur_skip <= seg_err || seg_drop || (seg_target == SEG_DISCARD);
-      cur_status <= seg_status;
+    if (load_from_next || load_from_seg) begin
+      cur_ctx <= load_seg.ctx;
+      cur_haddr <= load_seg.haddr;
+      cur_left <= load_seg.len;
+      cur_pi <= load_seg.pi;
+      cur_chunk <= load_seg.chunk;
+      cur_boff <= load_seg.boff;
+      cur_last <= load_seg.last;
+      cur_err <= load_seg.err;
+      cur_skip <= load_seg.skip;
+      cur_status <= load_seg.status;
     end else if (take_piece) begin
       cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
       cur_left <= cur_left - piece_len;
@@ -159,40 +214,12 @@ module unv_dma_wr
   end
 
   // ORDERED QUEUE ENTRIES
-  typedef struct packed {
-    logic [HADDR_W-1:0] addr;
-    logic [7:0]         len;
-  } aw_entry_t;
-
-  typedef struct packed {
-    logic         single;     // CQE or interrupt beat
-    logic         irq;
-    logic [127:0] data;
-    logic [4:0]   bytes;
-    logic [4:0]   host_lane;
-    logic [4:0]   src_lane;
-    logic [4:0]   end_lane;
-    logic [7:0]   last_beat;
-    logic [7:0]   last_word;
-  } w_entry_t;
-
-  typedef struct packed {
-    logic                   words;      // buffer reads to make, else only the report
-    logic                   pi;
-    logic [BUF_WADDR_W-1:0] addr;
-    logic [7:0]             last_word;
-    logic                   done;
-    logic [CTX_W-1:0]       ctx;
-    logic [CHUNK_W-1:0]     chunk;
-    unv_status_t            status;
-  } r_entry_t;
-
-  aw_entry_t aw_in;
-  aw_entry_t aw_head;
-  w_entry_t w_in;
-  w_entry_t w_head;
-  r_entry_t r_in;
-  r_entry_t r_head;
+  unv_dma_aw_t aw_in;
+  unv_dma_aw_t aw_head;
+  unv_dma_w_t w_in;
+  unv_dma_w_t w_head;
+  unv_dma_r_t r_in;
+  unv_dma_r_t r_head;
   logic aw_full;
   logic aw_empty;
   logic w_full;
@@ -210,10 +237,12 @@ module unv_dma_wr
 
   // A CQE waits while the splitter holds pieces, which may belong to its own command
   logic cur_pieces;
+  logic split_busy;
 
   assign queues_room = !aw_full && !w_full && !r_full && !clear;
   assign cur_pieces = cur_active && !cur_skip && (cur_left != '0);
-  assign cqe_wr.ready = queues_room && !cur_pieces;
+  assign split_busy = cur_pieces || next_valid;
+  assign cqe_wr.ready = queues_room && !split_busy;
   assign take_cqe = cqe_wr.valid && cqe_wr.ready;
   assign take_irq = queues_room && !take_cqe && irq_held;
   assign take_piece = queues_room && !irq_held && cur_pieces;
@@ -290,7 +319,7 @@ module unv_dma_wr
   end
 
   unv_fifo #(
-      .WIDTH($bits(aw_entry_t)),
+      .WIDTH($bits(unv_dma_aw_t)),
       .DEPTH(QueueDepth)
   ) u_aw_queue (
       .clk(clk),
@@ -308,7 +337,7 @@ module unv_dma_wr
   );
 
   unv_fifo #(
-      .WIDTH($bits(w_entry_t)),
+      .WIDTH($bits(unv_dma_w_t)),
       .DEPTH(QueueDepth)
   ) u_w_queue (
       .clk(clk),
@@ -326,7 +355,7 @@ module unv_dma_wr
   );
 
   unv_fifo #(
-      .WIDTH($bits(r_entry_t)),
+      .WIDTH($bits(unv_dma_r_t)),
       .DEPTH(QueueDepth)
   ) u_r_queue (
       .clk(clk),
@@ -346,10 +375,8 @@ module unv_dma_wr
   // WRITE ADDRESS
   logic [WritesW-1:0] writes_out;
   logic aw_take;
-  logic b_take;
 
   assign aw_take = awvalid && awready;
-  assign b_take = bvalid && bready;
   assign aw_load_ok = (!awvalid || awready) && !hold_new && !clear &&
       (writes_out < WritesW'(WRITES_MAX - 1));
   assign aw_pop = !aw_empty && aw_load_ok;
@@ -506,197 +533,49 @@ module unv_dma_wr
 
   // W BEATS
   logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started
-  logic w_active;
-  w_entry_t burst;
-  logic [7:0] beat;
-  logic [8:0] words_used;
-  logic [HDATA_W-1:0] prev_word;
-  logic aligned;
-  logic preload;
-  logic [4:0] shift;
-  logic out_free;
-  logic start_burst;
-  logic burst_end;
-  logic [8:0] words_needed;
-  logic need_pop;
-  logic emit;
-  logic preload_step;
-  logic [HDATA_W-1:0] cur_word;
-  logic [HDATA_W-1:0] beat_data;
-  logic [HSTRB_W-1:0] strobe;
-
-  assign out_free = !wvalid || wready;
-  // The next burst starts with the last beat of the one before
-  assign burst_end = emit && (burst.single || beat == burst.last_beat);
-  assign start_burst = (!w_active || burst_end) && !w_empty && (aw_ahead != '0) && !clear;
-  assign w_pop = start_burst;
-  // A burst whose source and host lanes agree sends each word as it is, with no preload cycle
-  assign aligned = (burst.src_lane == burst.host_lane);
-  assign preload = (burst.src_lane > burst.host_lane);
-  assign shift = burst.src_lane - burst.host_lane;
-
-  always_comb begin
-    words_needed = 9'(beat) + (preload ? 9'd2 : 9'd1);
-    if (words_needed > 9'(burst.last_word) + 9'd1) begin
-      words_needed = 9'(burst.last_word) + 9'd1;
-    end
-  end
-
-  assign preload_step = w_active && !burst.single && preload && (words_used == '0) && !data_empty;
-  assign need_pop = (words_used < words_needed);
-  assign emit = w_active && out_free && (burst.single ||
-      (!(preload && words_used == '0) && (!need_pop || !data_empty)));
-  assign data_pop = preload_step || (emit && !burst.single && need_pop);
-  assign cur_word = need_pop ? data_head : '0;
-  assign beat_data = aligned ? cur_word : HDATA_W'({cur_word, prev_word} >> (8 * shift));
-
-  always_comb begin
-    for (int lane = 0; lane < HSTRB_W; lane++) begin
-      strobe[lane] = !((beat == 8'd0) && (5'(lane) < burst.host_lane)) &&
-          !((beat == burst.last_beat) && (5'(lane) > burst.end_lane));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      w_active <= 1'b0;
-      beat <= '0;
-      words_used <= '0;
-    end else begin
-      if (start_burst) begin
-        w_active <= 1'b1;
-        beat <= '0;
-        words_used <= '0;
-      end else begin
-        if (preload_step) begin
-          words_used <= 9'd1;
-        end
-        if (emit) begin
-          beat <= beat + 8'd1;
-          words_used <= words_used + 9'(data_pop);
-          if (burst_end) begin
-            w_active <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_burst) begin
-      burst <= w_head;
-    end
-    if (data_pop) begin
-      prev_word <= data_head;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_ahead <= '0;
     end else begin
-      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(start_burst);
+      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(w_pop);
     end
   end
 
-  logic w_single;
-  logic w_irq;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      wvalid <= 1'b0;
-    end else if (out_free) begin
-      wvalid <= emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      w_single <= burst.single;
-      w_irq <= burst.irq;
-      if (burst.single) begin
-        wdata <= HDATA_W'(burst.data) << (8 * burst.host_lane);
-        wstrb <= HSTRB_W'((33'd1 << burst.bytes) - 33'd1) << burst.host_lane;
-        wlast <= 1'b1;
-      end else begin
-        wdata <= beat_data;
-        wstrb <= strobe;
-        wlast <= (beat == burst.last_beat);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cqe_wr.beat_done <= 1'b0;
-      irq_wr.beat_done <= 1'b0;
-    end else begin
-      cqe_wr.beat_done <= wvalid && wready && w_single && !w_irq;
-      irq_wr.beat_done <= wvalid && wready && w_single && w_irq;
-    end
-  end
+  unv_dma_wbeat u_wbeat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .burst_valid  (!w_empty && (aw_ahead != '0)),
+      .burst_entry  (w_head),
+      .burst_pop    (w_pop),
+      .word_valid   (!data_empty),
+      .word         (data_head),
+      .word_pop     (data_pop),
+      .wdata        (wdata),
+      .wstrb        (wstrb),
+      .wlast        (wlast),
+      .wvalid       (wvalid),
+      .wready       (wready),
+      .cqe_beat_done(cqe_wr.beat_done),
+      .irq_beat_done(irq_wr.beat_done)
+  );
 
   // WRITE RESPONSES
-  logic [31:0] b_addr;
-  logic unused_b_empty;
-  logic unused_b_full;
-  logic unused_bresp;
-  logic evt_empty;
-  logic evt_full;
-  logic [31:0] evt_head;
-
-  assign bready = 1'b1;
-  assign unused_bresp = bresp[0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      writes_out <= '0;
-    end else begin
-      writes_out <= writes_out + WritesW'(aw_take) - WritesW'(b_take);
-    end
-  end
-
-  unv_fifo #(
-      .WIDTH(32),
-      .DEPTH(WRITES_MAX)
-  ) u_b_addr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push(aw_take),
-      .push_data(awaddr[31:0]),
-      .pop(b_take),
-      .head(b_addr),
-      .empty(unused_b_empty),
-      .full(unused_b_full),
-      .count(),
-      .entries(),
-      .entry_valid()
+  unv_dma_bresp #(
+      .WRITES_MAX(WRITES_MAX)
+  ) u_bresp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .aw_take   (aw_take),
+      .aw_addr   (awaddr[31:0]),
+      .bresp     (bresp),
+      .bvalid    (bvalid),
+      .bready    (bready),
+      .writes_out(writes_out),
+      .evt       (evt)
   );
-
-  // Error responses beyond four unread events are dropped
-  unv_fifo #(
-      .WIDTH(32),
-      .DEPTH(4)
-  ) u_evt (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(clear),
-      .push(b_take && bresp[1] && !evt_full),
-      .push_data(b_addr),
-      .pop(evt.valid && evt.ready),
-      .head(evt_head),
-      .empty(evt_empty),
-      .full(evt_full),
-      .count(),
-      .entries(),
-      .entry_valid()
-  );
-
-  assign evt.valid = !evt_empty;
-  assign evt.kind = EVT_HWRITE_ERR;
-  assign evt.qid = '0;
-  assign evt.data = evt_head;
 
   // Only writes whose address has been offered count for the reset drain: work still queued
   // is never started while new requests are held, and the clear drops it.

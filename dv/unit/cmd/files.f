@@ -23,6 +23,7 @@ rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
+rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv

@@ -17,8 +17,11 @@ rtl/if/unv_hwr_if.sv
 rtl/if/unv_event_if.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_land.sv
+rtl/dma/unv_dma_pkg.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
+rtl/dma/unv_dma_bresp.sv
+rtl/dma/unv_dma_wbeat.sv
 rtl/dma/unv_dma_wr.sv
 rtl/dma/unv_dma.sv
 rtl/chk/unv_fifo_chk.sv

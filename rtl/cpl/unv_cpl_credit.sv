@@ -1,0 +1,90 @@
+// CQ credits for the fetch unit and the busy flag of each SQ.
+module unv_cpl_credit
+  import unv_pkg::*;
+#(
+    parameter  int unsigned NQ  = 129,
+    localparam int unsigned CqW = (NQ > 1) ? $clog2(NQ) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Fetch grants, CQ slots taken and CQE writes issued
+    input logic             grant_valid,
+    input logic [QID_W-1:0] grant_sqid,
+    input logic [  CqW-1:0] grant_cq,
+    input logic [QSZ_W-1:0] grant_count,
+    input logic             take_valid,
+    input logic [  CqW-1:0] take_cq,
+    input logic             cqe_valid,
+    input logic [QID_W-1:0] cqe_sqid,
+
+    // CQ pointers
+    input logic [NQ-1:0][QSZ_W-1:0] cq_head,
+    input logic [NQ-1:0][QSZ_W-1:0] cq_size,
+    input logic [NQ-1:0][QSZ_W-1:0] cq_tail,
+
+    output logic [NQ-1:0][QSZ_W-1:0] credit,  // free slots not promised to a fetched command
+    output logic [NQ-1:0]            sq_busy
+);
+
+  typedef logic [QSZ_W-1:0] ptr_t;
+
+  // A slot taken lowers the pending count one cycle late, so it meets the free count
+  // computed from the advanced tail in the same cycle and the credit never jumps up.
+  ptr_t [ NQ-1:0] pending;
+  ptr_t [ NQ-1:0] free_q;
+  ptr_t [ NQ-1:0] busy;
+  logic           take_q;
+  logic [CqW-1:0] take_cq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      take_q <= 1'b0;
+      take_cq_q <= '0;
+    end else begin
+      take_q <= take_valid;
+      take_cq_q <= take_cq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pending <= '0;
+      free_q  <= '0;
+      credit  <= '0;
+      busy    <= '0;
+    end else begin
+      for (int c = 0; c < NQ; c++) begin
+        ptr_t add;
+        ptr_t sub;
+        add = (grant_valid && (int'(grant_cq) == c)) ? grant_count : '0;
+        sub = (take_q && (int'(take_cq_q) == c)) ? ptr_t'(1) : '0;
+        pending[c] <= pending[c] + add - sub;
+
+        if (cq_head[c] > cq_tail[c]) begin
+          free_q[c] <= cq_head[c] - cq_tail[c] - ptr_t'(1);
+        end else begin
+          free_q[c] <= cq_head[c] + cq_size[c] - cq_tail[c];
+        end
+
+        credit[c] <= (free_q[c] > pending[c]) ? free_q[c] - pending[c] : '0;
+      end
+
+      for (int s = 0; s < NQ; s++) begin
+        ptr_t add;
+        ptr_t sub;
+        add = (grant_valid && (int'(grant_sqid) == s)) ? grant_count : '0;
+        sub = (cqe_valid && (int'(cqe_sqid) == s)) ? ptr_t'(1) : '0;
+        busy[s] <= busy[s] + add - sub;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NQ; s++) begin
+      sq_busy[s] = (busy[s] != '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// Write responses: the count of writes awaiting B, and error responses logged for firmware.
+module unv_dma_bresp
+  import unv_pkg::*;
+#(
+    parameter int unsigned WRITES_MAX = 64,  // a power of two
+    localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input  logic                          aw_take,
+    input  logic            [       31:0] aw_addr,
+    input  logic            [        1:0] bresp,
+    input  logic                          bvalid,
+    output logic                          bready,
+    output logic            [WritesW-1:0] writes_out,
+           unv_event_if.src               evt
+);
+
+  // One write ID, so every B answers the oldest write
+  logic b_take;
+  logic [31:0] b_addr;
+  logic unused_b_empty;
+  logic unused_b_full;
+  logic unused_bresp;
+  logic evt_empty;
+  logic evt_full;
+  logic [31:0] evt_head;
+
+  assign bready = 1'b1;
+  assign b_take = bvalid && bready;
+  assign unused_bresp = bresp[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_out <= '0;
+    end else begin
+      writes_out <= writes_out + WritesW'(aw_take) - WritesW'(b_take);
+    end
+  end
+
+  unv_fifo #(
+      .WIDTH(32),
+      .DEPTH(WRITES_MAX)
+  ) u_b_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push(aw_take),
+      .push_data(aw_addr),
+      .pop(b_take),
+      .head(b_addr),
+      .empty(unused_b_empty),
+      .full(unused_b_full),
+      .count(),
+      .entries(),
+      .entry_valid()
+  );
+
+  // Error responses beyond four unread events are dropped
+  unv_fifo #(
+      .WIDTH(32),
+      .DEPTH(4)
+  ) u_evt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(clear),
+      .push(b_take && bresp[1] && !evt_full),
+      .push_data(b_addr),
+      .pop(evt.valid && evt.ready),
+      .head(evt_head),
+      .empty(evt_empty),
+      .full(evt_full),
+      .count(),
+      .entries(),
+      .entry_valid()
+  );
+
+  assign evt.valid = !evt_empty;
+  assign evt.kind  = EVT_HWRITE_ERR;
+  assign evt.qid   = '0;
+  assign evt.data  = evt_head;
+
+endmodule
