@@ -57,6 +57,7 @@ rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
 rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
+rtl/dma/unv_dma_ar.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_bresp.sv

@@ -6,6 +6,7 @@ rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_pkg.sv
+rtl/dma/unv_dma_ar.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rel.sv

@@ -61,8 +61,6 @@ module unv_dma_rd
 
   localparam int unsigned TagW = (NUM_RTAGS > 1) ? $clog2(NUM_RTAGS) : 1;
   localparam int unsigned SlotW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
-  localparam int unsigned FetchTagW = FTAG_W;
-  localparam int unsigned ListTagW = LTAG_W;
   localparam int unsigned LandDepth = 8;
   localparam int unsigned JoinMax = 4;  // pieces in one read
 
@@ -438,8 +436,6 @@ module unv_dma_rd
 
   logic r_take;
   logic r_data;
-  logic r_fetch;
-  logic r_list;
   logic land_fifo_full;
   logic land_fifo_empty;
   logic land_fifo_valid;
@@ -523,95 +519,30 @@ module unv_dma_rd
       .busy      (land_busy)
   );
 
-  // CLIENT REQUEST REGISTERS
-  logic fetch_held;
-  logic [HADDR_W-1:0] fetch_addr;
-  logic [XLEN_W-1:0] fetch_len;
-  logic [FetchTagW-1:0] fetch_tag;
-  logic list_held;
-  logic [HADDR_W-1:0] list_addr;
-  logic [XLEN_W-1:0] list_len;
-  logic [ListTagW-1:0] list_tag;
-
-  assign fetch_rd.req_ready = !fetch_held && !clear;
-  assign list_rd.req_ready  = !list_held && !clear;
-
-  // AR ARBITER: fetch, then list, then data
-  logic ar_free;
-  logic ar_load;
-  logic pick_fetch;
-  logic pick_list;
-  logic pick_data;
-
-  assign ar_free = (!arvalid || arready) && !hold_new && !clear;
-  assign pick_fetch = ar_free && fetch_held;
-  assign pick_list = ar_free && !fetch_held && list_held;
-  assign pick_data = ar_free && !fetch_held && !list_held && !ar_fifo_empty;
-  assign ar_load = pick_fetch || pick_list || pick_data;
-  assign ar_data_pop = pick_data;
-
-  function automatic logic [7:0] beats_minus_one(logic [4:0] lane, logic [XLEN_W-1:0] len);
-    return 8'((13'(lane) + 13'(len) - 13'd1) >> 5);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fetch_held <= 1'b0;
-      list_held  <= 1'b0;
-    end else begin
-      if (fetch_rd.req_valid && fetch_rd.req_ready) begin
-        fetch_held <= 1'b1;
-      end else if (pick_fetch) begin
-        fetch_held <= 1'b0;
-      end
-      if (list_rd.req_valid && list_rd.req_ready) begin
-        list_held <= 1'b1;
-      end else if (pick_list) begin
-        list_held <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_rd.req_valid && fetch_rd.req_ready) begin
-      fetch_addr <= fetch_rd.req_addr;
-      fetch_len  <= fetch_rd.req_len;
-      fetch_tag  <= fetch_rd.req_tag;
-    end
-    if (list_rd.req_valid && list_rd.req_ready) begin
-      list_addr <= list_rd.req_addr;
-      list_len  <= list_rd.req_len;
-      list_tag  <= list_rd.req_tag;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arvalid <= 1'b0;
-    end else if (arvalid && arready) begin
-      arvalid <= ar_load;
-    end else if (!arvalid) begin
-      arvalid <= ar_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      if (pick_fetch) begin
-        arid   <= ARID_FETCH_BASE | HID_W'(fetch_tag);
-        araddr <= fetch_addr;
-        arlen  <= beats_minus_one(fetch_addr[4:0], fetch_len);
-      end else if (pick_list) begin
-        arid   <= ARID_LIST_BASE | HID_W'(list_tag);
-        araddr <= list_addr;
-        arlen  <= beats_minus_one(list_addr[4:0], list_len);
-      end else begin
-        arid   <= ARID_DATA_BASE | HID_W'(ar_head.tag);
-        araddr <= ar_head.addr;
-        arlen  <= ar_head.len;
-      end
-    end
-  end
+  // AR CHANNEL: fetch, then list, then data
+  unv_dma_ar u_ar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .hold_new  (hold_new),
+      .fetch_rd  (fetch_rd),
+      .list_rd   (list_rd),
+      .data_valid(!ar_fifo_empty),
+      .data_tag  (HID_W'(ar_head.tag)),
+      .data_addr (ar_head.addr),
+      .data_len  (ar_head.len),
+      .data_pop  (ar_data_pop),
+      .arid      (arid),
+      .araddr    (araddr),
+      .arlen     (arlen),
+      .arvalid   (arvalid),
+      .arready   (arready),
+      .r_take    (r_take),
+      .rid       (rid),
+      .rdata     (rdata),
+      .rerr      (rresp[1]),
+      .rlast     (rlast)
+  );
 
   // READ DATA ROUTING
   // SLVERR and DECERR both fail the read
@@ -620,8 +551,6 @@ module unv_dma_rd
   assign rready = !land_fifo_full;
   assign r_take = rvalid && rready;
   assign r_data = (rid[HID_W-1] == 1'b0);
-  assign r_fetch = (rid[HID_W-1:FetchTagW] == ARID_FETCH_BASE[HID_W-1:FetchTagW]);
-  assign r_list = (rid[HID_W-1:ListTagW] == ARID_LIST_BASE[HID_W-1:ListTagW]);
   assign land_in = '{tag: TagW'(rid), data: rdata, err: rresp[1]};
   assign land_fifo_valid = !land_fifo_empty;
   assign land_head_tag = land_head.tag;
@@ -645,41 +574,6 @@ module unv_dma_rd
       .entries(),
       .entry_valid()
   );
-
-  // Client responses carry a sticky error so the last beat reports any failed beat
-  logic [(1<<FetchTagW)-1:0] fetch_err;
-  logic [ (1<<ListTagW)-1:0] list_err;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fetch_rd.rsp_valid <= 1'b0;
-      list_rd.rsp_valid <= 1'b0;
-      fetch_err <= '0;
-      list_err <= '0;
-    end else begin
-      fetch_rd.rsp_valid <= r_take && r_fetch;
-      list_rd.rsp_valid  <= r_take && r_list;
-      if (r_take && r_fetch) begin
-        fetch_err[FetchTagW'(rid)] <= rlast ? 1'b0 : (fetch_err[FetchTagW'(rid)] || rresp[1]);
-      end
-      if (r_take && r_list) begin
-        list_err[ListTagW'(rid)] <= rlast ? 1'b0 : (list_err[ListTagW'(rid)] || rresp[1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_take) begin
-      fetch_rd.rsp_tag  <= FetchTagW'(rid);
-      fetch_rd.rsp_data <= rdata;
-      fetch_rd.rsp_last <= rlast;
-      fetch_rd.rsp_err  <= rresp[1] || fetch_err[FetchTagW'(rid)];
-      list_rd.rsp_tag   <= ListTagW'(rid);
-      list_rd.rsp_data  <= rdata;
-      list_rd.rsp_last  <= rlast;
-      list_rd.rsp_err   <= rresp[1] || list_err[ListTagW'(rid)];
-    end
-  end
 
   // OUTSTANDING READS
   logic [8:0] reads_out;

@@ -18,6 +18,7 @@ rtl/if/unv_event_if.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_pkg.sv
+rtl/dma/unv_dma_ar.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_bresp.sv
