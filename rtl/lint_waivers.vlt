@@ -7,8 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/unv_pkg.sv" -match "Bits of function
 
 // unv_cmd: NQ is part of the fixed parameter list, and the queue ID width comes from the package
 lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'NQ'*"
-// unv_cmd: SGL descriptors are not decoded yet, so every PSDT other than 00b is refused
-lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'SGL_EN'*"
 // unv_cmd_decode: the issue stage keeps the whole decode record, whose check fields are spent
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'issue'*"
 

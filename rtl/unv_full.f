@@ -51,6 +51,8 @@ rtl/cmd/unv_cmd_xreq.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
+rtl/xlat/unv_xlat_desc.sv
+rtl/xlat/unv_xlat_sgl.sv
 rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rd.sv

@@ -85,6 +85,7 @@ module unv_cmd
   // DECODE AND FTL ISSUE
   unv_cmd_decode #(
       .NUM_CTX (NUM_CTX),
+      .SGL_EN  (SGL_EN),
       .PI_EN   (PI_EN),
       .WQ_DEPTH(WqDepth)
   ) u_decode (

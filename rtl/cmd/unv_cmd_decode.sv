@@ -4,6 +4,7 @@ module unv_cmd_decode
   import unv_cmd_pkg::*;
 #(
     parameter int unsigned NUM_CTX = 1024,
+    parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
     parameter int unsigned WQ_DEPTH = 2
 ) (
@@ -287,7 +288,9 @@ module unv_cmd_decode
   assign blocks = {1'b0, nlb} + (NLB_W + 1)'(1);
   assign limit_shift = {1'b0, mdts} + (fmt.lba4k ? 5'd0 : 5'd3);
   assign mdts_fail = has_data && (mdts != 4'd0) && (32'(blocks) > (32'd1 << limit_shift));
-  assign psdt_fail = has_data && (sqe_psdt(entry) != 2'b00);
+  // PSDT 01b and 10b take SGLs where they are built, 11b is reserved
+  assign psdt_fail = has_data && ((sqe_psdt(entry) == 2'b11) ||
+      (!SGL_EN && sqe_psdt(entry) != 2'b00));
 
   // Type 3 has no reference tag to check, and a build without PI takes no PRINFO
   assign prinfo_fail = (fmt.pit != 2'd0) && (has_data || is_wzeroes)
@@ -337,6 +340,8 @@ module unv_cmd_decode
     s1.data.layout.ms8 = fmt.ms8;
     s1.data.layout.ext = fmt.ext;
     s1.data.layout.pi_xfer = fmt.ms8 && !(pi_on && prinfo[3]);
+    s1.data.layout.sgl = SGL_EN && (sqe_psdt(entry) != 2'b00);
+    s1.data.layout.msgl = SGL_EN && (sqe_psdt(entry) == 2'b10);
     s1.data.layout.mptr = sqe_mptr(entry);
     s1.data.total_bytes = fmt.lba4k ? (32'(blocks) << 12) : (32'(blocks) << 9);
     s1.data.nlb = nlb;

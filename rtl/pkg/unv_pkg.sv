@@ -239,7 +239,9 @@ package unv_pkg;
   localparam logic [7:0] SC_FUSED_MISSING = 8'h0A;
   localparam logic [7:0] SC_INVALID_NS = 8'h0B;
   localparam logic [7:0] SC_SGL_SEG_DESC = 8'h0D;
+  localparam logic [7:0] SC_SGL_DESC_COUNT = 8'h0E;
   localparam logic [7:0] SC_SGL_DATA_LEN = 8'h0F;
+  localparam logic [7:0] SC_SGL_META_LEN = 8'h10;
   localparam logic [7:0] SC_SGL_DESC_TYPE = 8'h11;
   localparam logic [7:0] SC_PRP_OFFSET = 8'h13;
   localparam logic [7:0] SC_LBA_RANGE = 8'h80;
@@ -367,8 +369,17 @@ package unv_pkg;
     logic        ms8;
     logic        ext;
     logic        pi_xfer;  // PI bytes cross the host link
-    logic [63:0] mptr;  // separate metadata, contiguous
+    logic        sgl;  // DPTR holds the first descriptor of an SGL
+    logic        msgl;  // MPTR points to a metadata SGL segment
+    logic [63:0] mptr;  // separate metadata, contiguous unless msgl
   } unv_layout_t;
+
+  // Kinds of a walked SGL descriptor
+  typedef enum logic [1:0] {
+    XD_DATA   = 2'd0,
+    XD_BUCKET = 2'd1,
+    XD_MARK   = 2'd2  // the walk fails here, status in the address field
+  } unv_xdesc_e;
 
   // Segment targets
   typedef enum logic [1:0] {

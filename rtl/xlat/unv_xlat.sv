@@ -4,7 +4,9 @@ module unv_xlat
 #(
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
-    parameter int unsigned NUM_ENGINES = 4  // a power of two
+    parameter int unsigned NUM_ENGINES = 4,  // PRP walkers
+    parameter int unsigned NUM_SGL_ENGINES = 4,  // SGL walkers, each with two list tags
+    parameter int unsigned NUM_PARKED = 4  // requests waiting for their walker
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -14,146 +16,182 @@ module unv_xlat
           unv_rd_if.client rd
 );
 
+  localparam int unsigned NumSgl = SGL_EN ? NUM_SGL_ENGINES : 0;
+  localparam int unsigned NumAll = NUM_ENGINES + NumSgl;
+  localparam int unsigned NumReq = NUM_ENGINES + 2 * NumSgl;
   localparam int unsigned PageW = 21;
   localparam int unsigned SaveW = PageW + (HADDR_W - 3) + 1 + STATUS_W;
-  localparam int unsigned EngineW = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+  localparam int unsigned SglSaveW = 1 + 2 + HADDR_W + 32 + (HADDR_W - 3) + 28 + 1 + 32 + 1 +
+      STATUS_W;
+  localparam int unsigned EngineW = (NumAll > 1) ? $clog2(NumAll) : 1;
+  localparam int unsigned SglW = (NumSgl > 1) ? $clog2(NumSgl) : 1;
+  localparam int unsigned ReqW = (NumReq > 1) ? $clog2(NumReq) : 1;
   localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned FrameW = HADDR_W - 12;
-
-  // SGL descriptors are not walked in this version, so SGL_EN only keeps the parameter list
-  logic unused_sgl;
-  assign unused_sgl = SGL_EN;
+  localparam int unsigned ParkW = $clog2(NUM_PARKED + 1);
+  localparam int unsigned Cands = NUM_PARKED + 1;
 
   logic clear;
   assign clear = ctrl.clear;
 
-  // REQUEST REGISTER
-  logic in_valid;
-  logic [CTX_W-1:0] in_ctx;
-  unv_dir_e in_dir;
-  logic in_first;
-  logic [CHUNK_W-1:0] in_chunk;
-  logic [31:0] in_byte_off;
-  logic [XLEN_W-1:0] in_nbytes;
-  logic [31:0] in_total_bytes;
-  logic [HADDR_W-1:0] in_prp1;
-  logic [HADDR_W-1:0] in_prp2;
-  unv_layout_t in_layout;
-  logic dispatch;
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic               first;
+    logic [CHUNK_W-1:0] chunk;
+    logic [31:0]        byte_off;
+    logic [XLEN_W-1:0]  nbytes;
+    logic [31:0]        total_bytes;
+    logic [HADDR_W-1:0] prp1;
+    logic [HADDR_W-1:0] prp2;
+    unv_layout_t        layout;
+  } request_t;
 
-  assign xreq.ready = !in_valid && !clear;
+  // PARKED REQUESTS
+  // Requests whose walker is busy wait here, oldest first, so that requests of other
+  // contexts pass them. A request never passes an older one of its own context.
+  request_t parked[NUM_PARKED];
+  logic [NUM_PARKED-1:0] parked_valid;
+  logic [ParkW-1:0] parked_count;
+  request_t port_request;
+  logic port_take;
 
-  // A request that finds its engine ready is dispatched from the port, else it waits here
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      in_valid <= 1'b0;
-    end else if (xreq.valid && xreq.ready) begin
-      in_valid <= !dispatch;
-    end else if (dispatch) begin
-      in_valid <= 1'b0;
+  assign xreq.ready = (parked_count != ParkW'(NUM_PARKED)) && !clear;
+  assign port_take = xreq.valid && xreq.ready;
+
+  always_comb begin
+    port_request.ctx = xreq.ctx;
+    port_request.dir = xreq.dir;
+    port_request.first = xreq.first;
+    port_request.chunk = xreq.chunk;
+    port_request.byte_off = xreq.byte_off;
+    port_request.nbytes = xreq.nbytes;
+    port_request.total_bytes = xreq.total_bytes;
+    port_request.prp1 = xreq.prp1;
+    port_request.prp2 = xreq.prp2;
+    port_request.layout = xreq.layout;
+    if (!SGL_EN) begin
+      port_request.layout.sgl  = 1'b0;
+      port_request.layout.msgl = 1'b0;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (xreq.valid && xreq.ready) begin
-      in_ctx <= xreq.ctx;
-      in_dir <= xreq.dir;
-      in_first <= xreq.first;
-      in_chunk <= xreq.chunk;
-      in_byte_off <= xreq.byte_off;
-      in_nbytes <= xreq.nbytes;
-      in_total_bytes <= xreq.total_bytes;
-      in_prp1 <= xreq.prp1;
-      in_prp2 <= xreq.prp2;
-      in_layout <= xreq.layout;
-    end
-  end
-
-  // REQUEST SEEN BY DISPATCH
-  logic req_valid;
-  logic [CTX_W-1:0] req_ctx;
-  unv_dir_e req_dir;
-  logic req_first;
-  logic [CHUNK_W-1:0] req_chunk;
-  logic [31:0] req_byte_off;
-  logic [XLEN_W-1:0] req_nbytes;
-  logic [31:0] req_total_bytes;
-  logic [HADDR_W-1:0] req_prp1;
-  logic [HADDR_W-1:0] req_prp2;
-  unv_layout_t req_layout;
-
-  assign req_valid = in_valid || (xreq.valid && xreq.ready);
-  assign req_ctx = in_valid ? in_ctx : xreq.ctx;
-  assign req_dir = in_valid ? in_dir : xreq.dir;
-  assign req_first = in_valid ? in_first : xreq.first;
-  assign req_chunk = in_valid ? in_chunk : xreq.chunk;
-  assign req_byte_off = in_valid ? in_byte_off : xreq.byte_off;
-  assign req_nbytes = in_valid ? in_nbytes : xreq.nbytes;
-  assign req_total_bytes = in_valid ? in_total_bytes : xreq.total_bytes;
-  assign req_prp1 = in_valid ? in_prp1 : xreq.prp1;
-  assign req_prp2 = in_valid ? in_prp2 : xreq.prp2;
-  assign req_layout = in_valid ? in_layout : xreq.layout;
 
   // ENGINE STATUS
-  logic [NUM_ENGINES-1:0] engine_busy;
-  logic [NUM_ENGINES-1:0] engine_bound;
-  logic [NUM_ENGINES-1:0] engine_pending;
-  logic [CTX_W-1:0] engine_ctx[NUM_ENGINES];
-  logic [SaveW-1:0] engine_save[NUM_ENGINES];
-  logic [NUM_ENGINES-1:0] engine_start;
+  logic [NumAll-1:0] engine_busy;
+  logic [NumAll-1:0] engine_bound;
+  logic [NumAll-1:0] engine_pending;
+  logic [NumAll-1:0] engine_sgl;
+  logic [CTX_W-1:0] engine_ctx[NumAll];
+  logic [NumAll-1:0] engine_start;
+
+  always_comb begin
+    for (int e = 0; e < NumAll; e++) begin
+      engine_sgl[e] = (e >= NUM_ENGINES);
+    end
+  end
+
+  // Free and evictable engines of each kind
+  logic [1:0] free_found;
+  logic [EngineW-1:0] free_engine[2];
+  logic [1:0] evict_found;
+  logic [EngineW-1:0] evict_engine[2];
+
+  always_comb begin
+    free_found = '0;
+    evict_found = '0;
+    for (int k = 0; k < 2; k++) begin
+      free_engine[k]  = '0;
+      evict_engine[k] = '0;
+    end
+    for (int e = NumAll - 1; e >= 0; e--) begin
+      if (!engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
+        free_found[engine_sgl[e]] = 1'b1;
+        free_engine[engine_sgl[e]] = EngineW'(e);
+      end
+      if (engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
+        evict_found[engine_sgl[e]] = 1'b1;
+        evict_engine[engine_sgl[e]] = EngineW'(e);
+      end
+    end
+  end
+
+  // CANDIDATES: parked requests, then the port
+  request_t cand[Cands];
+  logic [Cands-1:0] cand_valid;
+  logic [Cands-1:0] cand_hit;
+  logic [EngineW-1:0] cand_hit_engine[Cands];
+  logic [Cands-1:0] cand_go;
+
+  always_comb begin
+    for (int c = 0; c < NUM_PARKED; c++) begin
+      cand[c] = parked[c];
+      cand_valid[c] = parked_valid[c];
+    end
+    cand[NUM_PARKED] = port_request;
+    cand_valid[NUM_PARKED] = port_take;
+  end
+
+  always_comb begin
+    for (int c = 0; c < Cands; c++) begin
+      logic blocked;
+      logic kind;
+      cand_hit[c] = 1'b0;
+      cand_hit_engine[c] = '0;
+      kind = cand[c].layout.sgl;
+      for (int e = NumAll - 1; e >= 0; e--) begin
+        if (engine_bound[e] && engine_ctx[e] == cand[c].ctx && engine_sgl[e] == kind) begin
+          cand_hit[c] = 1'b1;
+          cand_hit_engine[c] = EngineW'(e);
+        end
+      end
+      blocked = 1'b0;
+      for (int j = 0; j < c; j++) begin
+        if (cand_valid[j] && cand[j].ctx == cand[c].ctx) begin
+          blocked = 1'b1;
+        end
+      end
+      // A restart must not meet a stale list read of the previous command
+      if (cand_hit[c]) begin
+        cand_go[c] = !engine_busy[cand_hit_engine[c]] &&
+            !(cand[c].first && engine_pending[cand_hit_engine[c]]);
+      end else begin
+        cand_go[c] = free_found[kind] || evict_found[kind];
+      end
+      cand_go[c] = cand_go[c] && cand_valid[c] && !blocked && !clear;
+    end
+  end
 
   // DISPATCH
-  logic hit;
-  logic [EngineW-1:0] hit_engine;
-  logic free_found;
-  logic [EngineW-1:0] free_engine;
-  logic evict_found;
-  logic [EngineW-1:0] evict_engine;
+  logic dispatch;
+  logic [$clog2(Cands)-1:0] pick;
+  request_t req;
   logic [EngineW-1:0] target;
   logic target_reload;
   logic evict;
-
-  always_comb begin
-    hit = 1'b0;
-    hit_engine = '0;
-    free_found = 1'b0;
-    free_engine = '0;
-    evict_found = 1'b0;
-    evict_engine = '0;
-    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
-      if (engine_bound[e] && engine_ctx[e] == req_ctx) begin
-        hit = 1'b1;
-        hit_engine = EngineW'(e);
-      end
-      if (!engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
-        free_found  = 1'b1;
-        free_engine = EngineW'(e);
-      end
-      if (engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
-        evict_found  = 1'b1;
-        evict_engine = EngineW'(e);
-      end
-    end
-  end
+  logic [EngineW-1:0] evict_target;
 
   always_comb begin
     dispatch = 1'b0;
-    target = free_engine;
-    target_reload = !req_first;
-    evict = 1'b0;
-    if (req_valid && !clear) begin
-      if (hit) begin
-        target = hit_engine;
-        target_reload = 1'b0;
-        // A restart must not meet a stale list read of the previous command
-        dispatch = !engine_busy[hit_engine] && !(req_first && engine_pending[hit_engine]);
-      end else if (free_found) begin
+    pick = '0;
+    for (int c = Cands - 1; c >= 0; c--) begin
+      if (cand_go[c]) begin
         dispatch = 1'b1;
-      end else if (evict_found) begin
-        target = evict_engine;
-        evict = 1'b1;
-        dispatch = 1'b1;
+        pick = $clog2(Cands)'(c);
       end
+    end
+    req = cand[pick];
+    evict_target = evict_engine[req.layout.sgl];
+    evict = 1'b0;
+    target_reload = 1'b0;
+    if (cand_hit[pick]) begin
+      target = cand_hit_engine[pick];
+    end else if (free_found[req.layout.sgl]) begin
+      target = free_engine[req.layout.sgl];
+      target_reload = !req.first;
+    end else begin
+      target = evict_target;
+      target_reload = !req.first;
+      evict = 1'b1;
     end
   end
 
@@ -162,45 +200,96 @@ module unv_xlat
     engine_start[target] = dispatch;
   end
 
-  // CONTEXT POSITION RAM
-  logic [SaveW-1:0] ctx_rdata;
-  logic [CTX_W-1:0] evict_ctx;
-  logic [SaveW-1:0] evict_save;
+  // Parked list: the dispatched entry leaves, the rest close up, a waiting port request joins
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      parked_valid <= '0;
+      parked_count <= '0;
+    end else begin
+      logic [ParkW-1:0] count;
+      logic leave;
+      leave = dispatch && (pick != $clog2(Cands)'(NUM_PARKED));
+      count = parked_count - ParkW'(leave);
+      for (int c = 0; c < NUM_PARKED; c++) begin
+        if (leave && c >= int'(pick)) begin
+          if (c + 1 < NUM_PARKED) begin
+            parked[c] <= parked[c+1];
+            parked_valid[c] <= parked_valid[c+1];
+          end else begin
+            parked_valid[c] <= 1'b0;
+          end
+        end
+      end
+      if (port_take && !(dispatch && pick == $clog2(Cands)'(NUM_PARKED))) begin
+        parked[count[ParkW-2:0]] <= port_request;
+        parked_valid[count[ParkW-2:0]] <= 1'b1;
+        count = count + 1'b1;
+      end
+      parked_count <= count;
+    end
+  end
 
-  assign evict_ctx  = engine_ctx[evict_engine];
-  assign evict_save = engine_save[evict_engine];
+  // CONTEXT POSITION RAMS
+  logic [SaveW-1:0] prp_rdata;
+  logic [SaveW-1:0] prp_save[NUM_ENGINES];
+  logic [SglSaveW-1:0] sgl_rdata;
+  logic [SglSaveW-1:0] sgl_save[NumSgl > 0 ? NumSgl : 1];
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
       .WIDTH(SaveW)
   ) u_position (
       .clk  (clk),
-      .re   (dispatch && target_reload),
-      .raddr(CtxIdxW'(req_ctx)),
-      .rdata(ctx_rdata),
-      .we   (dispatch && evict),
-      .waddr(CtxIdxW'(evict_ctx)),
-      .wdata(evict_save)
+      .re   (dispatch && target_reload && !req.layout.sgl),
+      .raddr(CtxIdxW'(req.ctx)),
+      .rdata(prp_rdata),
+      .we   (dispatch && evict && !req.layout.sgl),
+      .waddr(CtxIdxW'(engine_ctx[evict_target])),
+      .wdata(prp_save[evict_target[$clog2(NUM_ENGINES)-1:0]])
   );
 
+  if (NumSgl > 0) begin : g_sgl_ram
+    logic [SglW-1:0] evict_sgl;
+    assign evict_sgl = SglW'(evict_target - EngineW'(NUM_ENGINES));
+
+    unv_ram_1r1w #(
+        .DEPTH(NUM_CTX),
+        .WIDTH(SglSaveW)
+    ) u_sgl_position (
+        .clk  (clk),
+        .re   (dispatch && target_reload && req.layout.sgl),
+        .raddr(CtxIdxW'(req.ctx)),
+        .rdata(sgl_rdata),
+        .we   (dispatch && evict && req.layout.sgl),
+        .waddr(CtxIdxW'(engine_ctx[evict_target])),
+        .wdata(sgl_save[evict_sgl])
+    );
+  end else begin : g_no_sgl_ram
+    assign sgl_rdata = '0;
+    assign sgl_save[0] = '0;
+  end
+
   // LIST READ PORT
-  logic [NUM_ENGINES-1:0] list_req;
-  logic [NUM_ENGINES-1:0] list_grant;
-  logic [HADDR_W-1:0] list_addr[NUM_ENGINES];
-  logic [XLEN_W-1:0] list_len[NUM_ENGINES];
+  logic [NumReq-1:0] list_req;
+  logic [NumReq-1:0] list_grant;
+  logic [HADDR_W-1:0] list_addr[NumReq];
+  logic [XLEN_W-1:0] list_len[NumReq];
   logic rd_free;
-  logic [EngineW-1:0] rd_pointer;
+  logic [ReqW-1:0] rd_pointer;
 
   assign rd_free = !rd.req_valid || rd.req_ready;
 
   always_comb begin
-    logic [EngineW-1:0] e;
+    logic [ReqW:0] r;
     list_grant = '0;
-    for (int k = NUM_ENGINES - 1; k >= 0; k--) begin
-      e = rd_pointer + EngineW'(k);
-      if (list_req[e] && rd_free && !clear) begin
+    for (int k = NumReq - 1; k >= 0; k--) begin
+      r = (ReqW + 1)'(rd_pointer) + (ReqW + 1)'(k);
+      if (r >= (ReqW + 1)'(NumReq)) begin
+        r = r - (ReqW + 1)'(NumReq);
+      end
+      if (list_req[r[ReqW-1:0]] && rd_free && !clear) begin
         list_grant = '0;
-        list_grant[e] = 1'b1;
+        list_grant[r[ReqW-1:0]] = 1'b1;
       end
     end
   end
@@ -211,44 +300,45 @@ module unv_xlat
       rd_pointer   <= '0;
     end else if (rd_free) begin
       rd.req_valid <= |list_grant;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (list_grant[e]) begin
-          rd_pointer <= EngineW'(e) + 1'b1;
+      for (int r = 0; r < NumReq; r++) begin
+        if (list_grant[r]) begin
+          rd_pointer <= (r + 1 == NumReq) ? '0 : ReqW'(r + 1);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (rd_free && list_grant[e]) begin
-        rd.req_addr <= list_addr[e];
-        rd.req_len  <= list_len[e];
-        rd.req_tag  <= LTAG_W'(e);
+    for (int r = 0; r < NumReq; r++) begin
+      if (rd_free && list_grant[r]) begin
+        rd.req_addr <= list_addr[r];
+        rd.req_len  <= list_len[r];
+        rd.req_tag  <= LTAG_W'(r);
       end
     end
   end
 
   // JOBS
-  logic [NUM_ENGINES-1:0] job_valid;
-  logic [NUM_ENGINES-1:0] job_ready;
-  logic [CTX_W-1:0] job_ctx[NUM_ENGINES];
-  unv_dir_e job_dir[NUM_ENGINES];
-  logic [CHUNK_W-1:0] job_chunk[NUM_ENGINES];
-  logic job_err[NUM_ENGINES];
-  unv_status_t job_status[NUM_ENGINES];
-  logic [3*FrameW-1:0] job_frames[NUM_ENGINES];
-  logic [11:0] job_page_off[NUM_ENGINES];
-  logic [11:0] job_data_boff[NUM_ENGINES];
-  logic [5:0] job_pi_boff[NUM_ENGINES];
-  logic [XLEN_W-1:0] job_nbytes[NUM_ENGINES];
-  logic [3:0] job_nblocks[NUM_ENGINES];
-  logic job_lba4k[NUM_ENGINES];
-  logic job_ext_pi[NUM_ENGINES];
-  logic job_sep_pi[NUM_ENGINES];
-  logic [HADDR_W-1:0] job_pi_addr[NUM_ENGINES];
+  logic [NumAll-1:0] job_valid;
+  logic [NumAll-1:0] job_ready;
+  logic [CTX_W-1:0] job_ctx[NumAll];
+  unv_dir_e job_dir[NumAll];
+  logic [CHUNK_W-1:0] job_chunk[NumAll];
+  logic job_err[NumAll];
+  unv_status_t job_status[NumAll];
+  logic [3*FrameW-1:0] job_frames[NumAll];
+  logic [11:0] job_page_off[NumAll];
+  logic [11:0] job_data_boff[NumAll];
+  logic [5:0] job_pi_boff[NumAll];
+  logic [XLEN_W-1:0] job_nbytes[NumAll];
+  logic [3:0] job_nblocks[NumAll];
+  logic job_lba4k[NumAll];
+  logic job_ext_pi[NumAll];
+  logic job_sep_pi[NumAll];
+  logic job_msgl[NumAll];
+  logic [HADDR_W-1:0] job_pi_addr[NumAll];
 
-  // ENGINES
+  // PRP ENGINES
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     unv_xlat_walk #(
         .PAGE_W(PageW)
@@ -257,23 +347,23 @@ module unv_xlat
         .rst_n          (rst_n),
         .clear          (clear),
         .start          (engine_start[e]),
-        .start_first    (req_first),
+        .start_first    (req.first),
         .start_reload   (target_reload),
-        .req_ctx        (req_ctx),
-        .req_dir        (req_dir),
-        .req_chunk      (req_chunk),
-        .req_byte_off   (req_byte_off),
-        .req_nbytes     (req_nbytes),
-        .req_total_bytes(req_total_bytes),
-        .req_prp1       (req_prp1),
-        .req_prp2       (req_prp2),
-        .req_layout     (req_layout),
-        .reload_state   (ctx_rdata),
+        .req_ctx        (req.ctx),
+        .req_dir        (req.dir),
+        .req_chunk      (req.chunk),
+        .req_byte_off   (req.byte_off),
+        .req_nbytes     (req.nbytes),
+        .req_total_bytes(req.total_bytes),
+        .req_prp1       (req.prp1),
+        .req_prp2       (req.prp2),
+        .req_layout     (req.layout),
+        .reload_state   (prp_rdata),
         .busy           (engine_busy[e]),
         .bound          (engine_bound[e]),
         .bound_ctx      (engine_ctx[e]),
         .read_pending   (engine_pending[e]),
-        .save_state     (engine_save[e]),
+        .save_state     (prp_save[e]),
         .list_req       (list_req[e]),
         .list_grant     (list_grant[e]),
         .list_addr      (list_addr[e]),
@@ -300,6 +390,122 @@ module unv_xlat
         .job_sep_pi     (job_sep_pi[e]),
         .job_pi_addr    (job_pi_addr[e])
     );
+    assign job_msgl[e] = 1'b0;
+  end
+
+  // SGL ENGINES
+  logic [SglW-1:0] gen_engine;
+  logic [1:0] gen_pop;
+  logic [1:0] gen_wb;
+  logic [HADDR_W-1:0] gen_wb_addr;
+  logic [31:0] gen_wb_len;
+  logic gen_done;
+  logic gen_done_err;
+  unv_status_t gen_done_status;
+
+  logic [1:0] walk_head_valid[NumSgl > 0 ? NumSgl : 1];
+  unv_xdesc_e walk_head_kind[NumSgl > 0 ? NumSgl : 1][2];
+  logic [HADDR_W-1:0] walk_head_addr[NumSgl > 0 ? NumSgl : 1][2];
+  logic [31:0] walk_head_len[NumSgl > 0 ? NumSgl : 1][2];
+  logic [1:0] walk_second_valid[NumSgl > 0 ? NumSgl : 1];
+  unv_xdesc_e walk_second_kind[NumSgl > 0 ? NumSgl : 1][2];
+  logic [HADDR_W-1:0] walk_second_addr[NumSgl > 0 ? NumSgl : 1][2];
+  logic [31:0] walk_second_len[NumSgl > 0 ? NumSgl : 1][2];
+
+  for (genvar s = 0; s < NumSgl; s++) begin : g_sgl
+    localparam int unsigned E = NUM_ENGINES + s;
+    localparam int unsigned R = NUM_ENGINES + 2 * s;
+    logic selected;
+    logic [HADDR_W-1:0] walk_list_addr[2];
+    logic [XLEN_W-1:0] walk_list_len[2];
+    assign selected = (gen_engine == SglW'(s));
+    assign list_addr[R] = walk_list_addr[0];
+    assign list_addr[R+1] = walk_list_addr[1];
+    assign list_len[R] = walk_list_len[0];
+    assign list_len[R+1] = walk_list_len[1];
+
+    unv_xlat_sgl u_sgl (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .start         (engine_start[E]),
+        .start_first   (req.first),
+        .start_reload  (target_reload),
+        .req_ctx       (req.ctx),
+        .req_dir       (req.dir),
+        .req_chunk     (req.chunk),
+        .req_byte_off  (req.byte_off),
+        .req_nbytes    (req.nbytes),
+        .req_prp1      (req.prp1),
+        .req_prp2      (req.prp2),
+        .req_layout    (req.layout),
+        .reload_state  (sgl_rdata),
+        .busy          (engine_busy[E]),
+        .bound         (engine_bound[E]),
+        .bound_ctx     (engine_ctx[E]),
+        .read_pending  (engine_pending[E]),
+        .save_state    (sgl_save[s]),
+        .list_req      (list_req[R+1:R]),
+        .list_grant    (list_grant[R+1:R]),
+        .list_addr     (walk_list_addr),
+        .list_len      (walk_list_len),
+        .list_rsp_valid({
+          rd.rsp_valid && (rd.rsp_tag == LTAG_W'(R + 1)),
+          rd.rsp_valid && (rd.rsp_tag == LTAG_W'(R))
+        }),
+        .list_rsp_data (rd.rsp_data),
+        .list_rsp_last (rd.rsp_last),
+        .list_rsp_err  (rd.rsp_err),
+        .job_valid     (job_valid[E]),
+        .job_ready     (job_ready[E]),
+        .job_ctx       (job_ctx[E]),
+        .job_dir       (job_dir[E]),
+        .job_chunk     (job_chunk[E]),
+        .job_err       (job_err[E]),
+        .job_status    (job_status[E]),
+        .job_data_boff (job_data_boff[E]),
+        .job_pi_boff   (job_pi_boff[E]),
+        .job_nbytes    (job_nbytes[E]),
+        .job_nblocks   (job_nblocks[E]),
+        .job_lba4k     (job_lba4k[E]),
+        .job_ext_pi    (job_ext_pi[E]),
+        .job_sep_pi    (job_sep_pi[E]),
+        .job_msgl      (job_msgl[E]),
+        .job_pi_addr   (job_pi_addr[E]),
+        .head_valid    (walk_head_valid[s]),
+        .head_kind     (walk_head_kind[s]),
+        .head_addr     (walk_head_addr[s]),
+        .head_len      (walk_head_len[s]),
+        .second_valid  (walk_second_valid[s]),
+        .second_kind   (walk_second_kind[s]),
+        .second_addr   (walk_second_addr[s]),
+        .second_len    (walk_second_len[s]),
+        .pop           (selected ? gen_pop : 2'b00),
+        .wb            (selected ? gen_wb : 2'b00),
+        .wb_addr       (gen_wb_addr),
+        .wb_len        (gen_wb_len),
+        .done          (selected && gen_done),
+        .done_err      (gen_done_err),
+        .done_status   (gen_done_status)
+    );
+    assign job_frames[E] = '0;
+    assign job_page_off[E] = '0;
+  end
+
+  if (NumSgl == 0) begin : g_no_sgl
+    logic unused_sgl;
+    assign unused_sgl = ^{sgl_rdata, sgl_save[0], gen_pop, gen_wb, gen_wb_addr, gen_wb_len,
+                          gen_done, gen_done_err, gen_done_status};
+    assign walk_head_valid[0] = '0;
+    assign walk_second_valid[0] = '0;
+    for (genvar k = 0; k < 2; k++) begin : g_walk
+      assign walk_head_kind[0][k] = XD_DATA;
+      assign walk_head_addr[0][k] = '0;
+      assign walk_head_len[0][k] = '0;
+      assign walk_second_kind[0][k] = XD_DATA;
+      assign walk_second_addr[0][k] = '0;
+      assign walk_second_len[0][k] = '0;
+    end
   end
 
   // JOB SELECTION
@@ -309,14 +515,17 @@ module unv_xlat
   logic job_any;
 
   always_comb begin
-    logic [EngineW-1:0] e;
+    logic [EngineW:0] e;
     job_any  = 1'b0;
     job_pick = '0;
-    for (int k = NUM_ENGINES - 1; k >= 0; k--) begin
-      e = job_pointer + EngineW'(k);
-      if (job_valid[e]) begin
+    for (int k = NumAll - 1; k >= 0; k--) begin
+      e = (EngineW + 1)'(job_pointer) + (EngineW + 1)'(k);
+      if (e >= (EngineW + 1)'(NumAll)) begin
+        e = e - (EngineW + 1)'(NumAll);
+      end
+      if (job_valid[e[EngineW-1:0]]) begin
         job_any  = 1'b1;
-        job_pick = e;
+        job_pick = e[EngineW-1:0];
       end
     end
   end
@@ -330,12 +539,17 @@ module unv_xlat
     if (!rst_n || clear) begin
       job_pointer <= '0;
     end else if (gen_ready) begin
-      job_pointer <= job_pick + 1'b1;
+      job_pointer <= (job_pick == EngineW'(NumAll - 1)) ? '0 : job_pick + 1'b1;
     end
   end
 
   // SEGMENT GENERATOR
-  unv_xlat_gen u_gen (
+  logic [SglW-1:0] job_sgl_index;
+  assign job_sgl_index = SglW'(job_pick - EngineW'(NUM_ENGINES));
+
+  unv_xlat_gen #(
+      .ENGINE_W(SglW)
+  ) u_gen (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
@@ -356,6 +570,25 @@ module unv_xlat
       .job_ext_pi   (job_ext_pi[job_pick]),
       .job_sep_pi   (job_sep_pi[job_pick]),
       .job_pi_addr  (job_pi_addr[job_pick]),
+      .job_sgl      (engine_sgl[job_pick]),
+      .job_msgl     (job_msgl[job_pick]),
+      .job_engine   (job_sgl_index),
+      .engine       (gen_engine),
+      .head_valid   (walk_head_valid[gen_engine]),
+      .head_kind    (walk_head_kind[gen_engine]),
+      .head_addr    (walk_head_addr[gen_engine]),
+      .head_len     (walk_head_len[gen_engine]),
+      .second_valid (walk_second_valid[gen_engine]),
+      .second_kind  (walk_second_kind[gen_engine]),
+      .second_addr  (walk_second_addr[gen_engine]),
+      .second_len   (walk_second_len[gen_engine]),
+      .pop          (gen_pop),
+      .wb           (gen_wb),
+      .wb_addr      (gen_wb_addr),
+      .wb_len       (gen_wb_len),
+      .done         (gen_done),
+      .done_err     (gen_done_err),
+      .done_status  (gen_done_status),
       .seg_valid    (seg.valid),
       .seg_ready    (seg.ready),
       .seg_ctx      (seg.ctx),

@@ -1,7 +1,9 @@
 // Segment generator: cuts one request into host segments, one a cycle.
 module unv_xlat_gen
   import unv_pkg::*;
-(
+#(
+    parameter int unsigned ENGINE_W = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -24,6 +26,27 @@ module unv_xlat_gen
     input  logic                             job_ext_pi,
     input  logic                             job_sep_pi,
     input  logic        [       HADDR_W-1:0] job_pi_addr,
+    input  logic                             job_sgl,
+    input  logic                             job_msgl,
+    input  logic        [      ENGINE_W-1:0] job_engine,
+
+    // DESCRIPTORS OF THE SGL ENGINE IN USE, DATA WALK FIRST
+    output logic       [ENGINE_W-1:0] engine,
+    input  logic       [         1:0] head_valid,
+    input  unv_xdesc_e                head_kind   [2],
+    input  logic       [ HADDR_W-1:0] head_addr   [2],
+    input  logic       [        31:0] head_len    [2],
+    input  logic       [         1:0] second_valid,
+    input  unv_xdesc_e                second_kind [2],
+    input  logic       [ HADDR_W-1:0] second_addr [2],
+    input  logic       [        31:0] second_len  [2],
+    output logic       [         1:0] pop,
+    output logic       [         1:0] wb,
+    output logic       [ HADDR_W-1:0] wb_addr,
+    output logic       [        31:0] wb_len,
+    output logic                      done,
+    output logic                      done_err,
+    output unv_status_t               done_status,
 
     // SEGMENTS
     output logic                          seg_valid,
@@ -48,7 +71,9 @@ module unv_xlat_gen
     PH_ERR,
     PH_DATA,
     PH_EXT_PI,
-    PH_SEP_PI
+    PH_SEP_PI,
+    PH_SWAP,   // data descriptor back to its walk, metadata walk next
+    PH_FLUSH   // descriptor in use back to its walk, engine told
   } phase_e;
 
   phase_e phase;
@@ -67,57 +92,97 @@ module unv_xlat_gen
   logic lba4k;
   logic ext_pi;
   logic sep_pi;
+  logic sgl;
+  logic msgl;
   logic [HADDR_W-1:0] pi_addr;
   logic [FrameW-1:0] pi_next_frame;
   logic [6:0] sep_left;
 
+  // DESCRIPTOR IN USE
+  // Its length is split at bit 13 and the upper part's decrement is kept ready, so a step
+  // needs only a 13-bit subtract.
+  logic x_valid;
+  logic x_meta;
+  unv_xdesc_e x_kind;
+  logic [FrameW-1:0] x_page;
+  logic [FrameW-1:0] x_next_page;
+  logic [11:0] x_off;
+  logic [12:0] x_low;
+  logic [18:0] x_high;
+  logic [18:0] x_high_less;
+  logic x_big;  // x_high is not zero
+  logic x_big_less;  // x_high_less is not zero
+
   logic out_free;
+  logic cursor_phase;
+  logic x_phase;  // the step takes its host bytes from the descriptor in use
+  logic x_load;
+  logic x_mark;
   logic step;
   logic [FrameW-1:0] frame_now;
+  logic [11:0] off_now;
 
-  // A request spans at most three host pages
-  assign frame_now = (page_index == 2'd0) ? frames[0] :
-      (page_index == 2'd1) ? frames[1] : frames[2];
+  // A PRP request spans at most three host pages
+  assign frame_now = !sgl ? ((page_index == 2'd0) ? frames[0] :
+      (page_index == 2'd1) ? frames[1] : frames[2]) : x_page;
+  assign off_now = sgl ? x_off : page_off;
+
+  assign cursor_phase = (phase == PH_DATA) || (phase == PH_EXT_PI) || (phase == PH_SEP_PI && msgl);
+  assign x_phase = sgl && cursor_phase;
+  assign x_load = x_phase && !x_valid && head_valid[x_meta];
+  assign x_mark = x_phase && x_valid && (x_kind == XD_MARK);
 
   assign out_free = !seg_valid || seg_ready;
-  assign step = out_free && (phase != PH_IDLE);
+  assign step = out_free && (phase == PH_ERR || phase == PH_DATA || phase == PH_EXT_PI ||
+      phase == PH_SEP_PI) && (!x_phase || x_valid);
   assign job_ready = (phase == PH_IDLE) && job_valid;
 
   // NEXT SEGMENT
   logic [XLEN_W-1:0] to_page_end;
   logic [XLEN_W-1:0] to_pi_page_end;
+  logic [XLEN_W-1:0] limit;
   logic [XLEN_W-1:0] length;
   logic piece_done;
-  logic [12:0] page_off_sum;
+  logic x_done;
+  logic [12:0] off_sum;
+  logic [13:0] low_diff;
 
-  assign to_page_end = XLEN_W'(13'd4096 - 13'(page_off));
+  assign to_page_end = XLEN_W'(13'd4096 - 13'(off_now));
   assign to_pi_page_end = XLEN_W'(13'd4096 - 13'(pi_addr[11:0]));
 
   always_comb begin
     if (phase == PH_SEP_PI) begin
-      length = XLEN_W'(sep_left);
-      if (to_pi_page_end < length) begin
-        length = to_pi_page_end;
+      limit = XLEN_W'(sep_left);
+      if (!msgl && to_pi_page_end < limit) begin
+        limit = to_pi_page_end;
+      end else if (msgl && to_page_end < limit) begin
+        limit = to_page_end;
       end
     end else begin
-      length = piece_left;
-      if (to_page_end < length) begin
-        length = to_page_end;
+      limit = piece_left;
+      if (to_page_end < limit) begin
+        limit = to_page_end;
       end
+    end
+    length = limit;
+    if (x_phase && !x_big && (XLEN_W'(x_low) < limit)) begin
+      length = XLEN_W'(x_low);
     end
   end
 
+  assign x_done = x_phase && !x_big && (XLEN_W'(x_low) == length);
   assign piece_done = (phase == PH_SEP_PI) ? (XLEN_W'(sep_left) == length) : (piece_left == length);
-  assign page_off_sum = 13'(page_off) + 13'(length);
+  assign off_sum = 13'(off_now) + 13'(length);
+  assign low_diff = {1'b0, x_low} - 14'(length);
 
   // LAST SEGMENT OF THE REQUEST
   logic request_done;
   always_comb begin
     case (phase)
       PH_ERR: request_done = 1'b1;
-      PH_DATA: request_done = piece_done && !ext_pi && !sep_pi;
-      PH_EXT_PI: request_done = piece_done && (blocks_left == 4'd1);
-      PH_SEP_PI: request_done = piece_done;
+      PH_DATA: request_done = x_mark || (piece_done && !ext_pi && !sep_pi);
+      PH_EXT_PI: request_done = x_mark || (piece_done && (blocks_left == 4'd1));
+      PH_SEP_PI: request_done = x_mark || piece_done;
       default: request_done = 1'b0;
     endcase
   end
@@ -128,12 +193,16 @@ module unv_xlat_gen
       phase <= PH_IDLE;
     end else if (job_ready) begin
       phase <= job_err ? PH_ERR : PH_DATA;
+    end else if (phase == PH_SWAP) begin
+      phase <= PH_SEP_PI;
+    end else if (phase == PH_FLUSH) begin
+      phase <= PH_IDLE;
     end else if (step) begin
       if (request_done) begin
-        phase <= PH_IDLE;
+        phase <= (sgl && phase != PH_ERR) ? PH_FLUSH : PH_IDLE;
       end else if (piece_done) begin
         case (phase)
-          PH_DATA:   phase <= ext_pi ? PH_EXT_PI : PH_SEP_PI;
+          PH_DATA:   phase <= ext_pi ? PH_EXT_PI : ((sgl && msgl) ? PH_SWAP : PH_SEP_PI);
           PH_EXT_PI: phase <= PH_DATA;
           default:   phase <= PH_IDLE;
         endcase
@@ -159,16 +228,19 @@ module unv_xlat_gen
       lba4k <= job_lba4k;
       ext_pi <= job_ext_pi;
       sep_pi <= job_sep_pi;
+      sgl <= job_sgl;
+      msgl <= job_msgl;
+      engine <= job_engine;
       pi_addr <= job_pi_addr;
       pi_next_frame <= job_pi_addr[HADDR_W-1:12] + 1'b1;
       sep_left <= {job_nblocks[2:0] == 3'd0 ? 4'd8 : {1'b0, job_nblocks[2:0]}, 3'b000};
-    end else if (step) begin
-      if (phase == PH_DATA || phase == PH_EXT_PI) begin
-        if (page_off_sum[12]) begin
+    end else if (step && !x_mark) begin
+      if (!sgl && (phase == PH_DATA || phase == PH_EXT_PI)) begin
+        if (off_sum[12]) begin
           page_index <= page_index + 1'b1;
           page_off   <= '0;
         end else begin
-          page_off <= page_off_sum[11:0];
+          page_off <= off_sum[11:0];
         end
       end
 
@@ -196,7 +268,94 @@ module unv_xlat_gen
     end
   end
 
+  // DESCRIPTOR IN USE
+  logic x_take_second;
+  logic [1:0] x_source;  // 1 head, 2 second
+
+  assign x_take_second = step && x_done && second_valid[x_meta];
+  assign x_source = x_load ? 2'd1 : (x_take_second ? 2'd2 : 2'd0);
+
+  always_comb begin
+    pop = '0;
+    pop[x_meta] = step && x_done;
+    wb = '0;
+    wb[x_meta] = ((phase == PH_SWAP) || (phase == PH_FLUSH)) && x_valid;
+  end
+
+  assign wb_addr = {x_page, x_off};
+  assign wb_len = {x_high, x_low};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_valid <= 1'b0;
+    end else if (job_ready) begin
+      x_valid <= 1'b0;
+      x_meta  <= 1'b0;
+    end else if (phase == PH_SWAP) begin
+      x_valid <= 1'b0;
+      x_meta  <= 1'b1;
+    end else if (x_source != 2'd0) begin
+      x_valid <= 1'b1;
+    end else if (step && x_done) begin
+      x_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unv_xdesc_e kind;
+    logic [HADDR_W-1:0] addr;
+    logic [31:0] len;
+    kind = (x_source == 2'd1) ? head_kind[x_meta] : second_kind[x_meta];
+    addr = (x_source == 2'd1) ? head_addr[x_meta] : second_addr[x_meta];
+    len  = (x_source == 2'd1) ? head_len[x_meta] : second_len[x_meta];
+    if (x_source != 2'd0) begin
+      x_kind <= kind;
+      x_page <= addr[HADDR_W-1:12];
+      x_next_page <= addr[HADDR_W-1:12] + 1'b1;
+      x_off <= addr[11:0];
+      x_low <= len[12:0];
+      x_high <= len[31:13];
+      x_high_less <= len[31:13] - 1'b1;
+      x_big <= (len[31:13] != '0);
+      x_big_less <= (len[31:13] > 19'd1);
+    end else if (step && x_phase && !x_mark) begin
+      if (off_sum[12]) begin
+        x_page <= x_next_page;
+        x_next_page <= x_next_page + 1'b1;
+        x_off <= '0;
+      end else begin
+        x_off <= off_sum[11:0];
+      end
+      x_low <= low_diff[12:0];
+      if (low_diff[13]) begin
+        x_high <= x_high_less;
+        x_high_less <= x_high_less - 1'b1;
+        x_big <= x_big_less;
+        x_big_less <= (x_high_less > 19'd1);
+      end
+    end
+  end
+
+  // ENGINE REPORT
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      done <= 1'b0;
+      done_err <= 1'b0;
+    end else begin
+      done <= (phase == PH_FLUSH);
+      if (job_ready) begin
+        done_err <= 1'b0;
+      end else if (step && x_mark) begin
+        done_err <= 1'b1;
+        done_status <= unv_status_t'({x_page[2:0], x_off});
+      end
+    end
+  end
+
   // OUTPUT REGISTER
+  logic seg_discard;
+  assign seg_discard = x_phase && (x_kind == XD_BUCKET);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       seg_valid <= 1'b0;
@@ -211,34 +370,25 @@ module unv_xlat_gen
       seg_dir <= dir;
       seg_chunk <= chunk;
       seg_last <= request_done;
-      seg_err <= (phase == PH_ERR);
-      seg_status <= (phase == PH_ERR) ? status : STATUS_OK;
-      case (phase)
-        PH_ERR: begin
-          seg_haddr <= '0;
-          seg_len <= '0;
-          seg_target <= SEG_DATA;
-          seg_boff <= '0;
-        end
-        PH_SEP_PI: begin
-          seg_haddr <= pi_addr;
-          seg_len <= length;
-          seg_target <= SEG_PI;
-          seg_boff <= {6'd0, pi_boff};
-        end
-        PH_EXT_PI: begin
-          seg_haddr <= {frame_now, page_off};
-          seg_len <= length;
-          seg_target <= SEG_PI;
-          seg_boff <= {6'd0, pi_boff};
-        end
-        default: begin
-          seg_haddr <= {frame_now, page_off};
-          seg_len <= length;
-          seg_target <= SEG_DATA;
-          seg_boff <= data_boff;
-        end
-      endcase
+      seg_err <= (phase == PH_ERR) || x_mark;
+      seg_status <= (phase == PH_ERR) ? status :
+          (x_mark ? unv_status_t'({x_page[2:0], x_off}) : STATUS_OK);
+      if (phase == PH_ERR || x_mark) begin
+        seg_haddr <= '0;
+        seg_len <= '0;
+        seg_target <= SEG_DATA;
+        seg_boff <= '0;
+      end else if (phase == PH_SEP_PI && !msgl) begin
+        seg_haddr <= pi_addr;
+        seg_len <= length;
+        seg_target <= SEG_PI;
+        seg_boff <= {6'd0, pi_boff};
+      end else begin
+        seg_haddr <= {frame_now, off_now};
+        seg_len <= length;
+        seg_target <= seg_discard ? SEG_DISCARD : ((phase == PH_DATA) ? SEG_DATA : SEG_PI);
+        seg_boff <= (phase == PH_DATA) ? data_boff : {6'd0, pi_boff};
+      end
     end
   end
 

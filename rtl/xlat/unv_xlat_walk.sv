@@ -130,6 +130,9 @@ module unv_xlat_walk
   logic sticky_err;
   unv_status_t sticky_status;
 
+  logic unused_sgl;
+  assign unused_sgl = req_layout.sgl ^ req_layout.msgl;
+
   assign busy = (state != ST_IDLE);
   assign bound_ctx = ctx;
   assign read_pending = outstanding;

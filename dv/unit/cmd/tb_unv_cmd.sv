@@ -351,7 +351,7 @@ module tb_unv_cmd #(
         0: c.nsid = 32'd0;
         1: c.nsid = 32'd3;
         2: c.nsid = 32'd40;
-        3: c.psdt = 2'b01;
+        3: c.psdt = 2'b11;
         4: c.nlb = 16'd256;  // 128 KiB plus one block
         5: begin
           c.nsid = 32'd2;
