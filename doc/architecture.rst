@@ -197,9 +197,38 @@ unv_cmd
   after the FTL completion when nothing else is pending.
 
 unv_xlat
-  Four PRP walker engines with eight prefetched list entries each and one list tag each. The
-  walker position of every context is kept in a 1R1W RAM indexed by context. The segment
-  generator emits one segment a cycle.
+  Every request first waits in a list of four parked requests, where its offset sums are
+  made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
+  request whose walker waits on a 1 us list or segment read holds up only the later
+  requests of its own context. A request never passes an older one of its own context.
+
+  Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
+  a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
+  into a queue of eight decoded descriptors, at most seven descriptors a read, never past
+  the segment's end or a 4 KiB boundary, and follows a Segment or Last Segment descriptor
+  as soon as it is decoded. Descriptors are assembled from qwords across beats and reads,
+  since segments need only qword alignment. Every rule of the specification's SGL error
+  table is checked at decode, and a failing descriptor, a read error or the end of the SGL
+  is queued as a mark at its place in the walk, so it fails a request only when the
+  transfer reaches it. An engine offers a request to the segment generator only once its
+  queue holds all of the request's bytes, or a mark, or is full. A request that needs more
+  than about seven descriptors can then tie the generator to that walk's next segment
+  read.
+
+  The walker position of every context is kept in a 1R1W RAM indexed by context, one for
+  PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor
+  as far as it was used, the place and count of the descriptors after it, the stream
+  position and the sticky error, and a reload reads the rest of the segment again. The
+  metadata walk is not saved: after a reload it starts again at MPTR and skips to its
+  place. A request that does not start where the walk stands restarts the walk from SGL1
+  and skips forward.
+
+  The segment generator emits one segment a cycle. For an SGL request it copies the head
+  descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
+  used up, and writes the rest of a partly used descriptor back to the walk at the end of
+  the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
+  with one error segment after the segments made before it.
 
 unv_dma
   The read side joins host-contiguous segments into one read of up to the max read request

@@ -14,6 +14,7 @@ rtl/chk/unv_ram_chk.sv
 rtl/chk/unv_regs_chk.sv
 rtl/chk/unv_top_props_chk.sv
 rtl/chk/unv_xlat_chk.sv
+rtl/chk/unv_xlat_desc_chk.sv
 rtl/chk/unv_arb_bind.sv
 rtl/chk/unv_buf_bind.sv
 rtl/chk/unv_cmd_bind.sv

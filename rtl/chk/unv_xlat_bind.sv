@@ -1,14 +1,22 @@
 bind unv_xlat unv_xlat_chk #(
-    .TAG_W(LTAG_W)
+    .TAG_W (LTAG_W),
+    .PARKED(NUM_PARKED),
+    .PICK_W($clog2(NUM_PARKED + 1))
 ) xlat_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .clear       (ctrl.clear),
     .xreq_valid  (xreq.valid),
     .xreq_ready  (xreq.ready),
+    .xreq_ctx    (xreq.ctx),
+    .dispatch    (dispatch),
+    .pick        (pick),
+    .dispatch_ctx(req.ctx),
     .seg_valid   (seg.valid),
     .seg_ready   (seg.ready),
     .seg_ctx     (seg.ctx),
+    .seg_dir     (seg.dir),
+    .seg_target  (seg.target),
     .seg_haddr   (seg.haddr),
     .seg_len     (seg.len),
     .seg_boff    (seg.boff),

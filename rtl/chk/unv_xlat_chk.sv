@@ -1,17 +1,25 @@
-// Handshake, list tag and segment rules of the PRP walker.
+// Handshake, list tag, segment and request order rules of the PRP and SGL walkers.
 module unv_xlat_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned TAG_W = LTAG_W
+    parameter int unsigned TAG_W = LTAG_W,
+    parameter int unsigned PARKED = 4,
+    parameter int unsigned PICK_W = 2
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               clear,
     input logic               xreq_valid,
     input logic               xreq_ready,
+    input logic [  CTX_W-1:0] xreq_ctx,
+    input logic               dispatch,
+    input logic [ PICK_W-1:0] pick,
+    input logic [  CTX_W-1:0] dispatch_ctx,
     input logic               seg_valid,
     input logic               seg_ready,
     input logic [  CTX_W-1:0] seg_ctx,
+    input unv_dir_e           seg_dir,
+    input unv_seg_target_e    seg_target,
     input logic [HADDR_W-1:0] seg_haddr,
     input logic [ XLEN_W-1:0] seg_len,
     input logic [       11:0] seg_boff,
@@ -112,5 +120,78 @@ module unv_xlat_chk
   assert property (@(posedge clk) disable iff (!active)
       seg_valid && in_request |-> seg_ctx == request_ctx)
   else $error("segments of two requests interleaved");
+
+  a_discard_read :
+  assert property (@(posedge clk) disable iff (!active)
+      seg_valid && seg_target == SEG_DISCARD |-> seg_dir == DIR_C2H)
+  else $error("bit bucket segment on host-to-controller data");
+
+  // REQUEST ORDER
+  // A copy of the parked list, kept from the request port and the dispatch index. The
+  // dispatched request must be the one the copy holds there, or the one at the port, and no
+  // older request of its context may still wait.
+  logic [CTX_W-1:0] shadow_ctx[PARKED];
+  logic [PARKED-1:0] shadow_valid;
+  logic dispatch_older_same;
+  logic [$clog2(PARKED)-1:0] pick_parked;
+
+  assign pick_parked = $clog2(PARKED)'(pick);
+
+  always_comb begin
+    dispatch_older_same = 1'b0;
+    for (int j = 0; j < PARKED; j++) begin
+      if (j < int'(pick) && shadow_valid[j] && shadow_ctx[j] == dispatch_ctx) begin
+        dispatch_older_same = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      shadow_valid <= '0;
+    end else begin
+      int n;
+      logic [CTX_W-1:0] next_ctx[PARKED];
+      logic [PARKED-1:0] next_valid;
+      n = 0;
+      next_valid = '0;
+      for (int j = 0; j < PARKED; j++) begin
+        next_ctx[j] = '0;
+      end
+      for (int j = 0; j < PARKED; j++) begin
+        if (shadow_valid[j] && !(dispatch && j == int'(pick))) begin
+          next_ctx[n] = shadow_ctx[j];
+          next_valid[n] = 1'b1;
+          n++;
+        end
+      end
+      if (xreq_valid && xreq_ready && n < PARKED && !(dispatch && int'(pick) == PARKED)) begin
+        next_ctx[n] = xreq_ctx;
+        next_valid[n] = 1'b1;
+      end
+      shadow_ctx <= next_ctx;
+      shadow_valid <= next_valid;
+    end
+  end
+
+  a_dispatch_parked :
+  assert property (@(posedge clk) disable iff (!active)
+      dispatch && int'(pick) < PARKED |-> shadow_valid[pick_parked] &&
+      shadow_ctx[pick_parked] == dispatch_ctx)
+  else $error("dispatched a request that is not parked at %0d", pick);
+
+  a_dispatch_port :
+  assert property (@(posedge clk) disable iff (!active)
+      dispatch && int'(pick) == PARKED |-> xreq_valid && xreq_ready && xreq_ctx == dispatch_ctx)
+  else $error("dispatched from the port with no request there");
+
+  a_context_order :
+  assert property (@(posedge clk) disable iff (!active) dispatch |-> !dispatch_older_same)
+  else $error("request of ctx %0d passed an older one of its context", dispatch_ctx);
+
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!active)
+      xreq_valid && xreq_ready |-> !(&shadow_valid) || dispatch)
+  else $error("request taken with every parking place full");
 
 endmodule

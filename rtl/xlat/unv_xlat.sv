@@ -30,6 +30,7 @@ module unv_xlat
   localparam int unsigned FrameW = HADDR_W - 12;
   localparam int unsigned ParkW = $clog2(NUM_PARKED + 1);
   localparam int unsigned Cands = NUM_PARKED + 1;
+  localparam int unsigned PickW = $clog2(Cands);
 
   logic clear;
   assign clear = ctrl.clear;
@@ -39,17 +40,21 @@ module unv_xlat
     unv_dir_e           dir;
     logic               first;
     logic [CHUNK_W-1:0] chunk;
-    logic [31:0]        byte_off;
+    logic [11:0]        byte_off;  // offset in the request's first 4 KiB
     logic [XLEN_W-1:0]  nbytes;
-    logic [31:0]        total_bytes;
     logic [HADDR_W-1:0] prp1;
     logic [HADDR_W-1:0] prp2;
     unv_layout_t        layout;
+    logic [31:0]        blk_first;
+    logic [32:0]        lin;  // host linear offset, PI bytes counted in extended LBA
+    logic [12:0]        host_len;
+    logic [32:0]        total_host;
   } request_t;
 
   // PARKED REQUESTS
-  // Requests whose walker is busy wait here, oldest first, so that requests of other
-  // contexts pass them. A request never passes an older one of its own context.
+  // A request whose walker cannot take it at once waits here, oldest first, so requests of
+  // other contexts pass one whose walker is busy. A request never passes an older one of its
+  // own context. The offset sums of a request are made at the port and kept with it.
   request_t parked[NUM_PARKED];
   logic [NUM_PARKED-1:0] parked_valid;
   logic [ParkW-1:0] parked_count;
@@ -59,17 +64,28 @@ module unv_xlat
   assign xreq.ready = (parked_count != ParkW'(NUM_PARKED)) && !clear;
   assign port_take = xreq.valid && xreq.ready;
 
+  logic [4:0] port_shift;
+  logic port_ext_pi;
+  assign port_shift  = xreq.layout.lba4k ? 5'd12 : 5'd9;
+  assign port_ext_pi = xreq.layout.ms8 && xreq.layout.ext && xreq.layout.pi_xfer;
+
   always_comb begin
     port_request.ctx = xreq.ctx;
     port_request.dir = xreq.dir;
     port_request.first = xreq.first;
     port_request.chunk = xreq.chunk;
-    port_request.byte_off = xreq.byte_off;
+    port_request.byte_off = xreq.byte_off[11:0];
     port_request.nbytes = xreq.nbytes;
-    port_request.total_bytes = xreq.total_bytes;
     port_request.prp1 = xreq.prp1;
     port_request.prp2 = xreq.prp2;
     port_request.layout = xreq.layout;
+    port_request.blk_first = xreq.byte_off >> port_shift;
+    port_request.lin = {1'b0, xreq.byte_off} +
+        (port_ext_pi ? 33'(xreq.byte_off >> port_shift) << 3 : '0);
+    port_request.host_len = 13'(xreq.nbytes) +
+        (port_ext_pi ? 13'(xreq.nbytes >> port_shift) << 3 : '0);
+    port_request.total_host = {1'b0, xreq.total_bytes} +
+        (port_ext_pi ? 33'(xreq.total_bytes >> port_shift) << 3 : '0);
     if (!SGL_EN) begin
       port_request.layout.sgl  = 1'b0;
       port_request.layout.msgl = 1'b0;
@@ -115,7 +131,7 @@ module unv_xlat
     end
   end
 
-  // CANDIDATES: parked requests, then the port
+  // CANDIDATES: the parked requests, oldest first, then the port
   request_t cand[Cands];
   logic [Cands-1:0] cand_valid;
   logic [Cands-1:0] cand_hit;
@@ -163,7 +179,7 @@ module unv_xlat
 
   // DISPATCH
   logic dispatch;
-  logic [$clog2(Cands)-1:0] pick;
+  logic [PickW-1:0] pick;
   request_t req;
   logic [EngineW-1:0] target;
   logic target_reload;
@@ -176,7 +192,7 @@ module unv_xlat
     for (int c = Cands - 1; c >= 0; c--) begin
       if (cand_go[c]) begin
         dispatch = 1'b1;
-        pick = $clog2(Cands)'(c);
+        pick = PickW'(c);
       end
     end
     req = cand[pick];
@@ -208,7 +224,7 @@ module unv_xlat
     end else begin
       logic [ParkW-1:0] count;
       logic leave;
-      leave = dispatch && (pick != $clog2(Cands)'(NUM_PARKED));
+      leave = dispatch && (pick != PickW'(NUM_PARKED));
       count = parked_count - ParkW'(leave);
       for (int c = 0; c < NUM_PARKED; c++) begin
         if (leave && c >= int'(pick)) begin
@@ -220,7 +236,7 @@ module unv_xlat
           end
         end
       end
-      if (port_take && !(dispatch && pick == $clog2(Cands)'(NUM_PARKED))) begin
+      if (port_take && !(dispatch && pick == PickW'(NUM_PARKED))) begin
         parked[count[ParkW-2:0]] <= port_request;
         parked_valid[count[ParkW-2:0]] <= 1'b1;
         count = count + 1'b1;
@@ -274,10 +290,14 @@ module unv_xlat
   logic [NumReq-1:0] list_grant;
   logic [HADDR_W-1:0] list_addr[NumReq];
   logic [XLEN_W-1:0] list_len[NumReq];
+  logic rd_slot;
   logic rd_free;
   logic [ReqW-1:0] rd_pointer;
 
-  assign rd_free = !rd.req_valid || rd.req_ready;
+  // No list or segment read starts during a reset drain, which waits for the reads it has
+  // taken but does not issue new ones.
+  assign rd_slot = !rd.req_valid || rd.req_ready;
+  assign rd_free = rd_slot && !ctrl.quiesce;
 
   always_comb begin
     logic [ReqW:0] r;
@@ -298,7 +318,7 @@ module unv_xlat
     if (!rst_n || clear) begin
       rd.req_valid <= 1'b0;
       rd_pointer   <= '0;
-    end else if (rd_free) begin
+    end else if (rd_slot) begin
       rd.req_valid <= |list_grant;
       for (int r = 0; r < NumReq; r++) begin
         if (list_grant[r]) begin
@@ -353,8 +373,11 @@ module unv_xlat
         .req_dir        (req.dir),
         .req_chunk      (req.chunk),
         .req_byte_off   (req.byte_off),
+        .req_blk_first  (req.blk_first),
+        .req_lin        (req.lin),
+        .req_host_len   (req.host_len),
+        .req_total_host (req.total_host),
         .req_nbytes     (req.nbytes),
-        .req_total_bytes(req.total_bytes),
         .req_prp1       (req.prp1),
         .req_prp2       (req.prp2),
         .req_layout     (req.layout),
@@ -435,6 +458,9 @@ module unv_xlat
         .req_dir       (req.dir),
         .req_chunk     (req.chunk),
         .req_byte_off  (req.byte_off),
+        .req_blk_first (req.blk_first),
+        .req_lin       (req.lin[31:0]),
+        .req_host_len  (req.host_len),
         .req_nbytes    (req.nbytes),
         .req_prp1      (req.prp1),
         .req_prp2      (req.prp2),

@@ -451,10 +451,10 @@ module unv_xlat_desc
       push_bytes_q <= '0;
       decode_pos <= '0;
     end else if (start) begin
-      push_bytes_q <= '0;
-      decode_pos <= {2'b00, start_pos} +
-          ((start_mode == ModeReload && start_head_valid && start_head_kind != XD_MARK) ?
-           34'(start_head_len) : 34'd0);
+      // A reloaded head's bytes are added in the next cycle, as queued bytes are
+      push_bytes_q <= (start_mode == ModeReload && start_head_valid && start_head_kind != XD_MARK) ?
+          33'(start_head_len) : '0;
+      decode_pos <= {2'b00, start_pos};
     end else begin
       push_bytes_q <= s1_valid ? push_bytes : '0;
       if (!decode_pos[33]) begin

@@ -95,7 +95,6 @@ module unv_xlat_gen
   logic sgl;
   logic msgl;
   logic [HADDR_W-1:0] pi_addr;
-  logic [FrameW-1:0] pi_next_frame;
   logic [6:0] sep_left;
 
   // DESCRIPTOR IN USE
@@ -105,7 +104,6 @@ module unv_xlat_gen
   logic x_meta;
   unv_xdesc_e x_kind;
   logic [FrameW-1:0] x_page;
-  logic [FrameW-1:0] x_next_page;
   logic [11:0] x_off;
   logic [12:0] x_low;
   logic [18:0] x_high;
@@ -147,8 +145,13 @@ module unv_xlat_gen
   logic [12:0] off_sum;
   logic [13:0] low_diff;
 
-  assign to_page_end = XLEN_W'(13'd4096 - 13'(off_now));
-  assign to_pi_page_end = XLEN_W'(13'd4096 - 13'(pi_addr[11:0]));
+  // Bytes to the end of the host page are kept in registers beside the offsets
+  logic [12:0] page_left;
+  logic [12:0] x_page_left;
+  logic [12:0] pi_page_left;
+
+  assign to_page_end = XLEN_W'(sgl ? x_page_left : page_left);
+  assign to_pi_page_end = XLEN_W'(pi_page_left);
 
   always_comb begin
     if (phase == PH_SEP_PI) begin
@@ -170,7 +173,7 @@ module unv_xlat_gen
     end
   end
 
-  assign x_done = x_phase && !x_big && (XLEN_W'(x_low) == length);
+  assign x_done = x_phase && !x_mark && !x_big && (XLEN_W'(x_low) == length);
   assign piece_done = (phase == PH_SEP_PI) ? (XLEN_W'(sep_left) == length) : (piece_left == length);
   assign off_sum = 13'(off_now) + 13'(length);
   assign low_diff = {1'b0, x_low} - 14'(length);
@@ -221,6 +224,7 @@ module unv_xlat_gen
       end
       page_index <= '0;
       page_off <= job_page_off;
+      page_left <= 13'd4096 - 13'(job_page_off);
       data_boff <= job_data_boff;
       pi_boff <= job_pi_boff;
       piece_left <= job_ext_pi ? (job_lba4k ? XLEN_W'(4096) : XLEN_W'(512)) : job_nbytes;
@@ -232,15 +236,17 @@ module unv_xlat_gen
       msgl <= job_msgl;
       engine <= job_engine;
       pi_addr <= job_pi_addr;
-      pi_next_frame <= job_pi_addr[HADDR_W-1:12] + 1'b1;
+      pi_page_left <= 13'd4096 - 13'(job_pi_addr[11:0]);
       sep_left <= {job_nblocks[2:0] == 3'd0 ? 4'd8 : {1'b0, job_nblocks[2:0]}, 3'b000};
     end else if (step && !x_mark) begin
       if (!sgl && (phase == PH_DATA || phase == PH_EXT_PI)) begin
         if (off_sum[12]) begin
           page_index <= page_index + 1'b1;
           page_off   <= '0;
+          page_left  <= 13'd4096;
         end else begin
-          page_off <= off_sum[11:0];
+          page_off  <= off_sum[11:0];
+          page_left <= page_left - 13'(length);
         end
       end
 
@@ -258,9 +264,11 @@ module unv_xlat_gen
           pi_boff  <= pi_boff + length[5:0];
           sep_left <= sep_left - length[6:0];
           if (length == to_pi_page_end) begin
-            pi_addr <= {pi_next_frame, 12'h000};
+            pi_addr <= {pi_addr[HADDR_W-1:12] + 1'b1, 12'h000};
+            pi_page_left <= 13'd4096;
           end else begin
             pi_addr[11:0] <= pi_addr[11:0] + length[11:0];
+            pi_page_left <= pi_page_left - 13'(length);
           end
         end
         default: ;
@@ -311,8 +319,8 @@ module unv_xlat_gen
     if (x_source != 2'd0) begin
       x_kind <= kind;
       x_page <= addr[HADDR_W-1:12];
-      x_next_page <= addr[HADDR_W-1:12] + 1'b1;
       x_off <= addr[11:0];
+      x_page_left <= 13'd4096 - 13'(addr[11:0]);
       x_low <= len[12:0];
       x_high <= len[31:13];
       x_high_less <= len[31:13] - 1'b1;
@@ -320,11 +328,12 @@ module unv_xlat_gen
       x_big_less <= (len[31:13] > 19'd1);
     end else if (step && x_phase && !x_mark) begin
       if (off_sum[12]) begin
-        x_page <= x_next_page;
-        x_next_page <= x_next_page + 1'b1;
+        x_page <= x_page + 1'b1;
         x_off <= '0;
+        x_page_left <= 13'd4096;
       end else begin
         x_off <= off_sum[11:0];
+        x_page_left <= x_page_left - 13'(length);
       end
       x_low <= low_diff[12:0];
       if (low_diff[13]) begin

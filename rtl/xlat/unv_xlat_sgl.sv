@@ -18,7 +18,10 @@ module unv_xlat_sgl
     input  logic        [  CTX_W-1:0] req_ctx,
     input  unv_dir_e                  req_dir,
     input  logic        [CHUNK_W-1:0] req_chunk,
-    input  logic        [       31:0] req_byte_off,
+    input  logic        [       11:0] req_byte_off,
+    input  logic        [       31:0] req_blk_first,
+    input  logic        [       31:0] req_lin,
+    input  logic        [       12:0] req_host_len,
     input  logic        [ XLEN_W-1:0] req_nbytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
@@ -144,7 +147,7 @@ module unv_xlat_sgl
       ctx <= req_ctx;
       dir <= req_dir;
       chunk <= req_chunk;
-      byte_off <= req_byte_off[11:0];
+      byte_off <= req_byte_off;
       nbytes <= req_nbytes;
       sgl1 <= {req_prp2, req_prp1};
       lba4k <= req_layout.lba4k;
@@ -154,10 +157,10 @@ module unv_xlat_sgl
       ext_pi <= req_ext_pi;
       sep_pi <= req_sep_pi;
       use_meta <= req_sep_pi && req_layout.msgl;
-      blk_first <= req_byte_off >> req_shift;
+      blk_first <= req_blk_first;
       nblocks <= 4'(req_nbytes >> req_shift);
-      data_start <= req_byte_off + (req_ext_pi ? (req_byte_off >> req_shift) << 3 : '0);
-      data_len <= 13'(req_nbytes) + (req_ext_pi ? 13'(req_nbytes >> req_shift) << 3 : '0);
+      data_start <= req_lin;
+      data_len <= req_host_len;
     end
 
     if (state == ST_PREP1) begin
@@ -203,8 +206,17 @@ module unv_xlat_sgl
   logic r_sticky;
   unv_status_t r_status;
 
+  // The context RAM word is registered before use
+  logic [SaveW-1:0] reload_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PREP1) begin
+      reload_q <= reload_state;
+    end
+  end
+
   assign {r_head_valid, r_head_kind, r_head_addr, r_head_len, r_after_slot, r_after_left,
-          r_after_last, r_pos, r_sticky, r_status} = reload_state;
+          r_after_last, r_pos, r_sticky, r_status} = reload_q;
 
   assign save_state = {
     save_head_valid,
@@ -228,7 +240,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1),
+      .hold            (start || state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[0]),
       .start_mode      (walk_mode[0]),
       .start_dir       (dir),
@@ -299,7 +311,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1),
+      .hold            (start || state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[1]),
       .start_mode      (walk_mode[1]),
       .start_dir       (dir),
@@ -376,7 +388,7 @@ module unv_xlat_sgl
     skip_to[1] = meta_start;
     if (state == ST_PREP1 && first_req) begin
       walk_start = {use_meta, 1'b1};
-    end else if (state == ST_PREP1 && reload_req) begin
+    end else if (state == ST_PREP2 && reload_req) begin
       walk_start = {use_meta, 1'b1};
       walk_mode[0] = ModeReload;
     end
@@ -415,15 +427,18 @@ module unv_xlat_sgl
             sticky_status <= STATUS_OK;
             data_pos <= '0;
             meta_pos <= '0;
-          end else if (reload_req) begin
+          end
+          state <= ST_PREP2;
+        end
+        ST_PREP2: begin
+          if (reload_req) begin
             sticky_err <= r_sticky;
             sticky_status <= r_status;
             data_pos <= r_pos;
             meta_pos <= '0;
           end
-          state <= ST_PREP2;
+          state <= ST_ALIGN_DATA;
         end
-        ST_PREP2: state <= ST_ALIGN_DATA;
         ST_ALIGN_DATA: begin
           if (sticky_err) begin
             state <= ST_WAIT;

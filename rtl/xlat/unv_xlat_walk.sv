@@ -18,9 +18,12 @@ module unv_xlat_walk
     input  logic        [  CTX_W-1:0] req_ctx,
     input  unv_dir_e                  req_dir,
     input  logic        [CHUNK_W-1:0] req_chunk,
-    input  logic        [       31:0] req_byte_off,
+    input  logic        [       11:0] req_byte_off,     // offset in the first 4 KiB
+    input  logic        [       31:0] req_blk_first,    // first block of the request
+    input  logic        [       32:0] req_lin,          // host linear offset of the request
+    input  logic        [       12:0] req_host_len,     // host bytes of the request
+    input  logic        [       32:0] req_total_host,   // host bytes of the command
     input  logic        [ XLEN_W-1:0] req_nbytes,
-    input  logic        [       31:0] req_total_bytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
     input  unv_layout_t               req_layout,
@@ -143,13 +146,11 @@ module unv_xlat_walk
   };
 
   // REQUEST CAPTURE AND PREPARATION
-  // The first sums are taken from the request as it is captured, so a request that goes on
-  // with the engine's own position skips the reload cycle.
+  // The request's own sums come with it from the parked list, so a request that goes on with
+  // the engine's own position skips the reload cycle.
   logic [4:0] bs_shift;
-  logic [4:0] req_shift;
   logic req_ext_pi;
   assign bs_shift   = lba4k ? 5'd12 : 5'd9;
-  assign req_shift  = req_layout.lba4k ? 5'd12 : 5'd9;
   assign req_ext_pi = req_layout.ms8 && req_layout.ext && req_layout.pi_xfer;
 
   always_ff @(posedge clk) begin
@@ -157,7 +158,7 @@ module unv_xlat_walk
       ctx <= req_ctx;
       dir <= req_dir;
       chunk <= req_chunk;
-      byte_off <= req_byte_off[11:0];
+      byte_off <= req_byte_off;
       nbytes <= req_nbytes;
       prp1 <= req_prp1;
       prp2 <= req_prp2;
@@ -167,11 +168,10 @@ module unv_xlat_walk
       reload_req <= start_reload;
       ext_pi <= req_ext_pi;
       sep_pi <= req_layout.ms8 && !req_layout.ext && req_layout.pi_xfer;
-      blk_first <= req_byte_off >> req_shift;
-      start_lin <= {1'b0, req_byte_off} + (req_ext_pi ? 33'(req_byte_off >> req_shift) << 3 : '0);
-      host_len <= 13'(req_nbytes) + (req_ext_pi ? 13'(req_nbytes >> req_shift) << 3 : '0);
-      total_host <= {1'b0, req_total_bytes} +
-          (req_ext_pi ? 33'(req_total_bytes >> req_shift) << 3 : '0);
+      blk_first <= req_blk_first;
+      start_lin <= req_lin;
+      host_len <= req_host_len;
+      total_host <= req_total_host;
     end
 
     if (state == ST_PREP2) begin

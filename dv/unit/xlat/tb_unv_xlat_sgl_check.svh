@@ -230,12 +230,33 @@
     end
   endtask
 
+  // Requests that skip ahead and go back: the walk skips forward, or restarts from SGL1
+  task automatic out_of_order();
+    command_t cmd;
+    cmd = random_command(7);
+    cmd.dir = DIR_C2H;
+    cmd.layout.ms8 = 1'b1;
+    cmd.layout.ext = rnd(0, 1);
+    cmd.layout.pi_xfer = 1'b1;
+    cmd.layout.msgl = 1'b1;
+    cmd.layout.lba4k = 1'b0;
+    cmd.total = 16384;
+    make_command(cmd, 0, 1'b0, 9, 4);
+    ctx_failed[7] = 1'b0;
+    send_request(cmd, 1'b1, 0, 4096);
+    send_request(cmd, 1'b0, 8192, 4096);
+    send_request(cmd, 1'b0, 4096, 4096);
+    send_request(cmd, 1'b0, 12288, 4096);
+    drain();
+  endtask
+
   task automatic directed();
     command_t cmd;
     command_t mix[$];
 
     article_read();
     pass_by();
+    out_of_order();
 
     // Long chains, descriptors ending mid-block and mid-PI piece in extended LBA
     for (int k = 0; k < 4; k++) begin
