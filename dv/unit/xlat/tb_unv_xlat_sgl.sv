@@ -429,7 +429,8 @@ module tb_unv_xlat_sgl;
     entry.fail_at = 32'hFFFF_FFFF;
     entry.sticky = ctx_failed[cmd.ctx];
     entry.status = ctx_status[cmd.ctx];
-    data_fail = 1'b0;
+    // A request after a failed one gives only the first status
+    data_fail = entry.sticky;
     for (int unsigned b = 0; b < nbytes / bs; b++) begin
       int unsigned block;
       int unsigned slot;
