@@ -209,14 +209,36 @@ unv_dma
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
-  robin. Partial words are read, merged and written back, and every access to that word
-  waits for the write-back. The chunk allocator offers one chunk a direction at a time.
+  robin among seven ports: the landing writes and source reads of unv_dma, the FTL data
+  read and write of unv_pi, the firmware window, and a PI store read and write port of
+  each FTL stream. The PI ports reach only the PI store, so the tuples never take a cycle
+  from a stream's data port. Partial words are read, merged and written back, which holds
+  the target for one extra cycle, and every access to that word waits for the write-back.
+  The chunk allocator offers one chunk a direction at a time.
 
 unv_pi
-  Egress reads a unit's PI words, then its data, checks host PI or inserts it under PRACT,
-  and sends one packet. Ingress takes a chunk at a packet's first beat, writes data and PI,
-  and reports each block once checked. The CRC-16 of a beat is a constant XOR matrix, and the
-  running CRC is combined across beats by a second matrix.
+  Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR
+  matrix computed between stage 1 and stage 2, and the running CRC is carried across beats
+  by a 16-by-16 matrix in the block-check stage. Each stage holds at most one 32-bit add.
+
+  Egress accepts a unit into a next-unit register, so data reads run from one unit into the
+  next without a gap. The unit's PI words (one, or two for more than four 512 B blocks) are
+  read on the PI port when the unit is accepted and wait in a four-word queue. A block's
+  last beat leaves stage 1 only once its PI word is there, and a word is released after its
+  last block. The expected reference tag of each block is formed at read issue and travels
+  with the beat. Stage 3 checks the host tuple (guard, then application tag, then reference
+  tag, unless the escape value is present) or inserts a tuple under PRACT. The first failing
+  block ends the packet with the abandon bit, and the rest of the unit is read and dropped.
+
+  Ingress holds one empty chunk ahead of the next packet, so a packet's first beat is taken
+  in the cycle after the previous packet's last beat. The context's check settings and its
+  running reference tag are read from two 1R1W RAMs by the first beat's tag. The settings
+  RAM is written by unv_cmd before the FTL read command leaves. The reference-tag RAM is
+  written by ingress after each packet with the tag of the block that follows it, and a flag
+  per context, cleared by the settings write, says whether it holds a tag yet. The last
+  write-back is forwarded to a packet of the same context that opens before it lands. Stage
+  1 writes the data word and the block's tuple on separate ports, and the block report
+  follows only when both are taken.
 
 unv_cpl
   An input FIFO, the CQ slot stage with forwarding, the address stage and the CQE write. A

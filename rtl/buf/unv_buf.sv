@@ -12,6 +12,8 @@ module unv_buf
           unv_bufrd_if.buf_  src_rd,
           unv_bufrd_if.buf_  egr_rd,
           unv_bufwr_if.buf_  ing_wr,
+          unv_bufrd_if.buf_  egr_pi_rd,
+          unv_bufwr_if.buf_  ing_pi_wr,
           unv_bufwin_if.buf_ win,
           unv_chunk_if.buf_  cmd_chunk,
           unv_chunk_if.buf_  pi_chunk
@@ -23,17 +25,19 @@ module unv_buf
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned PiDepth = NumChunks * 2;
   localparam int unsigned PiAddrW = $clog2(PiDepth);
-  localparam int unsigned NumPorts = 5;
+  localparam int unsigned NumPorts = 7;
   localparam int unsigned NumTargets = BUF_BANKS + 1;
   localparam int unsigned PiTarget = BUF_BANKS;
   localparam int unsigned ReadDelay = 3;  // accept to bank read data register
 
   typedef enum int unsigned {
-    PortLand = 0,
-    PortSrc  = 1,
-    PortEgr  = 2,
-    PortIng  = 3,
-    PortWin  = 4
+    PortLand  = 0,
+    PortSrc   = 1,
+    PortEgr   = 2,
+    PortIng   = 3,
+    PortWin   = 4,
+    PortEgrPi = 5,
+    PortIngPi = 6
   } port_e;
 
   // PORT REQUESTS
@@ -52,40 +56,56 @@ module unv_buf
   assign win_dword = win.addr[4:2];
 
   always_comb begin
-    req[PortLand]       = land_wr.valid;
-    req_write[PortLand] = 1'b1;
-    req_pi[PortLand]    = land_wr.pi;
-    req_addr[PortLand]  = land_wr.addr;
-    req_wdata[PortLand] = land_wr.data;
-    req_be[PortLand]    = land_wr.be;
+    req[PortLand]        = land_wr.valid;
+    req_write[PortLand]  = 1'b1;
+    req_pi[PortLand]     = land_wr.pi;
+    req_addr[PortLand]   = land_wr.addr;
+    req_wdata[PortLand]  = land_wr.data;
+    req_be[PortLand]     = land_wr.be;
 
-    req[PortSrc]        = src_rd.req_valid;
-    req_write[PortSrc]  = 1'b0;
-    req_pi[PortSrc]     = src_rd.req_pi;
-    req_addr[PortSrc]   = src_rd.req_addr;
-    req_wdata[PortSrc]  = '0;
-    req_be[PortSrc]     = '0;
+    req[PortSrc]         = src_rd.req_valid;
+    req_write[PortSrc]   = 1'b0;
+    req_pi[PortSrc]      = src_rd.req_pi;
+    req_addr[PortSrc]    = src_rd.req_addr;
+    req_wdata[PortSrc]   = '0;
+    req_be[PortSrc]      = '0;
 
-    req[PortEgr]        = egr_rd.req_valid;
-    req_write[PortEgr]  = 1'b0;
-    req_pi[PortEgr]     = egr_rd.req_pi;
-    req_addr[PortEgr]   = egr_rd.req_addr;
-    req_wdata[PortEgr]  = '0;
-    req_be[PortEgr]     = '0;
+    req[PortEgr]         = egr_rd.req_valid;
+    req_write[PortEgr]   = 1'b0;
+    req_pi[PortEgr]      = egr_rd.req_pi;
+    req_addr[PortEgr]    = egr_rd.req_addr;
+    req_wdata[PortEgr]   = '0;
+    req_be[PortEgr]      = '0;
 
-    req[PortIng]        = ing_wr.valid;
-    req_write[PortIng]  = 1'b1;
-    req_pi[PortIng]     = ing_wr.pi;
-    req_addr[PortIng]   = ing_wr.addr;
-    req_wdata[PortIng]  = ing_wr.data;
-    req_be[PortIng]     = ing_wr.be;
+    req[PortIng]         = ing_wr.valid;
+    req_write[PortIng]   = 1'b1;
+    req_pi[PortIng]      = ing_wr.pi;
+    req_addr[PortIng]    = ing_wr.addr;
+    req_wdata[PortIng]   = ing_wr.data;
+    req_be[PortIng]      = ing_wr.be;
 
-    req[PortWin]        = win.valid;
-    req_write[PortWin]  = win.we;
-    req_pi[PortWin]     = 1'b0;
-    req_addr[PortWin]   = win.addr[CHUNK_W+11:5];
-    req_wdata[PortWin]  = {(HDATA_W / FW_DATA_W) {win.wdata}};
-    req_be[PortWin]     = HSTRB_W'(4'hF) << {win_dword, 2'b00};
+    req[PortWin]         = win.valid;
+    req_write[PortWin]   = win.we;
+    req_pi[PortWin]      = 1'b0;
+    req_addr[PortWin]    = win.addr[CHUNK_W+11:5];
+    req_wdata[PortWin]   = {(HDATA_W / FW_DATA_W) {win.wdata}};
+    req_be[PortWin]      = HSTRB_W'(4'hF) << {win_dword, 2'b00};
+
+    // The FTL streams reach the PI store through ports of their own, so a tuple never
+    // takes a cycle of the stream's data port
+    req[PortEgrPi]       = egr_pi_rd.req_valid;
+    req_write[PortEgrPi] = 1'b0;
+    req_pi[PortEgrPi]    = egr_pi_rd.req_pi;
+    req_addr[PortEgrPi]  = egr_pi_rd.req_addr;
+    req_wdata[PortEgrPi] = '0;
+    req_be[PortEgrPi]    = '0;
+
+    req[PortIngPi]       = ing_pi_wr.valid;
+    req_write[PortIngPi] = 1'b1;
+    req_pi[PortIngPi]    = ing_pi_wr.pi;
+    req_addr[PortIngPi]  = ing_pi_wr.addr;
+    req_wdata[PortIngPi] = ing_pi_wr.data;
+    req_be[PortIngPi]    = ing_pi_wr.be;
 
     for (int port = 0; port < NumPorts; port++) begin
       req_target[port] = req_pi[port] ? 3'(PiTarget) : {1'b0, req_addr[port][1:0]};
@@ -189,11 +209,13 @@ module unv_buf
     end
   end
 
-  assign land_wr.ready    = accept[PortLand];
-  assign src_rd.req_ready = accept[PortSrc];
-  assign egr_rd.req_ready = accept[PortEgr];
-  assign ing_wr.ready     = accept[PortIng];
-  assign win.ready        = accept[PortWin];
+  assign land_wr.ready       = accept[PortLand];
+  assign src_rd.req_ready    = accept[PortSrc];
+  assign egr_rd.req_ready    = accept[PortEgr];
+  assign ing_wr.ready        = accept[PortIng];
+  assign win.ready           = accept[PortWin];
+  assign egr_pi_rd.req_ready = accept[PortEgrPi];
+  assign ing_pi_wr.ready     = accept[PortIngPi];
 
   // BANK OPERATIONS
   logic [NumTargets-1:0] op_valid;
@@ -263,29 +285,34 @@ module unv_buf
   logic [ReadDelay-1:0] src_pending;
   logic [ReadDelay-1:0] egr_pending;
   logic [ReadDelay-1:0] win_pending;
-  logic [          2:0] src_target  [ReadDelay];
-  logic [          2:0] egr_target  [ReadDelay];
-  logic [          2:0] win_target  [ReadDelay];
-  logic [          2:0] win_lane    [ReadDelay];
+  logic [ReadDelay-1:0] egr_pi_pending;
+  logic [          2:0] src_target     [ReadDelay];
+  logic [          2:0] egr_target     [ReadDelay];
+  logic [          2:0] win_target     [ReadDelay];
+  logic [          2:0] win_lane       [ReadDelay];
   logic [  HDATA_W-1:0] src_word;
   logic [  HDATA_W-1:0] egr_word;
   logic [  HDATA_W-1:0] win_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      src_pending      <= '0;
-      egr_pending      <= '0;
-      win_pending      <= '0;
-      src_rd.rsp_valid <= 1'b0;
-      egr_rd.rsp_valid <= 1'b0;
-      win.rsp_valid    <= 1'b0;
+      src_pending         <= '0;
+      egr_pending         <= '0;
+      win_pending         <= '0;
+      egr_pi_pending      <= '0;
+      egr_pi_rd.rsp_valid <= 1'b0;
+      src_rd.rsp_valid    <= 1'b0;
+      egr_rd.rsp_valid    <= 1'b0;
+      win.rsp_valid       <= 1'b0;
     end else begin
-      src_pending      <= {src_pending[ReadDelay-2:0], accept[PortSrc]};
-      egr_pending      <= {egr_pending[ReadDelay-2:0], accept[PortEgr]};
-      win_pending      <= {win_pending[ReadDelay-2:0], accept[PortWin] && !win.we};
-      src_rd.rsp_valid <= src_pending[ReadDelay-1];
-      egr_rd.rsp_valid <= egr_pending[ReadDelay-1];
-      win.rsp_valid    <= win_pending[ReadDelay-1];
+      src_pending         <= {src_pending[ReadDelay-2:0], accept[PortSrc]};
+      egr_pending         <= {egr_pending[ReadDelay-2:0], accept[PortEgr]};
+      win_pending         <= {win_pending[ReadDelay-2:0], accept[PortWin] && !win.we};
+      egr_pi_pending      <= {egr_pi_pending[ReadDelay-2:0], accept[PortEgrPi]};
+      egr_pi_rd.rsp_valid <= egr_pi_pending[ReadDelay-1];
+      src_rd.rsp_valid    <= src_pending[ReadDelay-1];
+      egr_rd.rsp_valid    <= egr_pending[ReadDelay-1];
+      win.rsp_valid       <= win_pending[ReadDelay-1];
     end
   end
 
@@ -302,7 +329,8 @@ module unv_buf
     end
     src_rd.rsp_data <= src_word;
     egr_rd.rsp_data <= egr_word;
-    win.rsp_rdata   <= win_word[win_lane[ReadDelay-1]*FW_DATA_W+:FW_DATA_W];
+    win.rsp_rdata <= win_word[win_lane[ReadDelay-1]*FW_DATA_W+:FW_DATA_W];
+    egr_pi_rd.rsp_data <= target_rdata[PiTarget];
   end
 
   always_comb begin

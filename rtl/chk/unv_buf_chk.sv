@@ -30,6 +30,16 @@ module unv_buf_chk
     input logic                   egr_pi,
     input logic [BUF_WADDR_W-1:0] egr_addr,
     input logic                   egr_rsp,
+    input logic                   egr_pi_valid,
+    input logic                   egr_pi_ready,
+    input logic                   egr_pi_pi,
+    input logic [BUF_WADDR_W-1:0] egr_pi_addr,
+    input logic                   egr_pi_rsp,
+    input logic                   ing_pi_valid,
+    input logic                   ing_pi_ready,
+    input logic                   ing_pi_pi,
+    input logic [BUF_WADDR_W-1:0] ing_pi_addr,
+    input logic [    HSTRB_W-1:0] ing_pi_be,
     input logic                   win_valid,
     input logic                   win_ready,
     input logic                   win_we,
@@ -86,6 +96,24 @@ module unv_buf_chk
   ))
   else $error("egr_rd request changed before it was taken");
 
+  a_egr_pi_hold :
+  assert property (disable iff (!rst_n || clear) egr_pi_valid && !egr_pi_ready |=>
+                   egr_pi_valid && $stable(
+      egr_pi_addr
+  ))
+  else $error("egr_pi_rd request changed before it was taken");
+
+  a_ing_pi_hold :
+  assert property (disable iff (!rst_n || clear) ing_pi_valid && !ing_pi_ready |=>
+                   ing_pi_valid && $stable(
+      {ing_pi_addr, ing_pi_be}
+  ))
+  else $error("ing_pi_wr request changed before it was taken");
+
+  a_pi_ports_pi_only :
+  assert property ((egr_pi_valid |-> egr_pi_pi) and(ing_pi_valid |-> ing_pi_pi))
+  else $error("a PI store port addressed the data banks");
+
   a_win_hold :
   assert property (disable iff (!rst_n || clear) win_valid && !win_ready |=> win_valid && $stable(
       {win_we, win_addr}
@@ -110,6 +138,14 @@ module unv_buf_chk
   assert property (egr_valid |-> (egr_pi ? int'(egr_addr) < NumPiWords : int'(egr_addr) < NumWords))
   else $error("egr_rd address %0h is outside the buffer", egr_addr);
 
+  a_egr_pi_range :
+  assert property (egr_pi_valid |-> int'(egr_pi_addr) < NumPiWords)
+  else $error("egr_pi_rd address %0h is outside the PI store", egr_pi_addr);
+
+  a_ing_pi_range :
+  assert property (ing_pi_valid |-> int'(ing_pi_addr) < NumPiWords)
+  else $error("ing_pi_wr address %0h is outside the PI store", ing_pi_addr);
+
   a_win_range :
   assert property (win_valid |-> int'(win_addr[CHUNK_W+11:5]) < NumWords)
   else $error("window address %0h is outside the buffer", win_addr);
@@ -130,6 +166,14 @@ module unv_buf_chk
   a_egr_no_extra :
   assert property (egr_rsp |-> $past(egr_valid && egr_ready, 4))
   else $error("egr_rd response without a request");
+
+  a_egr_pi_latency :
+  assert property (egr_pi_valid && egr_pi_ready |-> ##4 egr_pi_rsp)
+  else $error("egr_pi_rd response not four cycles after its request");
+
+  a_egr_pi_no_extra :
+  assert property (egr_pi_rsp |-> $past(egr_pi_valid && egr_pi_ready, 4))
+  else $error("egr_pi_rd response without a request");
 
   a_win_latency :
   assert property (win_valid && win_ready && !win_we |-> ##4 win_rsp)

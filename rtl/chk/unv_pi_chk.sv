@@ -20,6 +20,15 @@ module unv_pi_chk
     input logic                   wr_pi,
     input logic [BUF_WADDR_W-1:0] wr_addr,
     input logic [    HSTRB_W-1:0] wr_be,
+    input logic                   pi_rd_valid,
+    input logic                   pi_rd_ready,
+    input logic                   pi_rd_pi,
+    input logic [BUF_WADDR_W-1:0] pi_rd_addr,
+    input logic                   pi_wr_valid,
+    input logic                   pi_wr_ready,
+    input logic                   pi_wr_pi,
+    input logic [BUF_WADDR_W-1:0] pi_wr_addr,
+    input logic [    HSTRB_W-1:0] pi_wr_be,
     // egress queues
     input logic [$clog2(DEPTH):0] tag_count,
     input logic [$clog2(DEPTH):0] data_count,
@@ -33,6 +42,8 @@ module unv_pi_chk
     // FTL read stream and chunks
     input logic                   rd_tvalid,
     input logic                   rd_tready,
+    input logic                   rd_tlast,
+    input logic                   rd_tblk_end,
     input logic                   open,
     input logic                   alloc_valid,
     input logic                   alloc_ready,
@@ -59,9 +70,34 @@ module unv_pi_chk
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_pi, wr_addr, wr_be}))
   else $error("ing_wr request changed before it was taken");
 
+  a_pi_rd_hold :
+  assert property (pi_rd_valid && !pi_rd_ready |=> pi_rd_valid && $stable(pi_rd_addr))
+  else $error("egr_pi_rd request changed before it was taken");
+
+  a_pi_wr_hold :
+  assert property (pi_wr_valid && !pi_wr_ready |=> pi_wr_valid && $stable({pi_wr_addr, pi_wr_be}))
+  else $error("ing_pi_wr request changed before it was taken");
+
+  // Data words on the stream ports, tuples on the PI ports
+  a_port_targets :
+  assert property ((rd_valid |-> !rd_pi) and (wr_valid |-> !wr_pi) and
+                   (pi_rd_valid |-> pi_rd_pi) and (pi_wr_valid |-> pi_wr_pi))
+  else $error("a buffer request went to the wrong store");
+
   a_wr_full_words :
-  assert property (wr_valid && !wr_pi |-> wr_be == '1)
+  assert property (wr_valid |-> wr_be == '1)
   else $error("ingress data write is not a full word");
+
+  a_pi_wr_one_slot :
+  assert property (pi_wr_valid |-> pi_wr_be inside {
+      HSTRB_W'(8'hFF), HSTRB_W'(8'hFF) << 8, HSTRB_W'(8'hFF) << 16, HSTRB_W'(8'hFF) << 24
+  })
+  else $error("ingress tuple write does not cover exactly one PI slot");
+
+  a_quiet_in_clear :
+  assert property (disable iff (!rst_n) clear |-> !(rd_valid || wr_valid || pi_rd_valid ||
+                                                    pi_wr_valid))
+  else $error("a buffer request was made during clear");
 
   // EGRESS QUEUES
   a_tag_bound :
@@ -123,6 +159,21 @@ module unv_pi_chk
   a_discard_no_chunk :
   assert property (discard |-> !(alloc_valid && alloc_ready))
   else $error("chunk taken during ftl_discard");
+
+  // Every packet is whole blocks of at least 16 beats, which the settings pipeline relies on
+  logic [4:0] rd_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rd_beats <= '0;
+    end else if (rd_tvalid && rd_tready && !discard) begin
+      rd_beats <= rd_tlast ? '0 : ((rd_beats == 5'd31) ? rd_beats : rd_beats + 5'd1);
+    end
+  end
+
+  a_rd_packet_length :
+  assert property (rd_tvalid && rd_tready && !discard && rd_tlast |-> rd_beats >= 5'd15 && rd_tblk_end)
+  else $error("FTL read packet shorter than one 512 B block or not ending a block");
 
   a_never_frees :
   assert property (!free_valid)

@@ -289,9 +289,11 @@ module unv_cmd_decode
   assign mdts_fail = has_data && (mdts != 4'd0) && (32'(blocks) > (32'd1 << limit_shift));
   assign psdt_fail = has_data && (sqe_psdt(entry) != 2'b00);
 
-  // Type 3 has no reference tag to check, and a build without PI takes no PRINFO
-  assign prinfo_fail = (fmt.pit != 2'd0) && (has_data || is_wzeroes)
-      && ((!PI_EN && prinfo != 4'd0) || (fmt.pit == 2'd3 && prinfo[0]));
+  // A PI type needs the metadata, type 3 has no reference tag to check, and a build
+  // without PI takes no metadata, PI type or PRINFO
+  assign prinfo_fail = (has_data || is_wzeroes) &&
+      (((fmt.pit != 2'd0) && !fmt.ms8) || ((fmt.pit == 2'd3) && prinfo[0]) ||
+       (!PI_EN && (fmt.ms8 || (fmt.pit != 2'd0) || (prinfo != 4'd0))));
 
   always_comb begin
     first_status = STATUS_OK;
@@ -302,7 +304,8 @@ module unv_cmd_decode
     end
   end
 
-  assign ref_base = (fmt.pit == 2'd2) ? sqe_dw(entry, 14) : sqe_slba(entry) [31:0];
+  // Type 1 tags follow the LBA, types 2 and 3 start from CDW14
+  assign ref_base = (fmt.pit == 2'd1) ? sqe_slba(entry) [31:0] : sqe_dw(entry, 14);
 
   always_comb begin
     s1 = '0;
@@ -311,7 +314,7 @@ module unv_cmd_decode
     s1.slba = sqe_slba(entry);
     s1.nlb = nlb;
     s1.fua = sqe_fua(entry) && !is_flush;
-    s1.pi_en = pi_on && !is_flush;
+    s1.pi_en = PI_EN && fmt.ms8 && !is_flush;
     s1.lba4k = fmt.lba4k;
     s1.wdata = is_write || is_compare;
     if (is_read) begin

@@ -10,6 +10,7 @@ module unv_pi_egr
     output logic                              pi_busy,
            unv_egr_if.pi                      egr,
            unv_bufrd_if.src                   egr_rd,
+           unv_bufrd_if.src                   egr_pi_rd,
     output logic                              ftl_wr_tvalid,
     input  logic                              ftl_wr_tready,
     output logic            [    HDATA_W-1:0] ftl_wr_tdata,
@@ -19,15 +20,10 @@ module unv_pi_egr
 );
 
   localparam int unsigned Depth = 8;  // covers the buffer read latency
-  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned UnitDepth = 4;
-  localparam int unsigned UnitPtrW = $clog2(UnitDepth);
-
-  typedef enum logic [1:0] {
-    KIND_DATA    = 2'd0,
-    KIND_PI      = 2'd1,
-    KIND_ABANDON = 2'd2
-  } kind_e;
+  localparam int unsigned PiDepth = 4;  // PI words of two units
+  localparam int unsigned PiCountW = $clog2(PiDepth + 1);
 
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
@@ -40,103 +36,125 @@ module unv_pi_egr
     logic               type3;
     logic [15:0]        apptag;
     logic [15:0]        appmask;
-    logic [31:0]        reftag;
   } unit_t;
 
   typedef struct packed {
-    kind_e                    kind;
-    logic                     pi_half;
-    logic [BLK_IN_UNIT_W-1:0] blk;
-    logic                     blk_first;
-    logic                     blk_end;
-    logic                     unit_last;
-  } entry_t;
+    logic        abandon;
+    logic [1:0]  slot;          // the block's place in its PI word
+    logic        blk_first;
+    logic        blk_end;
+    logic        unit_last;
+    logic        pi_use;        // the block's tuple is in the head PI word
+    logic        pi_release;    // last block of the head PI word
+    logic [31:0] ref_expected;
+  } tag_t;
 
   typedef struct packed {
-    logic                     abandon;
-    logic [BLK_IN_UNIT_W-1:0] blk;
-    logic                     blk_first;
-    logic                     blk_end;
-    logic                     unit_last;
+    logic        abandon;
+    logic        blk_first;
+    logic        blk_end;
+    logic        unit_last;
+    logic [31:0] ref_expected;
   } beat_tag_t;
 
+  typedef struct packed {
+    logic [CHUNK_W-1:0] chunk;
+    logic               two_words;
+  } pi_req_t;
+
   // UNIT ACCEPT
-  logic                   active;
-  logic                   unit_abandon;
-  logic                   unit_lba4k;
-  logic  [   CHUNK_W-1:0] unit_chunk;
-  logic  [           1:0] pi_reads;
-  logic                   pi_half;
-  logic  [WORD_OFF_W-1:0] word;
-  logic  [WORD_OFF_W-1:0] last_word;
-  logic                   unit_full;
-  logic                   unit_push;
-  unit_t                  unit_new;
-  logic                   pi_fetch;
+  logic  unit_full;
+  logic  unit_push;
+  unit_t unit_new;
+  logic  check_on;
+  logic  insert;
+  logic  pi_fetch;
 
-  // The next unit waits in its own register so the issue runs without a gap between units
-  logic                   next_valid;
-  logic                   next_abandon;
-  logic                   next_lba4k;
-  logic  [   CHUNK_W-1:0] next_chunk;
-  logic  [           1:0] next_pi_reads;
-  logic  [WORD_OFF_W-1:0] next_last_word;
-  logic                   finishing;
-  logic                   load;
 
-  assign egr.ready = !next_valid && !unit_full && !clear;
-  assign unit_push = egr.valid && egr.ready;
-  assign pi_fetch  = PI_EN && egr.pi_en && !egr.picfg.pract && !egr.abandon;
+  // Checks need a PI type; metadata without one is carried as it is
+  assign check_on = PI_EN && egr.pi_en && (egr.picfg.pit != 2'd0) && !egr.abandon;
+  assign insert   = check_on && egr.picfg.pract;
+  assign pi_fetch = PI_EN && egr.pi_en && !insert && !egr.abandon;
 
   always_comb begin
     unit_new             = '0;
     unit_new.ctx         = egr.ctx;
     unit_new.chunk       = egr.chunk;
     unit_new.pi_en       = PI_EN && egr.pi_en;
-    unit_new.insert      = PI_EN && egr.pi_en && egr.picfg.pract;
-    unit_new.check_guard = pi_fetch && egr.picfg.prchk[2];
-    unit_new.check_app   = pi_fetch && egr.picfg.prchk[1];
-    unit_new.check_ref   = pi_fetch && egr.picfg.prchk[0];
+    unit_new.insert      = insert;
+    unit_new.check_guard = check_on && !insert && egr.picfg.prchk[2];
+    unit_new.check_app   = check_on && !insert && egr.picfg.prchk[1];
+    unit_new.check_ref   = check_on && !insert && egr.picfg.prchk[0] && (egr.picfg.pit != 2'd3);
     unit_new.type3       = egr.picfg.pit == 2'd3;
     unit_new.apptag      = egr.picfg.apptag;
     unit_new.appmask     = egr.picfg.appmask;
-    unit_new.reftag      = egr.picfg.reftag;
   end
 
-  // READ ISSUE
-  logic            credit;
-  logic            issue;
-  logic            tag_push;
-  entry_t          tag_new;
-  logic   [PtrW:0] tag_count;
+  // The next unit waits in its own register so the issue runs without a gap between units
+  logic                  next_valid;
+  logic                  next_abandon;
+  logic                  next_lba4k;
+  logic [   CHUNK_W-1:0] next_chunk;
+  logic                  next_pi_words;
+  logic                  next_type3;
+  logic [          31:0] next_reftag;
+  logic [WORD_OFF_W-1:0] next_last_word;
 
-  assign credit = tag_count < (PtrW + 1)'(Depth);
-  assign egr_rd.req_valid = active && !unit_abandon && credit && !clear;
-  assign egr_rd.req_pi = pi_reads != 2'd0;
-  assign egr_rd.req_addr = (pi_reads != 2'd0) ?
-      BUF_WADDR_W'({unit_chunk, pi_half}) : {unit_chunk, word};
-  assign issue = egr_rd.req_valid && egr_rd.req_ready;
-  assign tag_push = issue || (active && unit_abandon && credit && !clear);
+  assign egr.ready = !next_valid && !unit_full && !clear;
+  assign unit_push = egr.valid && egr.ready;
 
-  always_comb begin
-    tag_new           = '0;
-    tag_new.pi_half   = pi_half;
-    tag_new.blk       = unit_lba4k ? '0 : word[WORD_OFF_W-1-:BLK_IN_UNIT_W];
-    tag_new.blk_first = unit_lba4k ? (word == '0) : (word[3:0] == 4'd0);
-    tag_new.blk_end   = unit_lba4k ? (word == '1) : (word[3:0] == 4'd15);
-    tag_new.unit_last = word == last_word;
-    if (unit_abandon) begin
-      tag_new.kind      = KIND_ABANDON;
-      tag_new.unit_last = 1'b1;
-      tag_new.blk_end   = 1'b0;
-    end else if (pi_reads != 2'd0) begin
-      tag_new.kind = KIND_PI;
-    end else begin
-      tag_new.kind = KIND_DATA;
+  always_ff @(posedge clk) begin
+    if (unit_push) begin
+      next_abandon   <= egr.abandon;
+      next_lba4k     <= egr.lba4k;
+      next_chunk     <= egr.chunk;
+      next_pi_words  <= pi_fetch;
+      next_type3     <= egr.picfg.pit == 2'd3;
+      next_reftag    <= egr.picfg.reftag;
+      next_last_word <= egr.lba4k ? '1 : WORD_OFF_W'({egr.nblk, 4'b0000} - 8'd1);
     end
   end
 
-  assign finishing = tag_push && (tag_new.kind != KIND_PI) && tag_new.unit_last;
+  // DATA READ ISSUE
+  logic                  active;
+  logic                  unit_abandon;
+  logic                  unit_lba4k;
+  logic [   CHUNK_W-1:0] unit_chunk;
+  logic                  unit_pi_words;
+  logic                  unit_type3;
+  logic [          31:0] unit_reftag;
+  logic [WORD_OFF_W-1:0] word;
+  logic [WORD_OFF_W-1:0] last_word;
+  logic                  finishing;
+  logic                  load;
+  logic                  tag_full;
+  logic                  issue;
+  logic                  tag_push;
+  tag_t                  tag_new;
+
+  assign egr_rd.req_valid = active && !unit_abandon && !tag_full && !clear;
+  assign egr_rd.req_pi = 1'b0;
+  assign egr_rd.req_addr = {unit_chunk, word};
+  assign issue = egr_rd.req_valid && egr_rd.req_ready;
+  assign tag_push = issue || (active && unit_abandon && !tag_full && !clear);
+
+  logic [BLK_IN_UNIT_W-1:0] word_blk;
+
+  assign word_blk = unit_lba4k ? '0 : word[WORD_OFF_W-1-:BLK_IN_UNIT_W];
+
+  always_comb begin
+    tag_new              = '0;
+    tag_new.abandon      = unit_abandon;
+    tag_new.slot         = word_blk[1:0];
+    tag_new.blk_first    = unit_lba4k ? (word == '0) : (word[3:0] == 4'd0);
+    tag_new.blk_end      = !unit_abandon && (unit_lba4k ? (word == '1) : (word[3:0] == 4'd15));
+    tag_new.unit_last    = unit_abandon || (word == last_word);
+    tag_new.pi_use       = tag_new.blk_end && unit_pi_words;
+    tag_new.pi_release   = tag_new.pi_use && ((word_blk[1:0] == 2'd3) || tag_new.unit_last);
+    tag_new.ref_expected = unit_type3 ? unit_reftag : unit_reftag + 32'(word_blk);
+  end
+
+  assign finishing = tag_push && tag_new.unit_last;
   assign load = next_valid && (!active || finishing);
 
   always_ff @(posedge clk) begin
@@ -152,135 +170,210 @@ module unv_pi_egr
   end
 
   always_ff @(posedge clk) begin
-    if (unit_push) begin
-      next_abandon   <= egr.abandon;
-      next_lba4k     <= egr.lba4k;
-      next_chunk     <= egr.chunk;
-      next_pi_reads  <= !pi_fetch ? 2'd0 : (egr.lba4k || (egr.nblk <= 4'd4)) ? 2'd1 : 2'd2;
-      next_last_word <= egr.lba4k ? '1 : WORD_OFF_W'({egr.nblk, 4'b0000} - 8'd1);
+    if (load) begin
+      unit_abandon  <= next_abandon;
+      unit_lba4k    <= next_lba4k;
+      unit_chunk    <= next_chunk;
+      unit_pi_words <= next_pi_words;
+      unit_type3    <= next_type3;
+      unit_reftag   <= next_reftag;
+      word          <= '0;
+      last_word     <= next_last_word;
+    end else if (issue) begin
+      word <= word + WORD_OFF_W'(1);
     end
   end
 
+  // PI READ ISSUE
+  // A unit's PI words are read on their own port as soon as it is accepted, and wait in
+  // a four-word queue, which is released block by block as the data passes stage 1.
+  pi_req_t                             pi_req_new;
+  pi_req_t                             pi_req_head;
+  logic                                pi_req_empty;
+  logic                                pi_req_pop;
+  logic                                pi_second;
+  logic                                pi_issue;
+  logic    [             PiCountW-1:0] pi_used;
+  logic                                pi_release;
+
+  logic                                pi_req_full_unused;
+  logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count_unused;
+  pi_req_t                             pi_req_entries_unused       [UnitDepth];
+  logic    [            UnitDepth-1:0] pi_req_entry_valid_unused;
+
+  logic    [$clog2(UnitDepth + 1)-1:0] units_count_unused;
+  unit_t                               units_entries_unused        [UnitDepth];
+  logic    [            UnitDepth-1:0] units_entry_valid_unused;
+
+  tag_t                                tags_entries_unused         [    Depth];
+  logic    [                Depth-1:0] tags_entry_valid_unused;
+
+  logic                                data_full_unused;
+  logic    [              HDATA_W-1:0] data_entries_unused         [    Depth];
+  logic    [                Depth-1:0] data_entry_valid_unused;
+
+  logic                                pi_words_full_unused;
+  logic    [  $clog2(PiDepth + 1)-1:0] pi_words_count_unused;
+  logic    [              HDATA_W-1:0] pi_words_entries_unused     [  PiDepth];
+  logic    [              PiDepth-1:0] pi_words_entry_valid_unused;
+
+  unv_fifo #(
+      .WIDTH($bits(pi_req_t)),
+      .DEPTH(UnitDepth)
+  ) u_pi_req (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (unit_push && pi_fetch),
+      .push_data  (pi_req_new),
+      .pop        (pi_req_pop),
+      .head       (pi_req_head),
+      .empty      (pi_req_empty),
+      .full       (pi_req_full_unused),
+      .count      (pi_req_count_unused),
+      .entries    (pi_req_entries_unused),
+      .entry_valid(pi_req_entry_valid_unused)
+  );
+
+  assign pi_req_new = '{chunk: egr.chunk, two_words: !egr.lba4k && (egr.nblk > 4'd4)};
+  assign egr_pi_rd.req_valid = !pi_req_empty && (pi_used != PiCountW'(PiDepth)) && !clear;
+  assign egr_pi_rd.req_pi = 1'b1;
+  assign egr_pi_rd.req_addr = BUF_WADDR_W'({pi_req_head.chunk, pi_second});
+  assign pi_issue = egr_pi_rd.req_valid && egr_pi_rd.req_ready;
+  assign pi_req_pop = pi_issue && (pi_second || !pi_req_head.two_words);
+
   always_ff @(posedge clk) begin
-    if (load) begin
-      unit_abandon <= next_abandon;
-      unit_lba4k   <= next_lba4k;
-      unit_chunk   <= next_chunk;
-      pi_reads     <= next_pi_reads;
-      pi_half      <= 1'b0;
-      word         <= '0;
-      last_word    <= next_last_word;
-    end else if (issue) begin
-      if (pi_reads != 2'd0) begin
-        pi_reads <= pi_reads - 2'd1;
-        pi_half  <= 1'b1;
-      end else begin
-        word <= word + WORD_OFF_W'(1);
-      end
+    if (!rst_n || clear) begin
+      pi_second <= 1'b0;
+      pi_used   <= '0;
+    end else begin
+      if (pi_issue) pi_second <= !pi_req_pop;
+      pi_used <= pi_used + PiCountW'(pi_issue) - PiCountW'(pi_release);
     end
   end
 
   // UNIT QUEUE
-  unit_t                unit_mem   [UnitDepth];
-  logic  [  UnitPtrW:0] unit_count;
-  logic  [UnitPtrW-1:0] unit_wr;
-  logic  [UnitPtrW-1:0] unit_rd;
-  logic                 unit_pop;
-  unit_t                head;
+  unit_t head;
+  logic  unit_pop;
+  logic  units_empty_unused;
 
-  assign unit_full = unit_count == (UnitPtrW + 1)'(UnitDepth);
-  assign head = unit_mem[unit_rd];
+  unv_fifo #(
+      .WIDTH($bits(unit_t)),
+      .DEPTH(UnitDepth)
+  ) u_units (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (unit_push),
+      .push_data  (unit_new),
+      .pop        (unit_pop),
+      .head       (head),
+      .empty      (units_empty_unused),
+      .full       (unit_full),
+      .count      (units_count_unused),
+      .entries    (units_entries_unused),
+      .entry_valid(units_entry_valid_unused)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      unit_count <= '0;
-      unit_wr    <= '0;
-      unit_rd    <= '0;
-    end else begin
-      unit_count <= unit_count + (UnitPtrW + 1)'(unit_push) - (UnitPtrW + 1)'(unit_pop);
-      if (unit_push) unit_wr <= unit_wr + UnitPtrW'(1);
-      if (unit_pop) unit_rd <= unit_rd + UnitPtrW'(1);
-    end
-  end
+  // TAG, DATA AND PI WORD QUEUES
+  tag_t               tag_head;
+  logic               tag_empty;
+  logic [ CountW-1:0] tag_count;
+  logic [HDATA_W-1:0] data_head;
+  logic               data_empty;
+  logic [ CountW-1:0] data_count;
+  logic [HDATA_W-1:0] pi_head;
+  logic               pi_empty;
+  logic               pop;
+  logic               data_pop;
 
-  always_ff @(posedge clk) begin
-    if (unit_push) unit_mem[unit_wr] <= unit_new;
-  end
+  unv_fifo #(
+      .WIDTH($bits(tag_t)),
+      .DEPTH(Depth)
+  ) u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (tag_push),
+      .push_data  (tag_new),
+      .pop        (pop),
+      .head       (tag_head),
+      .empty      (tag_empty),
+      .full       (tag_full),
+      .count      (tag_count),
+      .entries    (tags_entries_unused),
+      .entry_valid(tags_entry_valid_unused)
+  );
 
-  // TAG AND DATA QUEUES
-  entry_t               tag_mem    [Depth];
-  logic   [HDATA_W-1:0] data_mem   [Depth];
-  logic   [   PtrW-1:0] tag_wr;
-  logic   [   PtrW-1:0] tag_rd;
-  logic   [   PtrW-1:0] data_wr;
-  logic   [   PtrW-1:0] data_rd;
-  logic   [     PtrW:0] data_count;
-  logic                 pop;
-  logic                 data_pop;
-  entry_t               tag_head;
-  logic                 head_ready;
+  unv_fifo #(
+      .WIDTH(HDATA_W),
+      .DEPTH(Depth)
+  ) u_data (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (egr_rd.rsp_valid),
+      .push_data  (egr_rd.rsp_data),
+      .pop        (data_pop),
+      .head       (data_head),
+      .empty      (data_empty),
+      .full       (data_full_unused),
+      .count      (data_count),
+      .entries    (data_entries_unused),
+      .entry_valid(data_entry_valid_unused)
+  );
 
-  assign tag_head = tag_mem[tag_rd];
-  assign data_pop = pop && (tag_head.kind != KIND_ABANDON);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      tag_count  <= '0;
-      tag_wr     <= '0;
-      tag_rd     <= '0;
-      data_count <= '0;
-      data_wr    <= '0;
-      data_rd    <= '0;
-    end else begin
-      tag_count  <= tag_count + (PtrW + 1)'(tag_push) - (PtrW + 1)'(pop);
-      data_count <= data_count + (PtrW + 1)'(egr_rd.rsp_valid) - (PtrW + 1)'(data_pop);
-      if (tag_push) tag_wr <= tag_wr + PtrW'(1);
-      if (pop) tag_rd <= tag_rd + PtrW'(1);
-      if (egr_rd.rsp_valid) data_wr <= data_wr + PtrW'(1);
-      if (data_pop) data_rd <= data_rd + PtrW'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag_push) tag_mem[tag_wr] <= tag_new;
-    if (egr_rd.rsp_valid) data_mem[data_wr] <= egr_rd.rsp_data;
-  end
+  unv_fifo #(
+      .WIDTH(HDATA_W),
+      .DEPTH(PiDepth)
+  ) u_pi_words (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (egr_pi_rd.rsp_valid),
+      .push_data  (egr_pi_rd.rsp_data),
+      .pop        (pi_release),
+      .head       (pi_head),
+      .empty      (pi_empty),
+      .full       (pi_words_full_unused),
+      .count      (pi_words_count_unused),
+      .entries    (pi_words_entries_unused),
+      .entry_valid(pi_words_entry_valid_unused)
+  );
 
   // STAGE 1: POP
   logic                    s1_valid;
   logic                    s1_ready;
+  logic                    head_ready;
   beat_tag_t               s1_tag;
   logic      [HDATA_W-1:0] s1_data;
   logic      [   PI_W-1:0] s1_tuple;
-  logic      [HDATA_W-1:0] pi_word    [2];
-  logic      [   PI_W-1:0] slot_tuple;
 
-  assign head_ready = (tag_count != '0) && ((tag_head.kind == KIND_ABANDON) || (data_count != '0));
-  assign pop = head_ready && ((tag_head.kind == KIND_PI) || s1_ready);
-  assign slot_tuple = pi_word[tag_head.blk[2]][tag_head.blk[1:0]*PI_W+:PI_W];
+  assign head_ready = !tag_empty && (tag_head.abandon || !data_empty) &&
+      (!tag_head.pi_use || !pi_empty);
+  assign pop = head_ready && s1_ready;
+  assign data_pop = pop && !tag_head.abandon;
+  assign pi_release = pop && tag_head.pi_release;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s1_valid <= 1'b0;
     end else if (s1_ready) begin
-      s1_valid <= pop && (tag_head.kind != KIND_PI);
+      s1_valid <= pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop && (tag_head.kind == KIND_PI)) begin
-      pi_word[tag_head.pi_half] <= data_mem[data_rd];
-    end
     if (s1_ready) begin
       s1_tag <= '{
-          abandon: tag_head.kind == KIND_ABANDON,
-          blk: tag_head.blk,
+          abandon: tag_head.abandon,
           blk_first: tag_head.blk_first,
           blk_end: tag_head.blk_end,
-          unit_last: tag_head.unit_last
+          unit_last: tag_head.unit_last,
+          ref_expected: tag_head.ref_expected
       };
-      s1_data <= (tag_head.kind == KIND_ABANDON) ? '0 : data_mem[data_rd];
-      s1_tuple <= slot_tuple;
+      s1_data <= tag_head.abandon ? '0 : data_head;
+      s1_tuple <= pi_head[tag_head.slot*PI_W+:PI_W];
     end
   end
 
@@ -324,16 +417,14 @@ module unv_pi_egr
   // STAGE 3: BLOCK CHECK
   logic                   out_ready;
   logic                   dropping;
-  logic                   s2_abandon;
   logic        [    15:0] block_crc;
   logic        [    15:0] guard_seen;
   logic        [    15:0] app_seen;
   logic        [    31:0] ref_seen;
-  logic        [    31:0] ref_expected;
+  logic                   escape;
   logic                   guard_bad;
   logic                   app_bad;
   logic                   ref_bad;
-  logic                   app_escape;
   logic                   fail;
   unv_status_t            fail_status;
   unv_status_t            unit_status;
@@ -341,7 +432,6 @@ module unv_pi_egr
   logic                   s2_take;
   logic                   s2_end;
 
-  assign s2_abandon = s2_tag.abandon;
   assign block_crc = s2_tag.blk_first ? s2_beat_crc : (running_shifted ^ s2_beat_crc);
 
   // The PI store keeps host byte order (byte 0 in the low lane) with big-endian fields,
@@ -349,15 +439,14 @@ module unv_pi_egr
   assign guard_seen = {s2_tuple[7:0], s2_tuple[15:8]};
   assign app_seen = {s2_tuple[23:16], s2_tuple[31:24]};
   assign ref_seen = {s2_tuple[39:32], s2_tuple[47:40], s2_tuple[55:48], s2_tuple[63:56]};
-  assign ref_expected = head.type3 ? head.reftag : head.reftag + 32'(s2_tag.blk);
 
-  // Type 1 and 2 skip a block whose application tag is all ones; type 3 also needs the
-  // reference tag all ones.
-  assign app_escape = (app_seen == 16'hFFFF) && (!head.type3 || (ref_seen == 32'hFFFF_FFFF));
+  // Types 1 and 2 skip a block whose application tag is all ones; type 3 also needs the
+  // reference tag all ones
+  assign escape = (app_seen == 16'hFFFF) && (!head.type3 || (ref_seen == 32'hFFFF_FFFF));
   assign guard_bad = head.check_guard && (guard_seen != block_crc);
   assign app_bad = head.check_app && ((app_seen & head.appmask) != (head.apptag & head.appmask));
-  assign ref_bad = head.check_ref && (ref_seen != ref_expected);
-  assign fail       = s2_valid && !s2_abandon && s2_tag.blk_end && !app_escape &&
+  assign ref_bad = head.check_ref && (ref_seen != s2_tag.ref_expected);
+  assign fail = s2_valid && !s2_tag.abandon && s2_tag.blk_end && !escape &&
       (guard_bad || app_bad || ref_bad);
 
   always_comb begin
@@ -369,7 +458,7 @@ module unv_pi_egr
   always_comb begin
     tuple_out = '0;
     if (s2_tag.blk_end && head.insert) begin
-      tuple_out = {block_crc, head.apptag, ref_expected};
+      tuple_out = {block_crc, head.apptag, s2_tag.ref_expected};
     end else if (s2_tag.blk_end && head.pi_en) begin
       tuple_out = {guard_seen, app_seen, ref_seen};
     end
@@ -409,7 +498,7 @@ module unv_pi_egr
     if (out_ready && s2_take && !dropping) begin
       ftl_wr_tdata <= s2_data;
       ftl_wr_tid   <= head.ctx;
-      ftl_wr_tuser <= {s2_abandon || fail, s2_tag.blk_end, tuple_out};
+      ftl_wr_tuser <= {s2_tag.abandon || fail, s2_tag.blk_end, tuple_out};
       ftl_wr_tlast <= s2_tag.unit_last || fail;
       out_end      <= s2_tag.unit_last;
       out_status   <= fail ? fail_status : STATUS_OK;

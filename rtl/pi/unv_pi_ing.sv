@@ -11,6 +11,7 @@ module unv_pi_ing
     input  logic                                 discard,
            unv_ing_if.pi                         ing,
            unv_bufwr_if.src                      ing_wr,
+           unv_bufwr_if.src                      ing_pi_wr,
            unv_chunk_if.client                   chunk,
     input  logic                                 ftl_rd_tvalid,
     output logic                                 ftl_rd_tready,
@@ -22,9 +23,7 @@ module unv_pi_ing
 
   localparam int unsigned CtxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned Depth = 4;
-  localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned ReportDepth = 4;
-  localparam int unsigned ReportPtrW = $clog2(ReportDepth);
 
   // Block ends come from the stream, so the block size is not kept
   typedef struct packed {
@@ -62,14 +61,70 @@ module unv_pi_ing
     logic                     blk_first;
     logic                     blk_end;
     logic                     last;
-    logic                     pi_en;
-    unv_picfg_t               picfg;
+    logic                     check_guard;
+    logic                     check_app;
+    logic                     check_ref;
+    logic                     type3;
+    logic [15:0]              apptag;
+    logic [15:0]              appmask;
+    logic [31:0]              ref_expected;
   } check_t;
+
+  // PACKET OPEN
+  // One empty chunk is held ahead of the next packet, so a packet's first beat is taken in
+  // the cycle after the previous packet's last beat.
+  logic                     open;
+  logic                     grant;
+  logic                     spare_valid;
+  logic [      CHUNK_W-1:0] spare_chunk;
+  logic [      CHUNK_W-1:0] packet_chunk;
+  logic                     room;
+  logic                     cfg_full;
+  logic                     accept;
+  logic                     take;
+  logic                     first;
+  logic [      CHUNK_W-1:0] beat_chunk;
+  logic [   WORD_OFF_W-1:0] in_word;
+  logic [BLK_IN_UNIT_W-1:0] in_blk;
+  logic                     in_first;
+
+  assign chunk.alloc_valid = !spare_valid && !discard && !clear;
+  assign grant = chunk.alloc_valid && chunk.alloc_ready;
+  assign chunk.free_valid = 1'b0;
+  assign chunk.free_dir = DIR_C2H;
+  assign chunk.free_chunk = '0;
+
+  assign ftl_rd_tready = !clear && (discard || (room && (open || (spare_valid && !cfg_full))));
+  assign take = ftl_rd_tvalid && ftl_rd_tready;
+  assign accept = take && !discard;
+  assign first = accept && !open;
+  assign beat_chunk = open ? packet_chunk : spare_chunk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open        <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      if (discard || (accept && ftl_rd_tlast)) open <= 1'b0;
+      else if (first) open <= 1'b1;
+      if (grant) spare_valid <= 1'b1;
+      else if (first) spare_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) spare_chunk <= chunk.alloc_chunk;
+    if (first) packet_chunk <= spare_chunk;
+    if (accept) begin
+      in_word  <= (first ? '0 : in_word) + WORD_OFF_W'(1);
+      in_first <= ftl_rd_tuser[TUSER_BLK_END];
+      in_blk   <= (first ? '0 : in_blk) + BLK_IN_UNIT_W'(ftl_rd_tuser[TUSER_BLK_END]);
+    end
+  end
 
   // CHECK SETTINGS BY CONTEXT
   cfg_t cfg_write;
   cfg_t cfg_read;
-  logic cfg_re;
 
   assign cfg_write = '{pi_en: ing.cfg_pi_en, picfg: ing.cfg_picfg};
 
@@ -78,7 +133,7 @@ module unv_pi_ing
       .WIDTH(CfgW)
   ) u_cfg (
       .clk  (clk),
-      .re   (cfg_re),
+      .re   (first),
       .raddr(ftl_rd_tid[CtxW-1:0]),
       .rdata(cfg_read),
       .we   (ing.cfg_valid && !clear),
@@ -86,152 +141,197 @@ module unv_pi_ing
       .wdata(cfg_write)
   );
 
-  // PACKET OPEN
-  // A packet is taken only once it holds a chunk. Two packets can be open between the
-  // stream and the write stage, each with its own copy of the settings.
-  logic                     open;
-  logic                     grant;
-  logic                     grant_q;
-  logic [      CHUNK_W-1:0] packet_chunk;
-  logic [              1:0] cfg_count;
-  logic                     cfg_wr;
-  logic                     cfg_rd;
-  cfg_t                     cfg_slot     [2];
-  logic                     room;
-  logic                     accept;
-  logic                     take;
-  logic [   WORD_OFF_W-1:0] in_word;
-  logic [BLK_IN_UNIT_W-1:0] in_blk;
-  logic                     in_first;
+  // REFERENCE TAG OF EACH PACKET
+  // A packet's first block follows the blocks of the command's earlier packets. The tag
+  // after each packet is written back by context. A context's own flag says whether the
+  // RAM holds its tag yet, and the last write-back is forwarded to a packet that opens
+  // before it lands.
+  logic [    NUM_CTX-1:0] ref_held;
+  logic [           31:0] ref_read;
+  logic                   ref_held_q;
+  logic [      CTX_W-1:0] open_ctx;
+  logic                   open_q;
+  logic                   back_valid;
+  logic [      CTX_W-1:0] back_ctx;
+  logic [           31:0] back_ref;
+  logic                   back_due;
+  logic                   back_write;
+  logic [BLK_IN_UNIT_W:0] back_blocks;
+  logic [           31:0] packet_ref;
+  logic [           31:0] open_ref;
+  logic                   back_match;
 
-  assign chunk.alloc_valid = !open && !grant_q && ftl_rd_tvalid && !discard && !clear &&
-      (cfg_count != 2'd2);
-  assign grant = chunk.alloc_valid && chunk.alloc_ready;
-  assign cfg_re = chunk.alloc_valid;
-  assign chunk.free_valid = 1'b0;
-  assign chunk.free_dir = DIR_C2H;
-  assign chunk.free_chunk = '0;
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(32)
+  ) u_ref (
+      .clk  (clk),
+      .re   (first),
+      .raddr(ftl_rd_tid[CtxW-1:0]),
+      .rdata(ref_read),
+      .we   (back_write && !clear),
+      .waddr(back_ctx[CtxW-1:0]),
+      .wdata(back_ref)
+  );
 
-  assign ftl_rd_tready = !clear && (discard || (open && room));
-  assign take = ftl_rd_tvalid && ftl_rd_tready;
-  assign accept = take && !discard;
+  assign back_match = back_valid && (back_ctx == open_ctx);
+  assign open_ref   = back_match ? back_ref : (ref_held_q ? ref_read : cfg_read.picfg.reftag);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      open    <= 1'b0;
-      grant_q <= 1'b0;
+      ref_held   <= '0;
+      open_q     <= 1'b0;
+      back_valid <= 1'b0;
+      back_due   <= 1'b0;
+      back_write <= 1'b0;
     end else begin
-      grant_q <= grant;
-      if (discard || (accept && ftl_rd_tlast)) open <= 1'b0;
-      else if (grant) open <= 1'b1;
+      open_q     <= first;
+      back_due   <= accept && ftl_rd_tlast;
+      back_write <= back_due;
+      if (ing.cfg_valid && (ing.cfg_ctx == back_ctx)) back_valid <= 1'b0;
+      else if (back_due) back_valid <= 1'b1;
+      if (back_write) ref_held[back_ctx[CtxW-1:0]] <= 1'b1;
+      if (ing.cfg_valid) ref_held[ing.cfg_ctx[CtxW-1:0]] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant) begin
-      packet_chunk <= chunk.alloc_chunk;
-      in_word      <= '0;
-      in_blk       <= '0;
-      in_first     <= 1'b1;
-    end else if (accept) begin
-      in_word  <= in_word + WORD_OFF_W'(1);
-      in_first <= ftl_rd_tuser[TUSER_BLK_END];
-      if (ftl_rd_tuser[TUSER_BLK_END]) in_blk <= in_blk + BLK_IN_UNIT_W'(1);
+    if (first) begin
+      open_ctx   <= ftl_rd_tid;
+      ref_held_q <= ref_held[ftl_rd_tid[CtxW-1:0]];
+    end
+    if (open_q) packet_ref <= open_ref;
+    if (accept && ftl_rd_tlast) back_blocks <= {1'b0, first ? '0 : in_blk} + 1'b1;
+    if (back_due) begin
+      back_ctx <= open_ctx;
+      back_ref <= packet_ref + 32'(back_blocks);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (grant_q) cfg_slot[cfg_wr] <= cfg_read;
-  end
+  // Settings of the packets between the stream and stage 1, the newest bypassed
+  typedef struct packed {
+    cfg_t        cfg;
+    logic [31:0] ref_first;
+  } packet_t;
+
+  packet_t packet_new;
+  packet_t packet_head;
+  logic    packet_empty;
+  logic    packet_pop;
+
+  assign packet_new = '{cfg: cfg_read, ref_first: open_ref};
+
+  logic [$clog2(2 + 1)-1:0] packets_count_unused;
+  packet_t packets_entries_unused[2];
+  logic [2-1:0] packets_entry_valid_unused;
+
+  logic [$clog2(Depth + 1)-1:0] landing_count_unused;
+  beat_t landing_entries_unused[Depth];
+  logic [Depth-1:0] landing_entry_valid_unused;
+
+  logic [$clog2(ReportDepth + 1)-1:0] reports_count_unused;
+  report_t reports_entries_unused[ReportDepth];
+  logic [ReportDepth-1:0] reports_entry_valid_unused;
+
+  unv_fifo #(
+      .WIDTH($bits(packet_t)),
+      .DEPTH(2)
+  ) u_packets (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (open_q),
+      .push_data  (packet_new),
+      .pop        (packet_pop),
+      .head       (packet_head),
+      .empty      (packet_empty),
+      .full       (cfg_full),
+      .count      (packets_count_unused),
+      .entries    (packets_entries_unused),
+      .entry_valid(packets_entry_valid_unused)
+  );
 
   // LANDING QUEUE
-  beat_t            queue       [Depth];
-  beat_t            queue_new;
-  beat_t            queue_head;
-  logic  [PtrW-1:0] queue_wr;
-  logic  [PtrW-1:0] queue_rd;
-  logic  [  PtrW:0] queue_count;
-  logic  [  PtrW:0] queue_next;
-  logic             queue_pop;
+  beat_t queue_new;
+  beat_t queue_head;
+  logic  queue_empty;
+  logic  queue_full;
+  logic  queue_pop;
 
   always_comb begin
     queue_new.data      = ftl_rd_tdata;
     queue_new.tuple     = ftl_rd_tuser[PI_W-1:0];
     queue_new.ctx       = ftl_rd_tid;
-    queue_new.chunk     = packet_chunk;
-    queue_new.word      = in_word;
-    queue_new.blk       = in_blk;
-    queue_new.blk_first = in_first;
+    queue_new.chunk     = beat_chunk;
+    queue_new.word      = open ? in_word : '0;
+    queue_new.blk       = open ? in_blk : '0;
+    queue_new.blk_first = open ? in_first : 1'b1;
     queue_new.blk_end   = ftl_rd_tuser[TUSER_BLK_END] || ftl_rd_tlast;
     queue_new.last      = ftl_rd_tlast;
   end
 
-  assign queue_head = queue[queue_rd];
-  assign queue_next = queue_count + (PtrW + 1)'(accept) - (PtrW + 1)'(queue_pop);
+  unv_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(Depth)
+  ) u_landing (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (accept),
+      .push_data  (queue_new),
+      .pop        (queue_pop),
+      .head       (queue_head),
+      .empty      (queue_empty),
+      .full       (queue_full),
+      .count      (landing_count_unused),
+      .entries    (landing_entries_unused),
+      .entry_valid(landing_entry_valid_unused)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      queue_wr    <= '0;
-      queue_rd    <= '0;
-      queue_count <= '0;
-      room        <= 1'b0;
-      cfg_wr      <= 1'b0;
-      cfg_rd      <= 1'b0;
-      cfg_count   <= '0;
-    end else begin
-      queue_count <= queue_next;
-      room        <= queue_next < (PtrW + 1)'(Depth);
-      if (accept) queue_wr <= queue_wr + PtrW'(1);
-      if (queue_pop) queue_rd <= queue_rd + PtrW'(1);
-      if (grant_q) cfg_wr <= !cfg_wr;
-      if (queue_pop && queue_head.last) cfg_rd <= !cfg_rd;
-      cfg_count <= cfg_count + 2'(grant) - 2'(queue_pop && queue_head.last);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) queue[queue_wr] <= queue_new;
-  end
+  assign room = !queue_full;
 
   // STAGE 1: BUFFER WRITES
-  // The PI tuple goes to the PI store right after the block's last word, so the block
-  // report never precedes either write.
-  logic  s1_valid;
-  logic  s1_ready;
-  logic  s1_pi_phase;
-  logic  s1_hold;  // both writes taken, waiting for stage 2
-  logic  s1_final;
-  logic  s1_wrote;
-  logic  s1_done;
-  beat_t s1_beat;
-  cfg_t  s1_cfg;
-  logic  s1_pi_write;
+  // The data word and the block's tuple go out on their own ports, and the beat moves on
+  // only when both are taken, so the block report never precedes either write.
+  logic    s1_valid;
+  logic    s1_ready;
+  logic    s1_hold;  // data word taken, waiting for the tuple or stage 2
+  logic    s1_pi_hold;  // tuple taken
+  logic    s1_done;
+  beat_t   s1_beat;
+  packet_t s1_packet;
+  logic    s1_pi_write;
+  logic    s1_data_ok;
+  logic    s1_pi_ok;
 
-  assign s1_pi_write = PI_EN && s1_cfg.pi_en && s1_beat.blk_end;
-  assign s1_final    = s1_pi_phase || !s1_pi_write;
-  assign s1_wrote    = ing_wr.valid && ing_wr.ready;
-  assign s1_done     = s1_hold || (s1_wrote && s1_final);
-  assign queue_pop   = (queue_count != '0) && s1_ready;
+  assign queue_pop   = !queue_empty && s1_ready;
+  assign packet_pop  = queue_pop && queue_head.last && !packet_empty;
+
+  assign s1_pi_write = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
+  assign s1_data_ok  = s1_hold || (ing_wr.valid && ing_wr.ready);
+  assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || (ing_pi_wr.valid && ing_pi_wr.ready);
+  assign s1_done     = s1_data_ok && s1_pi_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      s1_valid    <= 1'b0;
-      s1_pi_phase <= 1'b0;
-      s1_hold     <= 1'b0;
+      s1_valid   <= 1'b0;
+      s1_hold    <= 1'b0;
+      s1_pi_hold <= 1'b0;
     end else if (s1_ready) begin
-      s1_valid    <= queue_pop;
-      s1_pi_phase <= 1'b0;
-      s1_hold     <= 1'b0;
-    end else if (s1_wrote) begin
-      s1_pi_phase <= !s1_final;
-      s1_hold     <= s1_final;
+      s1_valid   <= queue_pop;
+      s1_hold    <= 1'b0;
+      s1_pi_hold <= 1'b0;
+    end else begin
+      if (ing_wr.valid && ing_wr.ready) s1_hold <= 1'b1;
+      if (ing_pi_wr.valid && ing_pi_wr.ready) s1_pi_hold <= 1'b1;
     end
   end
 
+  // A packet's first beat can reach stage 1 in the cycle its settings are read
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      s1_beat <= queue_head;
-      s1_cfg  <= cfg_slot[cfg_rd];
+      s1_beat   <= queue_head;
+      s1_packet <= packet_empty ? packet_new : packet_head;
     end
   end
 
@@ -246,17 +346,22 @@ module unv_pi_ing
   end
 
   assign ing_wr.valid = s1_valid && !s1_hold && !clear;
-  assign ing_wr.pi = s1_pi_phase;
-  assign ing_wr.addr  = s1_pi_phase ?
-      BUF_WADDR_W'({s1_beat.chunk, s1_beat.blk[BLK_IN_UNIT_W-1]}) :
-      {s1_beat.chunk, s1_beat.word};
-  assign ing_wr.data = s1_pi_phase ? {(HDATA_W / PI_W) {host_tuple}} : s1_beat.data;
-  assign ing_wr.be = s1_pi_phase ? (HSTRB_W'(8'hFF) << {s1_beat.blk[1:0], 3'b000}) : '1;
+  assign ing_wr.pi = 1'b0;
+  assign ing_wr.addr = {s1_beat.chunk, s1_beat.word};
+  assign ing_wr.data = s1_beat.data;
+  assign ing_wr.be = '1;
+
+  assign ing_pi_wr.valid = s1_valid && s1_pi_write && !s1_pi_hold && !clear;
+  assign ing_pi_wr.pi = 1'b1;
+  assign ing_pi_wr.addr = BUF_WADDR_W'({s1_beat.chunk, s1_beat.blk[BLK_IN_UNIT_W-1]});
+  assign ing_pi_wr.data = {(HDATA_W / PI_W) {host_tuple}};
+  assign ing_pi_wr.be = HSTRB_W'(8'hFF) << {s1_beat.blk[1:0], 3'b000};
 
   // STAGE 2: BEAT CRC
   logic          s2_valid;
   logic          s2_ready;
   check_t        s2_beat;
+  logic          s1_check_on;
   logic   [15:0] s1_beat_crc;
   logic   [15:0] s2_beat_crc;
   logic   [15:0] running;
@@ -270,6 +375,7 @@ module unv_pi_ing
   );
 
   assign s1_ready = !s1_valid || (s1_done && s2_ready);
+  assign s1_check_on = PI_EN && s1_packet.cfg.pi_en && (s1_packet.cfg.picfg.pit != 2'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -289,8 +395,19 @@ module unv_pi_ing
           blk_first: s1_beat.blk_first,
           blk_end: s1_beat.blk_end,
           last: s1_beat.last,
-          pi_en: s1_cfg.pi_en,
-          picfg: s1_cfg.picfg
+          check_guard: s1_check_on && s1_packet.cfg.picfg.prchk[2],
+          check_app: s1_check_on && s1_packet.cfg.picfg.prchk[1],
+          check_ref:
+          s1_check_on
+          &&
+          s1_packet.cfg.picfg.prchk[0]
+          && (
+          s1_packet.cfg.picfg.pit != 2'd3
+          ),
+          type3: s1_packet.cfg.picfg.pit == 2'd3,
+          apptag: s1_packet.cfg.picfg.apptag,
+          appmask: s1_packet.cfg.picfg.appmask,
+          ref_expected: s1_packet.ref_first + 32'(s1_beat.blk)
       };
       s2_beat_crc <= s1_beat_crc;
     end
@@ -304,10 +421,10 @@ module unv_pi_ing
   logic    [15:0] guard_seen;
   logic    [15:0] app_seen;
   logic    [31:0] ref_seen;
-  logic           check_on;
-  logic           app_escape;
+  logic           escape;
   logic           guard_bad;
   logic           app_bad;
+  logic           ref_bad;
   logic           s2_take;
 
   assign s2_ready = !s2_valid || !report_full;
@@ -317,12 +434,14 @@ module unv_pi_ing
   assign guard_seen = s2_beat.tuple[63:48];
   assign app_seen = s2_beat.tuple[47:32];
   assign ref_seen = s2_beat.tuple[31:0];
-  assign check_on = PI_EN && s2_beat.pi_en;
-  assign app_escape  = (app_seen == 16'hFFFF) &&
-      ((s2_beat.picfg.pit != 2'd3) || (ref_seen == 32'hFFFF_FFFF));
-  assign guard_bad = check_on && s2_beat.picfg.prchk[2] && !app_escape && (guard_seen != block_crc);
-  assign app_bad     = check_on && s2_beat.picfg.prchk[1] && !app_escape &&
-      ((app_seen & s2_beat.picfg.appmask) != (s2_beat.picfg.apptag & s2_beat.picfg.appmask));
+
+  // Types 1 and 2 skip a block whose application tag is all ones; type 3 also needs the
+  // reference tag all ones
+  assign escape = (app_seen == 16'hFFFF) && (!s2_beat.type3 || (ref_seen == 32'hFFFF_FFFF));
+  assign guard_bad = s2_beat.check_guard && (guard_seen != block_crc);
+  assign app_bad = s2_beat.check_app &&
+      ((app_seen & s2_beat.appmask) != (s2_beat.apptag & s2_beat.appmask));
+  assign ref_bad = s2_beat.check_ref && (ref_seen != s2_beat.ref_expected);
   assign report_push = s2_take && s2_beat.blk_end;
 
   always_comb begin
@@ -331,8 +450,9 @@ module unv_pi_ing
     report_new.blk    = s2_beat.blk;
     report_new.last   = s2_beat.last;
     report_new.status = STATUS_OK;
-    if (guard_bad) report_new.status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
-    else if (app_bad) report_new.status = mk_status(SCT_MEDIA, SC_APPTAG_CHECK);
+    if (!escape && guard_bad) report_new.status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
+    else if (!escape && app_bad) report_new.status = mk_status(SCT_MEDIA, SC_APPTAG_CHECK);
+    else if (!escape && ref_bad) report_new.status = mk_status(SCT_MEDIA, SC_REFTAG_CHECK);
   end
 
   always_ff @(posedge clk) begin
@@ -340,34 +460,28 @@ module unv_pi_ing
   end
 
   // BLOCK REPORTS
-  report_t                  report_mem   [ReportDepth];
-  report_t                  report_head;
-  logic    [ReportPtrW-1:0] report_wr;
-  logic    [ReportPtrW-1:0] report_rd;
-  logic    [  ReportPtrW:0] report_count;
-  logic                     report_pop;
+  report_t report_head;
+  logic    report_empty;
 
-  assign report_full = report_count == (ReportPtrW + 1)'(ReportDepth);
-  assign report_head = report_mem[report_rd];
-  assign report_pop  = ing.blk_valid && ing.blk_ready;
+  unv_fifo #(
+      .WIDTH($bits(report_t)),
+      .DEPTH(ReportDepth)
+  ) u_reports (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (report_push),
+      .push_data  (report_new),
+      .pop        (ing.blk_valid && ing.blk_ready),
+      .head       (report_head),
+      .empty      (report_empty),
+      .full       (report_full),
+      .count      (reports_count_unused),
+      .entries    (reports_entries_unused),
+      .entry_valid(reports_entry_valid_unused)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      report_wr    <= '0;
-      report_rd    <= '0;
-      report_count <= '0;
-    end else begin
-      report_count <= report_count + (ReportPtrW + 1)'(report_push) - (ReportPtrW + 1)'(report_pop);
-      if (report_push) report_wr <= report_wr + ReportPtrW'(1);
-      if (report_pop) report_rd <= report_rd + ReportPtrW'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (report_push) report_mem[report_wr] <= report_new;
-  end
-
-  assign ing.blk_valid  = report_count != '0;
+  assign ing.blk_valid  = !report_empty;
   assign ing.blk_ctx    = report_head.ctx;
   assign ing.blk_chunk  = report_head.chunk;
   assign ing.blk_idx    = report_head.blk;

@@ -175,6 +175,8 @@ module unv_top
   unv_bufrd_if src_rd ();
   unv_bufrd_if egr_rd ();
   unv_bufwr_if ing_wr ();
+  unv_bufrd_if egr_pi_rd ();
+  unv_bufwr_if ing_pi_wr ();
   unv_bufwin_if bufwin ();
   unv_chunk_if cmd_chunk ();
   unv_chunk_if pi_chunk ();
@@ -395,6 +397,8 @@ module unv_top
       .src_rd   (src_rd.buf_),
       .egr_rd   (egr_rd.buf_),
       .ing_wr   (ing_wr.buf_),
+      .egr_pi_rd(egr_pi_rd.buf_),
+      .ing_pi_wr(ing_pi_wr.buf_),
       .win      (bufwin.buf_),
       .cmd_chunk(cmd_chunk.buf_),
       .pi_chunk (pi_chunk.buf_)
@@ -411,7 +415,9 @@ module unv_top
       .egr          (egr.pi),
       .ing          (ing.pi),
       .egr_rd       (egr_rd.src),
+      .egr_pi_rd    (egr_pi_rd.src),
       .ing_wr       (ing_wr.src),
+      .ing_pi_wr    (ing_pi_wr.src),
       .chunk        (pi_chunk.client),
       .ftl_wr_tvalid(ftl_wr_tvalid),
       .ftl_wr_tready(ftl_wr_tready),

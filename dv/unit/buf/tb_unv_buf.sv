@@ -17,6 +17,8 @@ module tb_unv_buf;
   unv_bufrd_if src_rd ();
   unv_bufrd_if egr_rd ();
   unv_bufwr_if ing_wr ();
+  unv_bufrd_if egr_pi_rd ();
+  unv_bufwr_if ing_pi_wr ();
   unv_bufwin_if win ();
   unv_chunk_if cmd_chunk ();
   unv_chunk_if pi_chunk ();
@@ -32,6 +34,8 @@ module tb_unv_buf;
       .src_rd   (src_rd.buf_),
       .egr_rd   (egr_rd.buf_),
       .ing_wr   (ing_wr.buf_),
+      .egr_pi_rd(egr_pi_rd.buf_),
+      .ing_pi_wr(ing_pi_wr.buf_),
       .win      (win.buf_),
       .cmd_chunk(cmd_chunk.buf_),
       .pi_chunk (pi_chunk.buf_)
@@ -86,6 +90,7 @@ module tb_unv_buf;
 
   expect_t src_expect                                                  [$];
   expect_t egr_expect                                                  [$];
+  expect_t egr_pi_expect                                               [$];
   expect_t win_expect                                                  [$];
   int      win_expect_lane                                             [$];
 
@@ -107,7 +112,9 @@ module tb_unv_buf;
   bit      egr_taken;
   bit      ing_taken;
   bit      win_taken;
-  int      accepted                                                    [5];
+  bit      egr_pi_taken;
+  bit      ing_pi_taken;
+  int      accepted                                                    [7];
   int      accepted_in_stream                                          [4];
   bit      win_enable = 1'b1;
   int      land_next;
@@ -136,6 +143,10 @@ module tb_unv_buf;
     egr_rd.req_valid = 1'b0;
     ing_wr.valid = 1'b0;
     win.valid = 1'b0;
+    egr_pi_rd.req_valid = 1'b0;
+    ing_pi_wr.valid = 1'b0;
+    egr_pi_rd.req_pi = 1'b1;
+    ing_pi_wr.pi = 1'b1;
     land_wr.pi = 1'b0;
     ing_wr.pi = 1'b0;
     src_rd.req_pi = 1'b0;
@@ -211,6 +222,17 @@ module tb_unv_buf;
       if (!ing_wr.valid || ing_taken) begin
         next_write(ing_wr.valid, ing_wr.pi, ing_wr.addr, ing_wr.data, ing_wr.be, 3);
       end
+      // The FTL streams' PI ports: whole words or one 8-byte slot, PI store only
+      if (!egr_pi_rd.req_valid || egr_pi_taken) begin
+        egr_pi_rd.req_valid = traffic_on && !stream_mode && ($urandom_range(99) < 30);
+        egr_pi_rd.req_addr  = BUF_WADDR_W'(pick_addr(1'b1));
+      end
+      if (!ing_pi_wr.valid || ing_pi_taken) begin
+        ing_pi_wr.valid = traffic_on && !stream_mode && ($urandom_range(99) < 30);
+        ing_pi_wr.addr = BUF_WADDR_W'(pick_addr(1'b1));
+        ing_pi_wr.data = random_word();
+        ing_pi_wr.be = $urandom_range(1) ? '1 : HSTRB_W'(8'hFF) << (8 * $urandom_range(3));
+      end
       if (!win.valid || win_taken) begin
         if (!traffic_on || stream_mode || !win_enable || $urandom_range(99) < 70) begin
           win.valid = 1'b0;
@@ -223,10 +245,12 @@ module tb_unv_buf;
       end
     end
     land_taken = 1'b0;
-    src_taken  = 1'b0;
-    egr_taken  = 1'b0;
-    ing_taken  = 1'b0;
-    win_taken  = 1'b0;
+    src_taken = 1'b0;
+    egr_taken = 1'b0;
+    ing_taken = 1'b0;
+    win_taken = 1'b0;
+    egr_pi_taken = 1'b0;
+    ing_pi_taken = 1'b0;
   end
 
   // HANDSHAKE MONITOR
@@ -246,6 +270,11 @@ module tb_unv_buf;
         accepted[2]++;
         accepted_in_stream[2]++;
       end
+      if (egr_pi_rd.req_valid && egr_pi_rd.req_ready) begin
+        egr_pi_expect.push_back(model_read(1'b1, int'(egr_pi_rd.req_addr)));
+        egr_pi_taken = 1'b1;
+        accepted[5]++;
+      end
       if (win.valid && win.ready && !win.we) begin
         win_expect.push_back(model_read(1'b0, int'(win.addr[CHUNK_W+11:5])));
         win_expect_lane.push_back(int'(win.addr[4:2]));
@@ -261,6 +290,11 @@ module tb_unv_buf;
         ing_taken = 1'b1;
         accepted[3]++;
         accepted_in_stream[3]++;
+      end
+      if (ing_pi_wr.valid && ing_pi_wr.ready) begin
+        model_write(1'b1, int'(ing_pi_wr.addr), ing_pi_wr.data, ing_pi_wr.be);
+        ing_pi_taken = 1'b1;
+        accepted[6]++;
       end
       if (win.valid && win.ready && win.we) begin
         model_write(1'b0, int'(win.addr[CHUNK_W+11:5]), {(HDATA_W / 32) {win.wdata}},
@@ -293,6 +327,15 @@ module tb_unv_buf;
         end else begin
           item = egr_expect.pop_front();
           check_word("egr_rd", item, egr_rd.rsp_data);
+        end
+      end
+      if (egr_pi_rd.rsp_valid) begin
+        if (egr_pi_expect.size() == 0) begin
+          $error("egr_pi_rd response with no read outstanding");
+          errors++;
+        end else begin
+          item = egr_pi_expect.pop_front();
+          check_word("egr_pi_rd", item, egr_pi_rd.rsp_data);
         end
       end
       if (win.rsp_valid) begin
@@ -400,9 +443,10 @@ module tb_unv_buf;
   task automatic settle();
     traffic_on = 1'b0;
     repeat (12) @(posedge clk);
-    if (src_expect.size() != 0 || egr_expect.size() != 0 || win_expect.size() != 0) begin
-      $error("reads left unanswered: %0d %0d %0d", src_expect.size(), egr_expect.size(),
-             win_expect.size());
+    if (src_expect.size() != 0 || egr_expect.size() != 0 || win_expect.size() != 0 ||
+        egr_pi_expect.size() != 0) begin
+      $error("reads left unanswered: %0d %0d %0d %0d", src_expect.size(), egr_expect.size(),
+             win_expect.size(), egr_pi_expect.size());
       errors++;
     end
   endtask
@@ -607,7 +651,12 @@ module tb_unv_buf;
     join_any
     disable fork;
 
-    $display("%0d read checks", checks);
+    $display("%0d read checks, %0d and %0d requests on the PI ports", checks, accepted[5],
+             accepted[6]);
+    if (accepted[5] < 100 || accepted[6] < 100) begin
+      $error("the PI ports were hardly used");
+      errors++;
+    end
     if (checks < 1000) begin
       $error("only %0d reads were checked", checks);
       errors++;

@@ -12,11 +12,13 @@ rtl/if/unv_ing_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_chunk_if.sv
+rtl/common/unv_fifo.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
 rtl/pi/unv_pi_ing.sv
 rtl/pi/unv_pi.sv
 rtl/chk/unv_ram_chk.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_pi_chk.sv
 rtl/chk/unv_pi_bind.sv
 

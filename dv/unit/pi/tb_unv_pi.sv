@@ -17,7 +17,9 @@ module tb_unv_pi;
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_bufrd_if egr_rd ();
+  unv_bufrd_if egr_pi_rd ();
   unv_bufwr_if ing_wr ();
+  unv_bufwr_if ing_pi_wr ();
   unv_chunk_if chunk ();
 
   logic                   ftl_wr_tvalid;
@@ -43,7 +45,9 @@ module tb_unv_pi;
       .egr          (egr.pi),
       .ing          (ing.pi),
       .egr_rd       (egr_rd.src),
+      .egr_pi_rd    (egr_pi_rd.src),
       .ing_wr       (ing_wr.src),
+      .ing_pi_wr    (ing_pi_wr.src),
       .chunk        (chunk.client),
       .ftl_wr_tvalid(ftl_wr_tvalid),
       .ftl_wr_tready(ftl_wr_tready),
@@ -132,62 +136,108 @@ module tb_unv_pi;
     logic [HDATA_W-1:0] data;
   } read_rsp_t;
 
-  read_rsp_t read_queue   [$];
+  read_rsp_t read_queue      [$];
+  read_rsp_t pi_queue        [$];
   int        last_due = 0;
+  int        pi_last_due = 0;
 
+  // Like the buffer, nothing is taken during clear
   always @(negedge clk) begin
-    egr_rd.req_ready = ($urandom_range(99) < rd_ready_pct);
-    ing_wr.ready = ($urandom_range(99) < wr_ready_pct);
+    egr_rd.req_ready = !ctrl.clear && ($urandom_range(99) < rd_ready_pct);
+    egr_pi_rd.req_ready = !ctrl.clear && ($urandom_range(99) < rd_ready_pct);
+    ing_wr.ready = !ctrl.clear && ($urandom_range(99) < wr_ready_pct);
+    ing_pi_wr.ready = !ctrl.clear && ($urandom_range(99) < wr_ready_pct);
   end
 
+  function automatic int read_due(int last);
+    int due;
+    due = cycle + read_latency_min + $urandom_range(read_latency_spread);
+    return (due <= last) ? last + 1 : due;
+  endfunction
+
   always @(posedge clk) begin
+    if (rst_n && ctrl.clear && (egr_rd.req_valid || egr_pi_rd.req_valid || ing_wr.valid ||
+                                ing_pi_wr.valid)) begin
+      $error("buffer request during clear");
+      errors++;
+    end
     if (rst_n && egr_rd.req_valid && egr_rd.req_ready) begin
       read_rsp_t   item;
       int unsigned addr;
       addr = egr_rd.req_addr;
       if (egr_rd.req_pi) begin
-        for (int slot = 0; slot < 4; slot++) begin
-          item.data[slot*PI_W+:PI_W] = buf_pi[addr[PI_WADDR_W-1:1]][addr[0]*4+slot];
-        end
-      end else begin
-        item.data = buf_data[addr[BUF_WADDR_W-1:WORD_OFF_W]][addr[WORD_OFF_W-1:0]];
+        $error("PI read on the data port");
+        errors++;
       end
-      item.due = cycle + read_latency_min + $urandom_range(read_latency_spread);
-      if (item.due <= last_due) item.due = last_due + 1;
-      last_due = item.due;
+      item.data = buf_data[addr[BUF_WADDR_W-1:WORD_OFF_W]][addr[WORD_OFF_W-1:0]];
+      item.due  = read_due(last_due);
+      last_due  = item.due;
       read_queue.push_back(item);
+    end
+    if (rst_n && egr_pi_rd.req_valid && egr_pi_rd.req_ready) begin
+      read_rsp_t   item;
+      int unsigned addr;
+      addr = egr_pi_rd.req_addr;
+      if (!egr_pi_rd.req_pi) begin
+        $error("data read on the PI port");
+        errors++;
+      end
+      for (int slot = 0; slot < 4; slot++) begin
+        item.data[slot*PI_W+:PI_W] = buf_pi[addr[PI_WADDR_W-1:1]][addr[0]*4+slot];
+      end
+      item.due = read_due(pi_last_due);
+      pi_last_due = item.due;
+      pi_queue.push_back(item);
+    end
+    if (rst_n && ing_pi_wr.valid && ing_pi_wr.ready) begin
+      int unsigned addr;
+      int slots;
+      addr  = ing_pi_wr.addr;
+      slots = 0;
+      if (!ing_pi_wr.pi) begin
+        $error("data write on the PI port");
+        errors++;
+      end
+      for (int slot = 0; slot < 4; slot++) begin
+        if (ing_pi_wr.be[slot*8+:8] == 8'hFF) begin
+          buf_pi[addr[PI_WADDR_W-1:1]][addr[0]*4+slot] = ing_pi_wr.data[slot*PI_W+:PI_W];
+          slots++;
+        end else if (ing_pi_wr.be[slot*8+:8] != 8'h00) begin
+          $error("PI write covers part of slot %0d", slot);
+          errors++;
+        end
+      end
+      if (slots != 1) begin
+        $error("PI write covers %0d slots", slots);
+        errors++;
+      end
     end
     if (rst_n && ing_wr.valid && ing_wr.ready) begin
       int unsigned addr;
       addr = ing_wr.addr;
-      if (ing_wr.pi) begin
-        for (int slot = 0; slot < 4; slot++) begin
-          if (ing_wr.be[slot*8+:8] == 8'hFF) begin
-            buf_pi[addr[PI_WADDR_W-1:1]][addr[0]*4+slot] = ing_wr.data[slot*PI_W+:PI_W];
-          end else if (ing_wr.be[slot*8+:8] != 8'h00) begin
-            $error("PI write covers part of slot %0d", slot);
-            errors++;
-          end
-        end
-      end else begin
-        if (ing_wr.be != '1) begin
-          $error("partial data write on ingress");
-          errors++;
-        end
-        buf_data[addr[BUF_WADDR_W-1:WORD_OFF_W]][addr[WORD_OFF_W-1:0]] = ing_wr.data;
+      if (ing_wr.pi || ing_wr.be != '1) begin
+        $error("ingress data write is not a full data word");
+        errors++;
       end
+      buf_data[addr[BUF_WADDR_W-1:WORD_OFF_W]][addr[WORD_OFF_W-1:0]] = ing_wr.data;
       ing_writes++;
     end
   end
 
-
   always @(negedge clk) begin
     egr_rd.rsp_valid = 1'b0;
+    egr_pi_rd.rsp_valid = 1'b0;
     if (read_queue.size() != 0 && read_queue[0].due <= cycle) begin
       read_rsp_t item;
       item = read_queue.pop_front();
       egr_rd.rsp_valid = 1'b1;
       egr_rd.rsp_data = item.data;
+    end
+    if (pi_queue.size() != 0 && pi_queue[0].due <= cycle) begin
+      read_rsp_t item;
+      item = pi_queue.pop_front();
+      egr_pi_rd.rsp_valid = 1'b1;
+      egr_pi_rd.rsp_data = item.data;
     end
   end
 
@@ -267,6 +317,33 @@ module tb_unv_pi;
     return status;
   endfunction
 
+  // Makes one block's tuple fail a check, several checks, or carry the escape value
+  task automatic corrupt(int kind, logic [1:0] pit, logic [15:0] mask, ref logic [15:0] guard,
+                         ref logic [15:0] app_seen, ref logic [31:0] ref_seen);
+    case (kind)
+      0: guard = guard ^ (16'h1 << $urandom_range(15));
+      1: app_seen = app_seen ^ (mask & (~mask + 16'd1));
+      2: ref_seen = ref_seen ^ (32'h1 << $urandom_range(31));
+      3: begin
+        // Escape: a broken guard that no check may see
+        guard = ~guard;
+        app_seen = 16'hFFFF;
+        if (pit == 2'd3) ref_seen = 32'hFFFF_FFFF;
+      end
+      4: begin
+        // Escape for types 1 and 2 only: type 3 also needs the reference tag all ones
+        guard = ~guard;
+        app_seen = 16'hFFFF;
+        if (ref_seen == 32'hFFFF_FFFF) ref_seen = 32'h0;
+      end
+      default: begin
+        guard = guard ^ 16'h8000;
+        app_seen = app_seen ^ (mask & (~mask + 16'd1));
+        ref_seen = ~ref_seen;
+      end
+    endcase
+  endtask
+
   // Fills the unit's chunk and predicts its packet
   task automatic egress_unit(int ctx, int chunk_index, int nblk, bit lba4k, bit pi_en, bit pract,
                              logic [2:0] prchk, logic [1:0] pit, int bad_block, int bad_kind,
@@ -278,6 +355,8 @@ module tb_unv_pi;
     logic [15:0] app;
     logic [15:0] mask;
     logic [31:0] ref_base;
+    bit check_on;
+    bit insert;
 
     app = $urandom();
     mask = $urandom_range(1) ? 16'hFFFF : 16'h0FF0;
@@ -312,7 +391,10 @@ module tb_unv_pi;
       return;
     end
 
-    failed = 1'b0;
+    // A PI type turns the checks and PRACT on; without one the tuple is carried as it is
+    check_on = pi_en && (pit != 2'd0);
+    insert   = check_on && pract;
+    failed   = 1'b0;
     for (int blk = 0; blk < nblk && !failed; blk++) begin
       logic [HDATA_W-1:0] beats[$];
       logic [15:0] guard;
@@ -321,6 +403,7 @@ module tb_unv_pi;
       logic [31:0] ref_seen;
       logic [PI_W-1:0] tuple;
       bit bad;
+      bit escape;
       for (int word = 0; word < words_per_block; word++) begin
         logic [HDATA_W-1:0] value;
         value = random_word();
@@ -330,27 +413,22 @@ module tb_unv_pi;
       guard = block_guard(beats);
       ref_expect = (pit == 2'd3) ? ref_base : ref_base + blk;
       app_seen = (app & mask) | (16'($urandom()) & ~mask);
-      ref_seen = ref_expect;
-      if (blk == bad_block) begin
-        case (bad_kind)
-          0: guard = guard ^ (16'h1 << $urandom_range(15));
-          1: app_seen = app_seen ^ (mask & (~mask + 16'd1));
-          default: ref_seen = ref_seen ^ 32'h0000_0100;
-        endcase
-      end
+      ref_seen = (pit == 2'd3) ? $urandom() : ref_expect;
+      if (blk == bad_block) corrupt(bad_kind, pit, mask, guard, app_seen, ref_seen);
       tuple = make_tuple(guard, app_seen, ref_seen);
-      buf_pi[chunk_index][blk] = pract ? PI_W'(random_word()) : tuple;
+      buf_pi[chunk_index][blk] = insert ? PI_W'(random_word()) : tuple;
 
       // Predicted outcome from the rules alone
       bad = 1'b0;
-      if (pi_en && !pract && !(app_seen == 16'hFFFF && (pit != 2'd3 || ref_seen == '1))) begin
+      escape = (app_seen == 16'hFFFF) && (pit != 2'd3 || ref_seen == '1);
+      if (check_on && !insert && !escape) begin
         if (prchk[2] && guard != block_guard(beats)) begin
           bad = 1'b1;
           status = media(SC_GUARD_CHECK);
         end else if (prchk[1] && ((app_seen & mask) != (app & mask))) begin
           bad = 1'b1;
           status = media(SC_APPTAG_CHECK);
-        end else if (prchk[0] && (ref_seen != ref_expect)) begin
+        end else if (prchk[0] && pit != 2'd3 && (ref_seen != ref_expect)) begin
           bad = 1'b1;
           status = media(SC_REFTAG_CHECK);
         end
@@ -365,7 +443,7 @@ module tb_unv_pi;
         beat.tuser = '0;
         beat.tuser[TUSER_BLK_END] = block_end;
         if (block_end && pi_en) begin
-          beat.tuser[PI_W-1:0] = pract ? user_tuple(block_guard(beats), app, ref_expect) :
+          beat.tuser[PI_W-1:0] = insert ? user_tuple(block_guard(beats), app, ref_expect) :
               user_tuple(guard, app_seen, ref_seen);
         end
         beat.tuser[TUSER_ABANDON] = block_end && bad;
@@ -458,6 +536,7 @@ module tb_unv_pi;
   bit packet_open = 1'b0;
 
   always @(posedge clk) begin
+    if (ctrl.clear) packet_open = 1'b0;
     if (rst_n && !ctrl.clear) begin
       if (ctrl.pi_busy !== packet_open) begin
         $error("pi_busy is %0d with a packet %s", ctrl.pi_busy, packet_open ? "open" : "closed");
@@ -487,6 +566,7 @@ module tb_unv_pi;
   report_t  expect_rep         [     $];
   beat_t    rd_stream          [     $];
   ctx_cfg_t ctx_cfg            [NumCtx];
+  int       ctx_blocks         [NumCtx];  // blocks already read by the context's command
   int       packets_sent = 0;
   int       rd_valid_pct = 85;
   int       blk_ready_pct = 80;
@@ -504,8 +584,11 @@ module tb_unv_pi;
     ing.cfg_picfg.prchk = prchk;
     ing.cfg_picfg.apptag = $urandom();
     ing.cfg_picfg.appmask = $urandom_range(1) ? 16'hFFFF : 16'hF00F;
-    ing.cfg_picfg.reftag = $urandom();
+    // Some commands start just below the reference tag wrap
+    ing.cfg_picfg.reftag = ($urandom_range(3) == 0) ? 32'hFFFF_FFF0 + $urandom_range(15) :
+        $urandom();
     ctx_cfg[ctx].pi_en = pi_en;
+    ctx_blocks[ctx] = 0;
     ctx_cfg[ctx].picfg = ing.cfg_picfg;
     @(negedge clk);
     ing.cfg_valid = 1'b0;
@@ -524,6 +607,9 @@ module tb_unv_pi;
       logic [15:0] guard;
       logic [15:0] app_seen;
       logic [31:0] ref_seen;
+      logic [31:0] ref_expect;
+      bit check_on;
+      bit escape;
       rep.ctx = CTX_W'(ctx);
       rep.packet = packets_sent;
       rep.blk = BLK_IN_UNIT_W'(blk);
@@ -531,26 +617,23 @@ module tb_unv_pi;
       rep.pi_en = cfg.pi_en;
       for (int word = 0; word < words_per_block; word++) rep.words.push_back(random_word());
       guard = block_guard(rep.words);
+      ref_expect = cfg.picfg.reftag + ctx_blocks[ctx] + blk;
       app_seen = (cfg.picfg.apptag & cfg.picfg.appmask) | (16'($urandom()) & ~cfg.picfg.appmask);
-      ref_seen = $urandom();
-      if (blk == bad_block) begin
-        if (bad_kind == 0) guard = guard ^ 16'h0400;
-        else app_seen = app_seen ^ (cfg.picfg.appmask & 16'h8001);
-      end
-      if (bad_kind == 2 && blk == bad_block) begin
-        // Escape value: nothing is checked for this block
-        guard = ~guard;
-        app_seen = 16'hFFFF;
-        ref_seen = 32'hFFFF_FFFF;
-      end
-      rep.tuple  = make_tuple(guard, app_seen, ref_seen);
+      ref_seen = (cfg.picfg.pit == 2'd3) ? $urandom() : ref_expect;
+      if (blk == bad_block)
+        corrupt(bad_kind, cfg.picfg.pit, cfg.picfg.appmask, guard, app_seen, ref_seen);
+      rep.tuple = make_tuple(guard, app_seen, ref_seen);
       rep.status = '0;
-      if (cfg.pi_en && !(app_seen == 16'hFFFF && (cfg.picfg.pit != 2'd3 || ref_seen == '1))) begin
+      check_on = cfg.pi_en && (cfg.picfg.pit != 2'd0);
+      escape = (app_seen == 16'hFFFF) && (cfg.picfg.pit != 2'd3 || ref_seen == '1);
+      if (check_on && !escape) begin
         if (cfg.picfg.prchk[2] && guard != block_guard(rep.words)) begin
           rep.status = media(SC_GUARD_CHECK);
         end else if (cfg.picfg.prchk[1] && ((app_seen ^ cfg.picfg.apptag) & cfg.picfg.appmask) != 0)
         begin
           rep.status = media(SC_APPTAG_CHECK);
+        end else if (cfg.picfg.prchk[0] && cfg.picfg.pit != 2'd3 && ref_seen != ref_expect) begin
+          rep.status = media(SC_REFTAG_CHECK);
         end
       end
       for (int word = 0; word < words_per_block; word++) begin
@@ -567,6 +650,7 @@ module tb_unv_pi;
       end
       if (report) expect_rep.push_back(rep);
     end
+    ctx_blocks[ctx] += nblk;
     if (report) packets_sent++;
   endtask
 
@@ -590,6 +674,22 @@ module tb_unv_pi;
   int rd_beats = 0;
   int rd_first_cycle = -1;
   int rd_last_cycle = 0;
+  int packets_opened = 0;
+  bit rd_mid_packet = 1'b0;
+
+  // A packet's first beat may be taken only once a chunk has been granted for it
+  always @(posedge clk) begin
+    if (rst_n && ftl_rd_tvalid && ftl_rd_tready && !ctrl.ftl_discard && !ctrl.clear) begin
+      if (!rd_mid_packet) begin
+        packets_opened++;
+        if (granted.size() < packets_opened) begin
+          $error("read packet %0d taken with %0d chunks granted", packets_opened, granted.size());
+          errors++;
+        end
+      end
+      rd_mid_packet = !ftl_rd_tlast;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && ftl_rd_tvalid && ftl_rd_tready) begin
@@ -684,9 +784,9 @@ module tb_unv_pi;
       pi_en = $urandom_range(3) != 0;
       pract = $urandom_range(5) == 0;
       prchk = 3'($urandom());
-      pit = 2'($urandom_range(1, 3));
+      pit = 2'($urandom_range(3));
       bad_block = ($urandom_range(99) < error_pct) ? $urandom_range(lba4k ? 0 : 7) : -1;
-      bad_kind = $urandom_range(2);
+      bad_kind = $urandom_range(5);
       // A chunk is reused only long after its unit has left
       egress_unit($urandom_range(NumCtx - 1), egress_chunk, $urandom_range(1, 8), lba4k, pi_en,
                   pract, prchk, pit, bad_block, bad_kind, $urandom_range(15) == 0);
@@ -703,7 +803,7 @@ module tb_unv_pi;
       ctx = $urandom_range(7);
       lba4k = $urandom_range(3) == 0;
       bad_block = ($urandom_range(99) < error_pct) ? $urandom_range(lba4k ? 0 : 7) : -1;
-      ingress_packet(ctx, $urandom_range(1, 8), lba4k, bad_block, $urandom_range(2), 1'b1);
+      ingress_packet(ctx, $urandom_range(1, 8), lba4k, bad_block, $urandom_range(5), 1'b1);
       while (rd_stream.size() > 300) @(posedge clk);
     end
   endtask
@@ -743,7 +843,7 @@ module tb_unv_pi;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      set_cfg(ctx, $urandom_range(3) != 0, 3'($urandom()), 2'($urandom_range(1, 3)));
+      set_cfg(ctx, $urandom_range(3) != 0, 3'($urandom()), 2'($urandom_range(3)));
     end
 
     fork
@@ -768,6 +868,9 @@ module tb_unv_pi;
             random_ingress(100, 20);
           join
           wait_quiet(100000);
+          sweep_phase();
+          chunk_wait_phase();
+          clear_phase();
           discard_phase();
           $display("after clear");
           fork
@@ -831,13 +934,98 @@ module tb_unv_pi;
     repeat (NumCtx + 64) @(posedge clk);
     @(negedge clk);
     ctrl.clear = 1'b0;
-    // The clear dropped every packet position, so grants restart with the next packet
+    restart_after_clear();
+  endtask
+
+  // The clear dropped every packet position and context, so grants restart with the next
+  // packet and every context is set up again, as after a controller reset
+  task automatic restart_after_clear();
     granted.delete();
-    packets_sent = 0;
+    packets_sent   = 0;
+    packets_opened = 0;
+    rd_mid_packet  = 1'b0;
     expect_rep.delete();
     chunk_pool.delete();
     alloc_offer = 1'b0;
     for (int index = FirstReadChunk; index < NumChunks; index++) chunk_pool.push_back(index);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      set_cfg(ctx, $urandom_range(3) != 0, 3'($urandom()), 2'($urandom_range(3)));
+    end
+  endtask
+
+  // Clear raised while both streams move, with beats inside every stage
+  task automatic clear_phase();
+    $display("clear in mid-traffic");
+    fork
+      random_egress(30, 20);
+      random_ingress(30, 20);
+    join_none
+    repeat ($urandom_range(150, 400)) @(posedge clk);
+    @(negedge clk);
+    ctrl.clear = 1'b1;
+    disable fork;
+    unit_queue.delete();
+    rd_stream.delete();
+    egr.valid = 1'b0;
+    ftl_rd_tvalid = 1'b0;
+    repeat (40) @(posedge clk);
+    expect_wr.delete();
+    expect_done.delete();
+    read_queue.delete();
+    pi_queue.delete();
+    @(negedge clk);
+    ctrl.clear   = 1'b0;
+    egress_chunk = 1;
+    restart_after_clear();
+    $display("after the mid-traffic clear");
+    fork
+      random_egress(30, 20);
+      random_ingress(30, 20);
+    join
+    wait_quiet(100000);
+  endtask
+
+  // Every type on both block sizes, PRACT on and off, each failure kind, in both directions
+  task automatic sweep_phase();
+    int ctx;
+    $display("sweep of types, formats, PRACT and failures");
+    ctx = 0;
+    for (int pit = 0; pit < 4; pit++) begin
+      for (int lba4k = 0; lba4k < 2; lba4k++) begin
+        for (int pract = 0; pract < 2; pract++) begin
+          for (int kind = -1; kind < 6; kind++) begin
+            egress_unit(ctx % NumCtx, egress_chunk, 8, lba4k[0], 1'b1, pract[0], 3'b111, 2'(pit),
+                        (kind < 0) ? -1 : $urandom_range(lba4k ? 0 : 7), (kind < 0) ? 0 : kind,
+                        1'b0);
+            egress_chunk = (egress_chunk % (FirstReadChunk - 1)) + 1;
+            ctx++;
+            while (unit_queue.size() > 2) @(posedge clk);
+          end
+        end
+      end
+    end
+    wait_quiet(100000);
+    for (int pit = 0; pit < 4; pit++) begin
+      for (int lba4k = 0; lba4k < 2; lba4k++) begin
+        for (int kind = -1; kind < 6; kind++) begin
+          set_cfg(8, 1'b1, 3'b111, 2'(pit));
+          // Two packets of one command, the second checked from where the first ended
+          ingress_packet(8, 8, lba4k[0], -1, 0, 1'b1);
+          ingress_packet(8, 8, lba4k[0], (kind < 0) ? -1 : $urandom_range(lba4k ? 0 : 7),
+                         (kind < 0) ? 0 : kind, 1'b1);
+          wait_quiet(100000);
+        end
+      end
+    end
+  endtask
+
+  // Chunks are granted late and sometimes not at all for a while
+  task automatic chunk_wait_phase();
+    $display("ingress with chunks granted late");
+    alloc_ready_pct = 5;
+    random_ingress(40, 10);
+    wait_quiet(200000);
+    alloc_ready_pct = 60;
   endtask
 
   // Both streams with no backpressure, measured from first to last beat
