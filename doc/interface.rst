@@ -806,9 +806,8 @@ LBA order, unless an earlier error of the command has already set it.
    * - reference tag
      - 2/84h
 
-The error log entry of a PI error records the status, the SQ ID,
-the CID, the namespace, and the LBA of the failing block (SLBA + i) in its LBA field. Its
-parameter error location is FFFFh, as the error is not in a command field.
+A PI error is recorded in the error log like any other error the
+hardware finds (see Error log), with the command's SLBA and parameter error location FFFFh.
 
 Writes
 ^^^^^^

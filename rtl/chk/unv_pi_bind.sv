@@ -5,6 +5,7 @@ bind unv_pi unv_pi_chk #(
     .rst_n      (rst_n),
     .clear      (ctrl.clear),
     .discard    (ctrl.ftl_discard),
+    .quiesce    (ctrl.quiesce),
     .pi_busy    (ctrl.pi_busy),
     .rd_valid   (egr_rd.req_valid),
     .rd_ready   (egr_rd.req_ready),

@@ -8,6 +8,7 @@ module unv_pi_chk
     input logic                   rst_n,
     input logic                   clear,
     input logic                   discard,
+    input logic                   quiesce,
     input logic                   pi_busy,
     // buffer ports
     input logic                   rd_valid,
@@ -138,6 +139,16 @@ module unv_pi_chk
   a_packet_contiguous :
   assert property (wr_tvalid && in_packet |-> wr_tid == packet_tid)
   else $error("FTL write packet of tag %0d interrupted by tag %0d", packet_tid, wr_tid);
+
+  // A first beat offered before the drain is held, as AXI4-Stream requires, and no other
+  // packet starts once it has begun
+  a_drain_no_new_packet :
+  assert property (quiesce && $past(
+      quiesce
+  ) && wr_tvalid && !in_packet |-> $past(
+      wr_tvalid && !wr_tready
+  ))
+  else $error("FTL write packet offered during quiesce");
 
   a_busy_tracks :
   assert property (pi_busy == in_packet)

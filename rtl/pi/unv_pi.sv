@@ -36,6 +36,7 @@ module unv_pi
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (ctrl.clear),
+      .quiesce      (ctrl.quiesce),
       .pi_busy      (ctrl.pi_busy),
       .egr          (egr),
       .egr_rd       (egr_rd),

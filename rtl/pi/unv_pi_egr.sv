@@ -7,6 +7,7 @@ module unv_pi_egr
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              clear,
+    input  logic                              quiesce,
     output logic                              pi_busy,
            unv_egr_if.pi                      egr,
            unv_bufrd_if.src                   egr_rd,
@@ -41,6 +42,7 @@ module unv_pi_egr
   typedef struct packed {
     logic        abandon;
     logic [1:0]  slot;          // the block's place in its PI word
+    logic        unit_first;
     logic        blk_first;
     logic        blk_end;
     logic        unit_last;
@@ -51,6 +53,7 @@ module unv_pi_egr
 
   typedef struct packed {
     logic        abandon;
+    logic        unit_first;
     logic        blk_first;
     logic        blk_end;
     logic        unit_last;
@@ -146,6 +149,7 @@ module unv_pi_egr
     tag_new              = '0;
     tag_new.abandon      = unit_abandon;
     tag_new.slot         = word_blk[1:0];
+    tag_new.unit_first   = unit_abandon || (word == '0);
     tag_new.blk_first    = unit_lba4k ? (word == '0) : (word[3:0] == 4'd0);
     tag_new.blk_end      = !unit_abandon && (unit_lba4k ? (word == '1) : (word[3:0] == 4'd15));
     tag_new.unit_last    = unit_abandon || (word == last_word);
@@ -367,6 +371,7 @@ module unv_pi_egr
     if (s1_ready) begin
       s1_tag <= '{
           abandon: tag_head.abandon,
+          unit_first: tag_head.unit_first,
           blk_first: tag_head.blk_first,
           blk_end: tag_head.blk_end,
           unit_last: tag_head.unit_last,
@@ -431,6 +436,7 @@ module unv_pi_egr
   logic        [PI_W-1:0] tuple_out;
   logic                   s2_take;
   logic                   s2_end;
+  logic                   s2_hold;
 
   assign block_crc = s2_tag.blk_first ? s2_beat_crc : (running_shifted ^ s2_beat_crc);
 
@@ -464,9 +470,11 @@ module unv_pi_egr
     end
   end
 
+  // During a reset drain a packet that has started finishes, and no new one starts
+  assign s2_hold   = s2_tag.unit_first && quiesce;
   assign out_ready = !ftl_wr_tvalid || ftl_wr_tready;
-  assign s2_ready  = !s2_valid || out_ready;
-  assign s2_take   = s2_valid && out_ready;
+  assign s2_ready  = !s2_valid || (out_ready && !s2_hold);
+  assign s2_take   = s2_valid && out_ready && !s2_hold;
   assign s2_end    = s2_take && s2_tag.unit_last;
   assign unit_pop  = s2_end;
 

@@ -532,8 +532,11 @@ module tb_unv_pi;
     end
   end
 
-  // pi_busy follows the packets the FTL has seen start
+  // pi_busy follows the packets the FTL has seen start. From the second cycle of quiesce no
+  // new packet may be offered; a first beat offered before it must still be held.
   bit packet_open = 1'b0;
+  bit wr_pending = 1'b0;
+  bit quiesce_q = 1'b0;
 
   always @(posedge clk) begin
     if (ctrl.clear) packet_open = 1'b0;
@@ -542,8 +545,14 @@ module tb_unv_pi;
         $error("pi_busy is %0d with a packet %s", ctrl.pi_busy, packet_open ? "open" : "closed");
         errors++;
       end
+      if (ftl_wr_tvalid && !packet_open && !wr_pending && ctrl.quiesce && quiesce_q) begin
+        $error("FTL write packet offered during quiesce");
+        errors++;
+      end
       if (ftl_wr_tvalid && ftl_wr_tready) packet_open = !ftl_wr_tlast;
     end
+    wr_pending = ftl_wr_tvalid && !ftl_wr_tready;
+    quiesce_q  = ctrl.quiesce;
   end
 
   // INGRESS
@@ -820,6 +829,7 @@ module tb_unv_pi;
     void'($urandom(seed));
 
     ctrl.clear = 1'b0;
+    ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
     ing.cfg_valid = 1'b0;
     ftl_rd_tvalid = 1'b0;
@@ -961,9 +971,31 @@ module tb_unv_pi;
       random_ingress(30, 20);
     join_none
     repeat ($urandom_range(150, 400)) @(posedge clk);
+
+    // The drain: the open packet finishes, then nothing starts until the clear
     @(negedge clk);
-    ctrl.clear = 1'b1;
+    ctrl.quiesce = 1'b1;
     disable fork;
+    begin
+      int waited;
+      waited = 0;
+      while ((ctrl.pi_busy || ftl_wr_tvalid) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited == 2000) begin
+        $error("the open FTL write packet did not finish during quiesce");
+        errors++;
+      end
+    end
+    repeat (200) @(posedge clk);
+    if (ctrl.pi_busy) begin
+      $error("an FTL write packet started during quiesce");
+      errors++;
+    end
+    @(negedge clk);
+    ctrl.clear   = 1'b1;
+    ctrl.quiesce = 1'b0;
     unit_queue.delete();
     rd_stream.delete();
     egr.valid = 1'b0;
