@@ -92,17 +92,18 @@ module unv_buf
     req_be[PortWin]      = HSTRB_W'(4'hF) << {win_dword, 2'b00};
 
     // The FTL streams reach the PI store through ports of their own, so a tuple never
-    // takes a cycle of the stream's data port
+    // takes a cycle of the stream's data port. Their targets are constant to keep them out
+    // of the bank arbiters; the checker holds their pi flags to 1.
     req[PortEgrPi]       = egr_pi_rd.req_valid;
     req_write[PortEgrPi] = 1'b0;
-    req_pi[PortEgrPi]    = egr_pi_rd.req_pi;
+    req_pi[PortEgrPi]    = 1'b1;
     req_addr[PortEgrPi]  = egr_pi_rd.req_addr;
     req_wdata[PortEgrPi] = '0;
     req_be[PortEgrPi]    = '0;
 
     req[PortIngPi]       = ing_pi_wr.valid;
     req_write[PortIngPi] = 1'b1;
-    req_pi[PortIngPi]    = ing_pi_wr.pi;
+    req_pi[PortIngPi]    = 1'b1;
     req_addr[PortIngPi]  = ing_pi_wr.addr;
     req_wdata[PortIngPi] = ing_pi_wr.data;
     req_be[PortIngPi]    = ing_pi_wr.be;

@@ -148,7 +148,6 @@ module unv_pi_ing
   // before it lands.
   logic [    NUM_CTX-1:0] ref_held;
   logic [           31:0] ref_read;
-  logic                   ref_held_q;
   logic [      CTX_W-1:0] open_ctx;
   logic                   open_q;
   logic                   back_valid;
@@ -160,6 +159,7 @@ module unv_pi_ing
   logic [           31:0] packet_ref;
   logic [           31:0] open_ref;
   logic                   back_match;
+  logic                   ref_in_ram;
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -174,8 +174,9 @@ module unv_pi_ing
       .wdata(back_ref)
   );
 
+  assign ref_in_ram = ref_held[open_ctx[CtxW-1:0]];
   assign back_match = back_valid && (back_ctx == open_ctx);
-  assign open_ref   = back_match ? back_ref : (ref_held_q ? ref_read : cfg_read.picfg.reftag);
+  assign open_ref   = back_match ? back_ref : (ref_in_ram ? ref_read : cfg_read.picfg.reftag);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -197,8 +198,7 @@ module unv_pi_ing
 
   always_ff @(posedge clk) begin
     if (first) begin
-      open_ctx   <= ftl_rd_tid;
-      ref_held_q <= ref_held[ftl_rd_tid[CtxW-1:0]];
+      open_ctx <= ftl_rd_tid;
     end
     if (open_q) packet_ref <= open_ref;
     if (accept && ftl_rd_tlast) back_blocks <= {1'b0, first ? '0 : in_blk} + 1'b1;
