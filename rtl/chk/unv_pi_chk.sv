@@ -163,6 +163,10 @@ module unv_pi_chk
   assert property (rd_tvalid && rd_tready && !discard |-> open)
   else $error("FTL read beat taken without a chunk");
 
+  a_no_take_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !rd_tready)
+  else $error("FTL read beat taken during rst_n");
+
   a_discard_takes :
   assert property (discard |-> rd_tready)
   else $error("FTL read beat held during ftl_discard");

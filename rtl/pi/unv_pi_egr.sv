@@ -41,7 +41,7 @@ module unv_pi_egr
 
   typedef struct packed {
     logic        abandon;
-    logic [1:0]  slot;          // the block's place in its PI word
+    logic [1:0]  slot;
     logic        unit_first;
     logic        blk_first;
     logic        blk_end;
@@ -67,6 +67,7 @@ module unv_pi_egr
 
   // UNIT ACCEPT
   logic  unit_full;
+  logic  pi_req_full;
   logic  unit_push;
   unit_t unit_new;
   logic  check_on;
@@ -103,7 +104,7 @@ module unv_pi_egr
   logic [          31:0] next_reftag;
   logic [WORD_OFF_W-1:0] next_last_word;
 
-  assign egr.ready = !next_valid && !unit_full && !clear;
+  assign egr.ready = !next_valid && !unit_full && !pi_req_full && !clear;
   assign unit_push = egr.valid && egr.ready;
 
   always_ff @(posedge clk) begin
@@ -125,7 +126,7 @@ module unv_pi_egr
   logic [   CHUNK_W-1:0] unit_chunk;
   logic                  unit_pi_words;
   logic                  unit_type3;
-  logic [          31:0] unit_reftag;
+  logic [          31:0] block_reftag;  // expected reference tag of the block being read
   logic [WORD_OFF_W-1:0] word;
   logic [WORD_OFF_W-1:0] last_word;
   logic                  finishing;
@@ -141,21 +142,21 @@ module unv_pi_egr
   assign issue = egr_rd.req_valid && egr_rd.req_ready;
   assign tag_push = issue || (active && unit_abandon && !tag_full && !clear);
 
-  logic [BLK_IN_UNIT_W-1:0] word_blk;
+  logic [1:0] word_slot;  // place of the word's block in its PI word
 
-  assign word_blk = unit_lba4k ? '0 : word[WORD_OFF_W-1-:BLK_IN_UNIT_W];
+  assign word_slot = unit_lba4k ? '0 : word[5:4];
 
   always_comb begin
     tag_new              = '0;
     tag_new.abandon      = unit_abandon;
-    tag_new.slot         = word_blk[1:0];
+    tag_new.slot         = word_slot;
     tag_new.unit_first   = unit_abandon || (word == '0);
     tag_new.blk_first    = unit_lba4k ? (word == '0) : (word[3:0] == 4'd0);
     tag_new.blk_end      = !unit_abandon && (unit_lba4k ? (word == '1) : (word[3:0] == 4'd15));
     tag_new.unit_last    = unit_abandon || (word == last_word);
     tag_new.pi_use       = tag_new.blk_end && unit_pi_words;
-    tag_new.pi_release   = tag_new.pi_use && ((word_blk[1:0] == 2'd3) || tag_new.unit_last);
-    tag_new.ref_expected = unit_type3 ? unit_reftag : unit_reftag + 32'(word_blk);
+    tag_new.pi_release   = tag_new.pi_use && ((word_slot == 2'd3) || tag_new.unit_last);
+    tag_new.ref_expected = block_reftag;
   end
 
   assign finishing = tag_push && tag_new.unit_last;
@@ -180,11 +181,12 @@ module unv_pi_egr
       unit_chunk    <= next_chunk;
       unit_pi_words <= next_pi_words;
       unit_type3    <= next_type3;
-      unit_reftag   <= next_reftag;
+      block_reftag  <= next_reftag;
       word          <= '0;
       last_word     <= next_last_word;
     end else if (issue) begin
       word <= word + WORD_OFF_W'(1);
+      if (tag_new.blk_end && !unit_type3) block_reftag <= block_reftag + 32'd1;
     end
   end
 
@@ -200,7 +202,6 @@ module unv_pi_egr
   logic    [             PiCountW-1:0] pi_used;
   logic                                pi_release;
 
-  logic                                pi_req_full_unused;
   logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count_unused;
   pi_req_t                             pi_req_entries_unused       [UnitDepth];
   logic    [            UnitDepth-1:0] pi_req_entry_valid_unused;
@@ -233,7 +234,7 @@ module unv_pi_egr
       .pop        (pi_req_pop),
       .head       (pi_req_head),
       .empty      (pi_req_empty),
-      .full       (pi_req_full_unused),
+      .full       (pi_req_full),
       .count      (pi_req_count_unused),
       .entries    (pi_req_entries_unused),
       .entry_valid(pi_req_entry_valid_unused)
@@ -257,9 +258,14 @@ module unv_pi_egr
   end
 
   // UNIT QUEUE
-  unit_t head;
+  // The unit in stage 3 waits in a register of its own, so the block check and TUSER start
+  // from flops rather than the queue's read mux.
+  unit_t unit_head;
+  logic  units_empty;
   logic  unit_pop;
-  logic  units_empty_unused;
+  unit_t head;
+  logic  head_valid;
+  logic  head_done;
 
   unv_fifo #(
       .WIDTH($bits(unit_t)),
@@ -271,13 +277,29 @@ module unv_pi_egr
       .push       (unit_push),
       .push_data  (unit_new),
       .pop        (unit_pop),
-      .head       (head),
-      .empty      (units_empty_unused),
+      .head       (unit_head),
+      .empty      (units_empty),
       .full       (unit_full),
       .count      (units_count_unused),
       .entries    (units_entries_unused),
       .entry_valid(units_entry_valid_unused)
   );
+
+  assign unit_pop = !units_empty && (!head_valid || head_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid <= 1'b0;
+    end else if (unit_pop) begin
+      head_valid <= 1'b1;
+    end else if (head_done) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_pop) head <= unit_head;
+  end
 
   // TAG, DATA AND PI WORD QUEUES
   tag_t               tag_head;
@@ -476,7 +498,7 @@ module unv_pi_egr
   assign s2_ready  = !s2_valid || (out_ready && !s2_hold);
   assign s2_take   = s2_valid && out_ready && !s2_hold;
   assign s2_end    = s2_take && s2_tag.unit_last;
-  assign unit_pop  = s2_end;
+  assign head_done = s2_end;
 
   always_ff @(posedge clk) begin
     if (s2_take) running <= block_crc;

@@ -94,7 +94,9 @@ module unv_pi_ing
   assign chunk.free_dir = DIR_C2H;
   assign chunk.free_chunk = '0;
 
-  assign ftl_rd_tready = !clear && (discard || (room && (open || (spare_valid && !cfg_full))));
+  // Nothing is taken in a cycle of rst_n, before the clear that follows it has started
+  assign ftl_rd_tready = rst_n && !clear &&
+      (discard || (room && (open || (spare_valid && !cfg_full))));
   assign take = ftl_rd_tvalid && ftl_rd_tready;
   assign accept = take && !discard;
   assign first = accept && !open;
