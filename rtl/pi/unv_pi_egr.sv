@@ -74,7 +74,6 @@ module unv_pi_egr
   logic  insert;
   logic  pi_fetch;
 
-
   // Checks need a PI type; metadata without one is carried as it is
   assign check_on = PI_EN && egr.pi_en && (egr.picfg.pit != 2'd0) && !egr.abandon;
   assign insert   = check_on && egr.picfg.pract;
@@ -203,24 +202,8 @@ module unv_pi_egr
   logic                                pi_release;
 
   logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count_unused;
-  pi_req_t                             pi_req_entries_unused       [UnitDepth];
+  pi_req_t                             pi_req_entries_unused     [UnitDepth];
   logic    [            UnitDepth-1:0] pi_req_entry_valid_unused;
-
-  logic    [$clog2(UnitDepth + 1)-1:0] units_count_unused;
-  unit_t                               units_entries_unused        [UnitDepth];
-  logic    [            UnitDepth-1:0] units_entry_valid_unused;
-
-  tag_t                                tags_entries_unused         [    Depth];
-  logic    [                Depth-1:0] tags_entry_valid_unused;
-
-  logic                                data_full_unused;
-  logic    [              HDATA_W-1:0] data_entries_unused         [    Depth];
-  logic    [                Depth-1:0] data_entry_valid_unused;
-
-  logic                                pi_words_full_unused;
-  logic    [  $clog2(PiDepth + 1)-1:0] pi_words_count_unused;
-  logic    [              HDATA_W-1:0] pi_words_entries_unused     [  PiDepth];
-  logic    [              PiDepth-1:0] pi_words_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(pi_req_t)),
@@ -260,12 +243,16 @@ module unv_pi_egr
   // UNIT QUEUE
   // The unit in stage 3 waits in a register of its own, so the block check and TUSER start
   // from flops rather than the queue's read mux.
-  unit_t unit_head;
-  logic  units_empty;
-  logic  unit_pop;
-  unit_t head;
-  logic  head_valid;
-  logic  head_done;
+  unit_t                             unit_head;
+  logic                              units_empty;
+  logic                              unit_pop;
+  unit_t                             head;
+  logic                              head_valid;
+  logic                              head_done;
+
+  logic  [$clog2(UnitDepth + 1)-1:0] units_count_unused;
+  unit_t                             units_entries_unused     [UnitDepth];
+  logic  [            UnitDepth-1:0] units_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(unit_t)),
@@ -313,6 +300,9 @@ module unv_pi_egr
   logic               pop;
   logic               data_pop;
 
+  tag_t               tags_entries_unused     [Depth];
+  logic [  Depth-1:0] tags_entry_valid_unused;
+
   unv_fifo #(
       .WIDTH($bits(tag_t)),
       .DEPTH(Depth)
@@ -331,6 +321,10 @@ module unv_pi_egr
       .entry_valid(tags_entry_valid_unused)
   );
 
+  logic               data_full_unused;
+  logic [HDATA_W-1:0] data_entries_unused     [Depth];
+  logic [  Depth-1:0] data_entry_valid_unused;
+
   unv_fifo #(
       .WIDTH(HDATA_W),
       .DEPTH(Depth)
@@ -348,6 +342,11 @@ module unv_pi_egr
       .entries    (data_entries_unused),
       .entry_valid(data_entry_valid_unused)
   );
+
+  logic                           pi_words_full_unused;
+  logic [$clog2(PiDepth + 1)-1:0] pi_words_count_unused;
+  logic [            HDATA_W-1:0] pi_words_entries_unused     [PiDepth];
+  logic [            PiDepth-1:0] pi_words_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH(HDATA_W),

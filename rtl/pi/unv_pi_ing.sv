@@ -79,7 +79,7 @@ module unv_pi_ing
   logic [      CHUNK_W-1:0] spare_chunk;
   logic [      CHUNK_W-1:0] packet_chunk;
   logic                     room;
-  logic                     cfg_full;
+  logic                     packets_full;
   logic                     accept;
   logic                     take;
   logic                     first;
@@ -96,7 +96,7 @@ module unv_pi_ing
 
   // Nothing is taken in a cycle of rst_n, before the clear that follows it has started
   assign ftl_rd_tready = rst_n && !clear &&
-      (discard || (room && (open || (spare_valid && !cfg_full))));
+      (discard || (room && (open || (spare_valid && !packets_full))));
   assign take = ftl_rd_tvalid && ftl_rd_tready;
   assign accept = take && !discard;
   assign first = accept && !open;
@@ -223,17 +223,9 @@ module unv_pi_ing
 
   assign packet_new = '{cfg: cfg_read, ref_first: open_ref};
 
-  logic [$clog2(2 + 1)-1:0] packets_count_unused;
+  logic [1:0] packets_count_unused;
   packet_t packets_entries_unused[2];
-  logic [2-1:0] packets_entry_valid_unused;
-
-  logic [$clog2(Depth + 1)-1:0] landing_count_unused;
-  beat_t landing_entries_unused[Depth];
-  logic [Depth-1:0] landing_entry_valid_unused;
-
-  logic [$clog2(ReportDepth + 1)-1:0] reports_count_unused;
-  report_t reports_entries_unused[ReportDepth];
-  logic [ReportDepth-1:0] reports_entry_valid_unused;
+  logic [1:0] packets_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(packet_t)),
@@ -247,7 +239,7 @@ module unv_pi_ing
       .pop        (packet_pop),
       .head       (packet_head),
       .empty      (packet_empty),
-      .full       (cfg_full),
+      .full       (packets_full),
       .count      (packets_count_unused),
       .entries    (packets_entries_unused),
       .entry_valid(packets_entry_valid_unused)
@@ -271,6 +263,10 @@ module unv_pi_ing
     queue_new.blk_end   = ftl_rd_tuser[TUSER_BLK_END] || ftl_rd_tlast;
     queue_new.last      = ftl_rd_tlast;
   end
+
+  logic [$clog2(Depth + 1)-1:0] landing_count_unused;
+  beat_t landing_entries_unused[Depth];
+  logic [Depth-1:0] landing_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(beat_t)),
@@ -464,6 +460,10 @@ module unv_pi_ing
   // BLOCK REPORTS
   report_t report_head;
   logic    report_empty;
+
+  logic [$clog2(ReportDepth + 1)-1:0] reports_count_unused;
+  report_t reports_entries_unused[ReportDepth];
+  logic [ReportDepth-1:0] reports_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(report_t)),
