@@ -1125,8 +1125,8 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
    * - 400h to 5FCh
      - NS_TABLE
      - 16 bytes for namespace n at 400h + 16 (n - 1): size in blocks low, high, format (0
-       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type, 9:8
-       read-only LBAF index of bits 2:1)
+       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type), and
+       the read-only LBAF index that format bits 1 and 2 select (1:0)
    * - 1000h to 1FFCh
      - WINDOW
      - the firmware chunk, 4 KiB
@@ -1176,8 +1176,8 @@ LBA formats
 The hardware supports four LBA formats, which LBAF lists for Identify Namespace: format 0
 is 512 B blocks with no metadata (00090000h), 1 is 512 B with 8 bytes (00090008h), 2 is
 4 KiB with none (000C0000h) and 3 is 4 KiB with 8 bytes (000C0008h). Each of the 32
-namespaces selects one through NS_TABLE format bits 1 and 2, and bits 9:8 read back its
-index. Extended LBA, the PI type and the size are set for each namespace on their own.
+namespaces selects one through NS_TABLE format bits 1 and 2, and the namespace's fourth
+dword reads back its index. Extended LBA, the PI type and the size are set for each namespace on their own.
 
 Error log
 ^^^^^^^^^

@@ -9,6 +9,7 @@ rtl/if/unv_bufwin_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/if/unv_cplreq_if.sv
+rtl/if/unv_errlog_if.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_db_if.sv
 rtl/if/unv_egr_if.sv
@@ -44,6 +45,11 @@ rtl/arb/unv_arb.sv
 rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_pair.sv
+rtl/cmd/unv_cmd_abort.sv
+rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
@@ -67,6 +73,8 @@ rtl/irq/unv_irq.sv
 rtl/fw/unv_fw.sv
 rtl/fw/unv_fw_evtq.sv
 rtl/fw/unv_fw_mbox.sv
+rtl/fw/unv_fw_qcfg.sv
+rtl/fw/unv_fw_errlog.sv
 
 // TOP
 rtl/top/unv_top.sv

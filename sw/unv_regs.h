@@ -161,7 +161,7 @@
 #define UNV_FW_NS_MS8        (1u << 2)
 #define UNV_FW_NS_EXT        (1u << 3)
 #define UNV_FW_NS_PIT(x)     (((x) & 0x3u) << 4)
-#define UNV_FW_NS_LBAF(x)    (((x) >> 8) & 0x3u) /* read-only */
+#define UNV_FW_NS_LBAF_OFF   0xCu /* read-only LBAF index, bits 1:0 */
 
 /* FW_FEAT_COAL fields */
 #define UNV_FW_COAL_THR(x)   ((x) & 0xFFu)          /* CQEs, 0's based */

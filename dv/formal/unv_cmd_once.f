@@ -4,6 +4,11 @@ rtl/cmd/unv_cmd_pkg.sv
 rtl/arb/unv_arb.sv
 rtl/fetch/unv_fetch.sv
 rtl/common/unv_fifo.sv
+rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_pair.sv
+rtl/cmd/unv_cmd_abort.sv
+rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv

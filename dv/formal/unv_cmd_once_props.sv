@@ -51,6 +51,7 @@ module unv_cmd_once_props
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_cplreq_if cplreq ();
+  unv_errlog_if errlog ();
   unv_hwr_if cqe_wr ();
   unv_irqev_if irqev ();
 
@@ -104,6 +105,7 @@ module unv_cmd_once_props
       .clk           (clk),
       .rst_n         (rst_n),
       .ctrl          (ctrl.cmd),
+      .qstate        (qstate.reader),
       .fwcfg         (fwcfg.unit),
       .sqe           (sqe.cmd),
       .mbox          (mbox.cmd),
@@ -115,6 +117,7 @@ module unv_cmd_once_props
       .egr           (egr.cmd),
       .ing           (ing.cmd),
       .cplreq        (cplreq.cmd),
+      .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
       .ftl_cmd_ready (ftl_cmd_ready_in),
       .ftl_cmd_tag   (ftl_cmd_tag),

@@ -10,6 +10,7 @@ rtl/if/unv_bufwin_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/if/unv_cplreq_if.sv
+rtl/if/unv_errlog_if.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_db_if.sv
 rtl/if/unv_egr_if.sv

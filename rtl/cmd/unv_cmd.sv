@@ -12,6 +12,7 @@ module unv_cmd
     input  logic                               rst_n,
            unv_ctrl_if.cmd                     ctrl,
            unv_fwcfg_if.unit                   fwcfg,
+           unv_qstate_if.reader                qstate,
            unv_sqe_if.cmd                      sqe,
            unv_mbox_if.cmd                     mbox,
            unv_fwcpl_if.cmd                    fwcpl,
@@ -22,6 +23,7 @@ module unv_cmd
            unv_egr_if.cmd                      egr,
            unv_ing_if.cmd                      ing,
            unv_cplreq_if.cmd                   cplreq,
+           unv_errlog_if.cmd                   errlog,
     output logic                               ftl_cmd_valid,
     input  logic                               ftl_cmd_ready,
     output logic               [    CTX_W-1:0] ftl_cmd_tag,
@@ -52,6 +54,7 @@ module unv_cmd
   logic fail_ready;
   logic [CTX_W-1:0] fail_ctx;
   unv_status_t fail_status;
+  logic [31:0] fail_dw0;
   logic wq_push;
   unv_cmd_wcmd_t wq_cmd;
   logic [WqCountW-1:0] wq_free;
@@ -80,10 +83,17 @@ module unv_cmd
   logic ftl_evt_err;
   logic fwxfer_busy;
   unv_cmd_xreq_t xreq_out;
+  logic info_valid;
+  logic [CTX_W-1:0] info_ctx;
+  logic info_hw;
+  logic [NSID_W-1:0] info_nsid;
+  logic [LBA_W-1:0] info_slba;
+  logic [15:0] info_location;
   unv_cmd_blk_t blk_in;
 
   // DECODE AND FTL ISSUE
   unv_cmd_decode #(
+      .NQ      (NQ),
       .NUM_CTX (NUM_CTX),
       .PI_EN   (PI_EN),
       .WQ_DEPTH(WqDepth)
@@ -96,6 +106,10 @@ module unv_cmd
       .cmd_busy       (ctrl.cmd_busy || ctrl.dma_busy),
       .mdts           (fwcfg.mdts),
       .ns             (fwcfg.ns),
+      .sq_valid       (qstate.sq_valid),
+      .sq_tail        (qstate.sq_tail),
+      .sq_head        (qstate.sq_head),
+      .sq_size        (qstate.sq_size),
       .sqe_valid      (sqe.valid),
       .sqe_ready      (sqe.ready),
       .sqe_sqid       (sqe.sqid),
@@ -120,6 +134,11 @@ module unv_cmd
       .ftl_cmd_opc    (ftl_cmd_opc),
       .ftl_cmd_fua    (ftl_cmd_fua),
       .ftl_cmd_pi     (ftl_cmd_pi),
+      .ftl_done_valid (ftl_cpl_valid && ftl_cpl_ready && !ctrl.ftl_discard),
+      .ftl_done_ctx   (ftl_cpl_tag),
+      .cpl_done_valid (cplreq.valid && cplreq.ready),
+      .cpl_done_ctx   (cplreq.req.ctx),
+      .cpl_done_status(cplreq.req.status),
       .alloc_valid    (alloc_valid),
       .alloc_ctx      (alloc_ctx),
       .alloc_sqid     (alloc_sqid),
@@ -127,10 +146,17 @@ module unv_cmd
       .alloc_is_read  (alloc_is_read),
       .alloc_uncounted(alloc_uncounted),
       .alloc_data     (alloc_data),
+      .info_valid     (info_valid),
+      .info_ctx       (info_ctx),
+      .info_hw        (info_hw),
+      .info_nsid      (info_nsid),
+      .info_slba      (info_slba),
+      .info_location  (info_location),
       .fail_valid     (fail_valid),
       .fail_ready     (fail_ready),
       .fail_ctx       (fail_ctx),
       .fail_status    (fail_status),
+      .fail_dw0       (fail_dw0),
       .wq_push        (wq_push),
       .wq_cmd         (wq_cmd),
       .wq_free        (wq_free),
@@ -267,6 +293,7 @@ module unv_cmd
       .fail_ready       (fail_ready),
       .fail_ctx         (fail_ctx),
       .fail_status      (fail_status),
+      .fail_dw0         (fail_dw0),
       .release_valid    (release_valid),
       .release_ready    (release_ready),
       .release_ctx      (release_ctx),
@@ -292,6 +319,27 @@ module unv_cmd
       .decode_busy      (decode_busy),
       .cmd_busy         (ctrl.cmd_busy),
       .flush_done       (ctrl.flush_done)
+  );
+
+  // ERROR LOG
+  unv_cmd_errlog #(
+      .NUM_CTX(NUM_CTX)
+  ) u_errlog (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl.clear),
+      .info_valid   (info_valid),
+      .info_ctx     (info_ctx),
+      .info_hw      (info_hw),
+      .info_nsid    (info_nsid),
+      .info_slba    (info_slba),
+      .info_location(info_location),
+      .cpl_valid    (cplreq.valid && cplreq.ready),
+      .cpl_ctx      (cplreq.req.ctx),
+      .cpl_sqid     (cplreq.req.sqid),
+      .cpl_cid      (cplreq.req.cid),
+      .cpl_status   (cplreq.req.status),
+      .errlog       (errlog)
   );
 
 endmodule

@@ -1,8 +1,9 @@
-// SQE intake, context allocation, decode checks and FTL command issue.
+// SQE intake, context allocation, decode checks, fused pairs, abort matching and FTL issue.
 module unv_cmd_decode
   import unv_pkg::*;
   import unv_cmd_pkg::*;
 #(
+    parameter int unsigned NQ = 129,
     parameter int unsigned NUM_CTX = 1024,
     parameter bit PI_EN = 1'b1,
     parameter int unsigned WQ_DEPTH = 2
@@ -15,6 +16,12 @@ module unv_cmd_decode
     input logic                    cmd_busy,
     input logic       [       3:0] mdts,
     input unv_nsfmt_t [NS_MAX-1:0] ns,
+
+    // Queue pointers for the abort slots
+    input logic [NQ-1:0]            sq_valid,
+    input logic [NQ-1:0][QSZ_W-1:0] sq_tail,
+    input logic [NQ-1:0][QSZ_W-1:0] sq_head,
+    input logic [NQ-1:0][QSZ_W-1:0] sq_size,
 
     // SQE intake and context credits
     input  logic                 sqe_valid,
@@ -48,6 +55,13 @@ module unv_cmd_decode
     output logic                 ftl_cmd_fua,
     output logic                 ftl_cmd_pi,
 
+    // FTL completions taken and completion requests released, seen by the lock
+    input logic                    ftl_done_valid,
+    input logic        [CTX_W-1:0] ftl_done_ctx,
+    input logic                    cpl_done_valid,
+    input logic        [CTX_W-1:0] cpl_done_ctx,
+    input unv_status_t             cpl_done_status,
+
     // Context allocation, seen by the gate and the data path
     output logic                      alloc_valid,
     output logic          [CTX_W-1:0] alloc_ctx,
@@ -57,11 +71,20 @@ module unv_cmd_decode
     output logic                      alloc_uncounted,
     output unv_cmd_data_t             alloc_data,
 
-    // Commands that fail decode go straight to the gate
+    // Identity of each delivered command for the error log
+    output logic              info_valid,
+    output logic [ CTX_W-1:0] info_ctx,
+    output logic              info_hw,
+    output logic [NSID_W-1:0] info_nsid,
+    output logic [ LBA_W-1:0] info_slba,
+    output logic [      15:0] info_location,
+
+    // Commands the hardware completes without the FTL
     output logic                    fail_valid,
     input  logic                    fail_ready,
     output logic        [CTX_W-1:0] fail_ctx,
     output unv_status_t             fail_status,
+    output logic        [     31:0] fail_dw0,
 
     // Write-direction commands to the unit generator
     output logic                                   wq_push,
@@ -78,139 +101,50 @@ module unv_cmd_decode
     output logic [CTX_W-1:0] flush_ctx
 );
 
-  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
-  localparam int unsigned FreeCountW = $clog2(NUM_CTX + 1);
   localparam int unsigned SqeRecW = QID_W + SQE_W;
   localparam int unsigned WqCountW = $clog2(WQ_DEPTH + 1);
   localparam logic [NSID_W-1:0] NsidAll = '1;
 
-  // Decoded command between the stages
-  typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [NSID_W-1:0] nsid;
-    logic [LBA_W-1:0]  slba;
-    logic [NLB_W-1:0]  nlb;
-    unv_ftl_op_e       opc;
-    logic              fua;
-    logic              pi_en;
-    logic              lba4k;
-    logic              wdata;        // Write or Compare, host data goes to the FTL
-    unv_picfg_t        picfg;
-    unv_cmd_data_t     data;
-    unv_status_t       status;       // first failing check so far
-    logic              range_check;
-    logic [LBA_W-1:0]  nsze;
-  } decoded_t;
+  typedef logic [ABORT_SLOTS-1:0] cand_t;
 
-  // FREE LIST
-  logic free_write;
-  logic [CTX_W-1:0] free_write_ctx;
-  logic [CtxAddrW-1:0] free_write_ptr;
-  logic [CtxAddrW-1:0] free_read_ptr;
-  logic [FreeCountW-1:0] free_stored;
-  logic free_read;
-  logic free_read_q;
-  logic [CTX_W-1:0] free_rdata;
-  logic fill_active;
-  logic [FreeCountW-1:0] fill_count;
-  logic [1:0] pref_count;
-  logic [1:0] pref_inflight;
-  logic [CTX_W-1:0] pref_ctx[2];
+  typedef enum logic [1:0] {
+    LOCK_IDLE,
+    LOCK_DRAIN
+  } lock_state_e;
+
+  typedef enum logic [1:0] {
+    HOLD_IDLE,
+    HOLD_AWAIT,  // Compare issued, its Write not here yet
+    HOLD_WAIT    // Write held until the Compare completes
+  } hold_state_e;
+
+  // FREE CONTEXTS
   logic pref_pop;
+  logic pref_valid;
   logic [CTX_W-1:0] pref_head;
 
-  // Refill every context during clear, then recycle them as they come back
-  logic clear_q;
-
-  assign fill_active = clear && clear_q && (fill_count != FreeCountW'(NUM_CTX));
-  assign free_write = fill_active || (ret_valid && !clear);
-  assign free_write_ctx = fill_active ? CTX_W'(fill_count) : ret_ctx;
-  assign free_read = !clear && (free_stored != '0)
-      && ({1'b0, pref_count} + {1'b0, pref_inflight} < 3'd2);
-
-  unv_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(CTX_W)
-  ) u_free_ram (
-      .clk  (clk),
-      .re   (free_read),
-      .raddr(free_read_ptr),
-      .rdata(free_rdata),
-      .we   (free_write),
-      .waddr(free_write_ptr),
-      .wdata(free_write_ctx)
+  unv_cmd_free #(
+      .NUM_CTX(NUM_CTX)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .ret_valid (ret_valid),
+      .ret_ctx   (ret_ctx),
+      .ret_credit(ret_credit),
+      .ctx_free  (sqe_ctx_free),
+      .pref_pop  (pref_pop),
+      .pref_valid(pref_valid),
+      .pref_head (pref_head)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_q <= 1'b0;
-      fill_count <= '0;
-      free_write_ptr <= '0;
-      free_read_ptr <= '0;
-      free_stored <= '0;
-      free_read_q <= 1'b0;
-      pref_count <= '0;
-      pref_inflight <= '0;
-      sqe_ctx_free <= 1'b0;
-    end else begin
-      clear_q <= clear;
-      if (clear && !clear_q) begin
-        fill_count <= '0;
-        free_write_ptr <= '0;
-        free_read_ptr <= '0;
-        free_stored <= '0;
-      end else begin
-        if (fill_active) begin
-          fill_count <= fill_count + FreeCountW'(1);
-        end
-        if (free_write) begin
-          free_write_ptr <= free_write_ptr + CtxAddrW'(1);
-        end
-        if (free_read) begin
-          free_read_ptr <= free_read_ptr + CtxAddrW'(1);
-        end
-        free_stored <= free_stored + FreeCountW'(free_write) - FreeCountW'(free_read);
-      end
-      if (clear) begin
-        free_read_q <= 1'b0;
-        pref_count <= '0;
-        pref_inflight <= '0;
-      end else begin
-        free_read_q <= free_read;
-        pref_inflight <= pref_inflight + 2'(free_read) - 2'(free_read_q);
-        pref_count <= pref_count + 2'(free_read_q) - 2'(pref_pop);
-      end
-      sqe_ctx_free <= ret_valid && ret_credit && !clear;
-    end
-  end
-
-  // Two-entry prefetch of free contexts, head in slot 0
-  always_ff @(posedge clk) begin
-    if (pref_pop) begin
-      // A full prefetch has no read in flight
-      if (pref_count == 2'd2) begin
-        pref_ctx[0] <= pref_ctx[1];
-      end else if (free_read_q) begin
-        pref_ctx[0] <= free_rdata;
-      end
-    end else if (free_read_q) begin
-      if (pref_count == 2'd0) begin
-        pref_ctx[0] <= free_rdata;
-      end else begin
-        pref_ctx[1] <= free_rdata;
-      end
-    end
-  end
-
-  assign pref_head = pref_ctx[0];
 
   // SQE INTAKE
   logic [SqeRecW-1:0] sqe_head_rec;
   logic sqe_empty;
   logic sqe_full;
   logic [1:0] sqe_count_unused;
-  logic [SqeRecW-1:0] sqe_entries_unused[2];
-  logic [1:0] sqe_valid_unused;
+  logic [SqeRecW-1:0] sqe_entries[2];
+  logic [1:0] sqe_entry_valid;
   logic sqe_pop;
 
   unv_fifo #(
@@ -227,15 +161,141 @@ module unv_cmd_decode
       .empty      (sqe_empty),
       .full       (sqe_full),
       .count      (sqe_count_unused),
-      .entries    (sqe_entries_unused),
-      .entry_valid(sqe_valid_unused)
+      .entries    (sqe_entries),
+      .entry_valid(sqe_entry_valid)
   );
 
   assign sqe_ready = !sqe_full && !clear;
 
+  // INTAKE HEAD
+  unv_sqe_t head_entry;
+  logic [QID_W-1:0] head_sqid;
+  logic [1:0] head_fuse;
+  logic head_io;
+  logic head_abort_cmd;
+
+  assign {head_sqid, head_entry} = sqe_head_rec;
+  assign head_fuse = sqe_fuse(head_entry);
+  assign head_io = (head_sqid != '0);
+  assign head_abort_cmd = !head_io && (sqe_opc(head_entry) == ADM_ABORT);
+
+  // ABORT SLOTS
+  logic abort_arm_valid;
+  logic abort_arm_ready;
+  logic [1:0] abort_queued;
+  logic abort_arming;
+  cand_t pop_cand;
+  cand_t slot_armed;
+  logic [ABORT_SLOTS-1:0][QID_W-1:0] slot_sqid;
+  logic [ABORT_SLOTS-1:0][15:0] slot_cid;
+  cand_t slot_mark;
+  cand_t slot_match;
+  cand_t cand_live;
+  cand_t slot_finish;
+  logic abort_cpl_valid;
+  logic abort_cpl_ready;
+  logic [CTX_W-1:0] abort_cpl_ctx;
+  unv_status_t abort_cpl_status;
+  logic [31:0] abort_cpl_dw0;
+
+  // Intake entries of the target SQ behind the Abort
+  always_comb begin
+    abort_queued = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (sqe_entry_valid[i] && (sqe_entries[i][SQE_W+:QID_W] == QID_W'(sqe_dw(head_entry, 10)))
+          && (sqe_dw(head_entry, 10) [15:QID_W] == '0)) begin
+        abort_queued = abort_queued + 2'd1;
+      end
+    end
+  end
+
+  unv_cmd_abort #(
+      .NQ(NQ)
+  ) u_abort (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .arm_valid (abort_arm_valid),
+      .arm_ready (abort_arm_ready),
+      .arm_ctx   (pref_head),
+      .arm_sqid  (sqe_dw(head_entry, 10) [15:0]),
+      .arm_cid   (sqe_dw(head_entry, 10) [31:16]),
+      .arm_queued(abort_queued),
+      .arming    (abort_arming),
+      .sq_valid  (sq_valid),
+      .sq_tail   (sq_tail),
+      .sq_head   (sq_head),
+      .sq_size   (sq_size),
+      .pop_valid (sqe_pop),
+      .pop_sqid  (head_sqid),
+      .pop_cand  (pop_cand),
+      .armed     (slot_armed),
+      .slot_sqid (slot_sqid),
+      .slot_cid  (slot_cid),
+      .mark      (slot_mark),
+      .match     (slot_match),
+      .cand_live (cand_live),
+      .finish    (slot_finish),
+      .cpl_valid (abort_cpl_valid),
+      .cpl_ready (abort_cpl_ready),
+      .cpl_ctx   (abort_cpl_ctx),
+      .cpl_status(abort_cpl_status),
+      .cpl_dw0   (abort_cpl_dw0)
+  );
+
+  // Candidate bits of a stage, updated as slots arm and finish
+  function automatic cand_t cand_update(input cand_t cand, input logic [QID_W-1:0] stage_sqid,
+                                        input cand_t mark, input cand_t finish,
+                                        input logic [ABORT_SLOTS-1:0][QID_W-1:0] sqids);
+    cand_t result;
+    for (int k = 0; k < ABORT_SLOTS; k++) begin
+      result[k] = !finish[k] && (cand[k] || (mark[k] && (stage_sqid == sqids[k])));
+    end
+    return result;
+  endfunction
+
+  // PAIRING ENTRIES
+  logic pair_hit;
+  logic [CTX_W-1:0] pair_hit_ctx;
+  unv_sqe_t pair_hit_sqe;
+  cand_t pair_hit_cand;
+  logic pair_take;
+  logic pair_full;
+  logic pair_park;
+  cand_t pair_cand_live;
+  logic pair_busy;
+
+  unv_cmd_pair u_pair (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .lookup_sqid(head_sqid),
+      .hit        (pair_hit),
+      .hit_ctx    (pair_hit_ctx),
+      .hit_sqe    (pair_hit_sqe),
+      .hit_cand   (pair_hit_cand),
+      .take       (pair_take),
+      .full       (pair_full),
+      .park       (pair_park),
+      .park_sqid  (head_sqid),
+      .park_ctx   (pref_head),
+      .park_sqe   (head_entry),
+      .park_cand  (pop_cand),
+      .mark       (slot_mark),
+      .slot_sqid  (slot_sqid),
+      .finish     (slot_finish),
+      .cand_live  (pair_cand_live),
+      .busy       (pair_busy)
+  );
+
+  // The pair formed at injection, waiting for its Write at the intake head
+  logic pair_open;
+  logic pair_mismatch;
+
   // FIRST STAGE: FIELDS, NAMESPACE AND LIMIT CHECKS
+  // The decoder sees the intake head, or a waiting first half being injected ahead of it.
+  logic inject;
   unv_sqe_t entry;
-  logic [QID_W-1:0] sqid;
   logic [7:0] opcode;
   logic [NSID_W-1:0] nsid;
   logic [NLB_W-1:0] nlb;
@@ -257,11 +317,15 @@ module unv_cmd_decode
   logic psdt_fail;
   logic prinfo_fail;
   logic pi_on;
-  unv_status_t first_status;
-  decoded_t s1;
+  unv_status_t own_status;
+  logic [15:0] own_errloc;
+  unv_cmd_dec_t s1;
+  logic [15:0] s1_errloc;  // for the error log
+  cand_t s1_cand;
   logic [31:0] ref_base;
 
-  assign {sqid, entry} = sqe_head_rec;
+  assign inject = !sqe_empty && head_io && pair_hit;
+  assign entry = inject ? pair_hit_sqe : head_entry;
   assign opcode = sqe_opc(entry);
   assign nsid = sqe_nsid(entry);
   assign nlb = sqe_nlb(entry);
@@ -273,9 +337,7 @@ module unv_cmd_decode
   assign is_flush = (opcode == OPC_FLUSH);
   assign is_wzeroes = (opcode == OPC_WRITE_ZEROES);
   assign has_data = is_read || is_write || is_compare;
-  assign to_firmware = (sqid == '0) || (sqe_fuse(
-      entry
-  ) != 2'b00) || !(has_data || is_flush || is_wzeroes);
+  assign to_firmware = !head_io || !(has_data || is_flush || is_wzeroes);
 
   assign nsid_in_table = (nsid != '0) && (nsid <= NSID_W'(NS_MAX));
   assign ns_index = NS_IDX_W'(nsid - NSID_W'(1));
@@ -294,19 +356,91 @@ module unv_cmd_decode
       && ((!PI_EN && prinfo != 4'd0) || (fmt.pit == 2'd3 && prinfo[0]));
 
   always_comb begin
-    first_status = STATUS_OK;
+    own_status = STATUS_OK;
+    own_errloc = ERRLOC_NONE;
     if (!ns_ok) begin
-      first_status = mk_status(SCT_GENERIC, SC_INVALID_NS);
+      own_status = mk_status(SCT_GENERIC, SC_INVALID_NS);
+      own_errloc = ERRLOC_NSID;
     end else if (psdt_fail || prinfo_fail || mdts_fail) begin
-      first_status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+      own_status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+      own_errloc = psdt_fail ? ERRLOC_PSDT : (prinfo_fail ? ERRLOC_PRINFO : ERRLOC_NLB);
     end
   end
 
   assign ref_base = (fmt.pit == 2'd2) ? sqe_dw(entry, 14) : sqe_slba(entry) [31:0];
 
+  // Fused pair checks: the halves must name one range and be Compare then Write
+  logic pair_forms;
+  logic halves_differ;
+  logic head_second;
+  logic head_orphan;
+
+  assign pair_forms = inject && (head_fuse == 2'b10);
+  assign halves_differ = (sqe_opc(pair_hit_sqe) != OPC_COMPARE)
+      || (sqe_opc(head_entry) != OPC_WRITE)
+      || (sqe_nsid(pair_hit_sqe) != sqe_nsid(head_entry))
+      || (sqe_slba(pair_hit_sqe) != sqe_slba(head_entry))
+      || (sqe_nlb(pair_hit_sqe) != sqe_nlb(head_entry));
+  assign head_second = head_io && (head_fuse == 2'b10) && pair_open;
+  assign head_orphan = head_io && (head_fuse == 2'b10) && !pair_open;
+
+  // Abort matches where the command is delivered
+  cand_t s1_match;
+  cand_t slot_match_s1;
+
+  always_comb begin
+    for (int k = 0; k < ABORT_SLOTS; k++) begin
+      s1_match[k] = (inject ? pair_hit_cand[k] : pop_cand[k]) && slot_armed[k]
+          && (sqe_cid(entry) == slot_cid[k]);
+    end
+  end
+
+  // Routes of the intake head
+  logic route_abort;
+  logic route_park;
+  logic route_fw;
+  logic s1_take_hw;
+  logic s1_take_fw;
+  logic s1_take_abort;
+  logic s1_take_park;
+  logic s1_free;
+  logic s2_valid;
+  logic s2_move;
+
+  assign route_abort = head_abort_cmd;
+  assign route_park = head_io && (head_fuse == 2'b01) && !pair_full;
+  assign route_fw = to_firmware && !route_abort && (!head_io || head_fuse == 2'b00)
+      && !(|s1_match);
+
+  assign s1_free = !sqe_empty && !clear && !abort_arming;
+  assign s1_take_abort = s1_free && !inject && pref_valid && route_abort && abort_arm_ready;
+  assign s1_take_park = s1_free && !inject && pref_valid && route_park;
+  assign s1_take_fw = s1_free && !inject && pref_valid && route_fw && (!mbox_valid || mbox_ready);
+  assign s1_take_hw = s1_free && (inject || (pref_valid && !route_abort && !route_park
+      && !route_fw)) && (!s2_valid || s2_move);
+  assign sqe_pop = s1_take_abort || s1_take_park || s1_take_fw || (s1_take_hw && !inject);
+  assign pair_take = s1_take_hw && inject;
+  assign pair_park = s1_take_park;
+  assign abort_arm_valid = s1_free && !inject && pref_valid && route_abort;
+  assign slot_match_s1 = s1_take_hw ? s1_match : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pair_open <= 1'b0;
+      pair_mismatch <= 1'b0;
+    end else if (pair_take) begin
+      pair_open <= pair_forms;
+      pair_mismatch <= halves_differ;
+    end else if (sqe_pop) begin
+      pair_open <= 1'b0;
+    end
+  end
+
   always_comb begin
     s1 = '0;
-    s1.ctx = pref_head;
+    s1.ctx = inject ? pair_hit_ctx : pref_head;
+    s1.sqid = head_sqid;
+    s1.cid = sqe_cid(entry);
     s1.nsid = nsid;
     s1.slba = sqe_slba(entry);
     s1.nlb = nlb;
@@ -340,32 +474,73 @@ module unv_cmd_decode
     s1.data.layout.mptr = sqe_mptr(entry);
     s1.data.total_bytes = fmt.lba4k ? (32'(blocks) << 12) : (32'(blocks) << 9);
     s1.data.nlb = nlb;
-    s1.status = first_status;
     s1.range_check = !is_flush;
     s1.nsze = fmt.nsze;
+    s1.status = own_status;
+    s1_errloc = own_errloc;
     if (to_firmware) begin
       s1.data.layout = '0;
       s1.data.total_bytes = '0;
     end
+
+    // Fused and abort outcomes, strongest last
+    if (inject) begin
+      s1.fuse = pair_forms ? FUSE_FIRST : FUSE_NONE;
+      if (!pair_forms) begin
+        s1.status = mk_status(SCT_GENERIC, SC_FUSED_MISSING);
+        s1_errloc = ERRLOC_FUSE;
+      end else if (halves_differ) begin
+        s1.status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+        s1_errloc = ERRLOC_FUSE;
+      end
+    end else if (head_second) begin
+      s1.fuse = FUSE_SECOND;
+      if (pair_mismatch) begin
+        s1.status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+        s1_errloc = ERRLOC_FUSE;
+      end
+    end else if (head_orphan || (head_io && head_fuse == 2'b01)) begin
+      s1.status = mk_status(SCT_GENERIC, SC_FUSED_MISSING);
+      s1_errloc = ERRLOC_FUSE;
+    end else if (head_io && head_fuse == 2'b11) begin
+      s1.status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+      s1_errloc = ERRLOC_FUSE;
+    end
+    if (|s1_match) begin
+      s1.status = mk_status(SCT_GENERIC, SC_ABORT_REQUESTED);
+      s1_errloc = ERRLOC_NONE;
+    end
   end
 
+  assign s1_cand = (inject ? pair_hit_cand : pop_cand) & ~slot_finish;
+
+  // ERROR LOG IDENTITY
+  // Written at delivery, and again when a waiting first half is injected with its outcome.
+  assign info_valid = sqe_pop || pair_take;
+  assign info_ctx = s1.ctx;
+  assign info_hw = inject || !route_fw;
+  assign info_nsid = (!inject && route_abort) ? '0 : nsid;
+  assign info_slba = (!inject && route_abort) ? '0 : s1.slba;
+  assign info_location = s1_errloc;
+
   // SECOND AND THIRD STAGES: SLBA PLUS NLB AGAINST THE NAMESPACE SIZE
-  logic s2_valid;
-  decoded_t s2;
+  unv_cmd_dec_t s2;
+  cand_t s2_cand;
   logic [32:0] s2_sum_lo;
   logic s3_valid;
-  decoded_t s3;
+  unv_cmd_dec_t s3;
+  cand_t s3_cand;
   logic [32:0] s3_sum_hi;
+  logic [31:0] s3_sum_lo;
   logic s3_lo_ge;
   logic s3_out_of_range;
   unv_status_t s3_status;
+  logic s3_fail;
   logic s3_move;
-  logic s2_move;
-  logic s1_take_hw;
-  logic s1_take_fw;
-  logic issue_load;
+  logic first_failed;  // the last Compare of a pair failed in decode
+  logic issue_leave;
   logic issue_valid;
-  logic flush_take;
+  logic grant_s3;
 
   assign s3_out_of_range = s3.range_check && (s3_sum_hi[32]
       || (s3_sum_hi[31:0] > s3.nsze[63:32])
@@ -376,23 +551,22 @@ module unv_cmd_decode
     if (s3.status == STATUS_OK && s3_out_of_range) begin
       s3_status = mk_status(SCT_GENERIC, SC_LBA_RANGE);
     end
+    if (s3_status == STATUS_OK && s3.fuse == FUSE_SECOND && first_failed) begin
+      s3_status = mk_status(SCT_GENERIC, SC_FUSED_FAILED);
+    end
   end
 
-  assign s3_move = s3_valid && ((s3_status != STATUS_OK) ? (!fail_valid || fail_ready)
-                                                         : (!issue_valid || issue_load));
+  assign s3_fail = (s3_status != STATUS_OK);
+  assign s3_move = s3_valid && (s3_fail ? grant_s3 : (!issue_valid || issue_leave));
   assign s2_move = s2_valid && (!s3_valid || s3_move);
-
-  // A context must be waiting before an SQE leaves the intake
-  assign s1_take_fw = !sqe_empty && (pref_count != 2'd0) && to_firmware && !clear
-      && (!mbox_valid || mbox_ready);
-  assign s1_take_hw = !sqe_empty && (pref_count != 2'd0) && !to_firmware && !clear
-      && (!s2_valid || s2_move);
-  assign sqe_pop = s1_take_fw || s1_take_hw;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
+      s2_cand <= '0;
+      s3_cand <= '0;
+      first_failed <= 1'b0;
     end else begin
       if (s1_take_hw) begin
         s2_valid <= 1'b1;
@@ -403,6 +577,13 @@ module unv_cmd_decode
         s3_valid <= 1'b1;
       end else if (s3_move) begin
         s3_valid <= 1'b0;
+      end
+      s2_cand <= cand_update(s1_take_hw ? s1_cand : s2_cand, s1_take_hw ? s1.sqid : s2.sqid,
+                             slot_mark, slot_finish, slot_sqid);
+      s3_cand <= cand_update(s2_move ? s2_cand : s3_cand, s2_move ? s2.sqid : s3.sqid,
+                             slot_mark, slot_finish, slot_sqid);
+      if (s3_move && s3.fuse == FUSE_FIRST) begin
+        first_failed <= s3_fail;
       end
     end
   end
@@ -415,11 +596,14 @@ module unv_cmd_decode
     if (s2_move) begin
       s3 <= s2;
       s3_sum_hi <= {1'b0, s2.slba[63:32]} + 33'(s2_sum_lo[32]);
+      s3_sum_lo <= s2_sum_lo[31:0];
       s3_lo_ge <= (s2_sum_lo[31:0] >= s2.nsze[31:0]);
     end
   end
 
   // CONTEXT ALLOCATION
+  logic flush_take;
+
   assign pref_pop = sqe_pop || flush_take;
 
   always_ff @(posedge clk) begin
@@ -433,10 +617,10 @@ module unv_cmd_decode
   always_ff @(posedge clk) begin
     if (sqe_pop) begin
       alloc_ctx <= pref_head;
-      alloc_sqid <= sqid;
-      alloc_cid <= sqe_cid(entry);
+      alloc_sqid <= head_sqid;
+      alloc_cid <= sqe_cid(head_entry);
       alloc_is_read <= is_read && !to_firmware;
-      alloc_uncounted <= to_firmware && (sqid == '0) && (opcode == ADM_AER);
+      alloc_uncounted <= to_firmware && !head_io && (opcode == ADM_AER);
       alloc_data <= s1.data;
     end
   end
@@ -455,16 +639,244 @@ module unv_cmd_decode
   always_ff @(posedge clk) begin
     if (s1_take_fw) begin
       mbox_ctx  <= pref_head;
-      mbox_sqid <= sqid;
-      mbox_sqe  <= entry;
+      mbox_sqid <= head_sqid;
+      mbox_sqe  <= head_entry;
     end
   end
 
-  // DECODE FAILURES
+  // ISSUE STAGE
+  // Commands wait here before FTL issue, in order. A fused Compare takes its lock entry and
+  // drains the earlier writes here, and a Write that overlaps a held entry waits here.
+  unv_cmd_dec_t issue;
+  cand_t issue_cand;
+  logic issue_load;
+  logic issue_hold;
+  logic issue_fail;
+  logic issue_abort;
+  logic issue_counted;
+  logic issue_go;
+  unv_status_t issue_fail_status;
+  logic grant_issue;
+  lock_state_e lock_state;
+  logic partner_failed;  // the Write of the pair at the issue stage failed in decode
+  logic partner_ready;
+  logic pair_broken;  // the Compare left the issue stage without FTL issue
+  logic lock_overlap;
+  logic lock_entry_free;
+  logic lock_take;
+  logic lock_cancel;
+  logic lock_drained;
+  logic out_valid;
+  logic out_wdata;
+  logic out_flush;
+  logic out_free;
+  logic out_move;
+  logic [WqCountW-1:0] wq_reserved;
+  logic hold_issue;
+  hold_state_e hold_state;
+  cand_t issue_match;
+
+  assign out_move = out_valid && ftl_cmd_ready;
+  assign out_free = !out_valid || out_move;
+  assign wq_reserved = WqCountW'(out_valid && out_wdata);
+
+  always_comb begin
+    for (int k = 0; k < ABORT_SLOTS; k++) begin
+      issue_match[k] = issue_cand[k] && slot_armed[k] && (issue.cid == slot_cid[k]);
+    end
+  end
+
+  assign issue_abort = issue_valid && (issue.fuse != FUSE_SECOND) && (|issue_match);
+  assign issue_counted = (issue.opc == FTL_WRITE) || (issue.opc == FTL_WZEROES);
+  assign partner_ready = s3_valid && (s3.fuse == FUSE_SECOND) && !s3_fail;
+
+  assign lock_take = issue_valid && (issue.fuse == FUSE_FIRST) && !issue_abort
+      && (lock_state == LOCK_IDLE) && !partner_failed && partner_ready && !lock_overlap
+      && lock_entry_free && (hold_state == HOLD_IDLE);
+  assign lock_cancel = issue_fail && (issue.fuse == FUSE_FIRST) && (lock_state == LOCK_DRAIN);
+
+  always_comb begin
+    issue_go = 1'b0;
+    unique case (issue.fuse)
+      FUSE_FIRST: issue_go = (lock_state == LOCK_DRAIN) && lock_drained;
+      FUSE_SECOND: issue_go = 1'b0;
+      default: issue_go = !(issue_counted && lock_overlap);
+    endcase
+  end
+
+  assign issue_load = issue_valid && !issue_abort && issue_go && !quiesce && out_free
+      && !hold_issue && (!issue.wdata || (wq_free > wq_reserved));
+  assign issue_hold = issue_valid && (issue.fuse == FUSE_SECOND) && !pair_broken
+      && (hold_state == HOLD_AWAIT);
+
+  always_comb begin
+    issue_fail_status = mk_status(SCT_GENERIC, SC_FUSED_FAILED);
+    if (issue_abort) begin
+      issue_fail_status = mk_status(SCT_GENERIC, SC_ABORT_REQUESTED);
+    end
+  end
+
+  assign issue_fail = grant_issue;
+  assign issue_leave = issue_load || issue_hold || issue_fail;
+  assign slot_match = slot_match_s1 | (issue_fail && issue_abort ? issue_match : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      issue_valid <= 1'b0;
+      issue_cand <= '0;
+      cfg_valid <= 1'b0;
+      lock_state <= LOCK_IDLE;
+      partner_failed <= 1'b0;
+      pair_broken <= 1'b0;
+    end else begin
+      if (s3_move && !s3_fail) begin
+        issue_valid <= 1'b1;
+      end else if (issue_leave) begin
+        issue_valid <= 1'b0;
+      end
+      issue_cand <= cand_update((s3_move && !s3_fail) ? s3_cand : issue_cand,
+                                (s3_move && !s3_fail) ? s3.sqid : issue.sqid, slot_mark,
+                                slot_finish, slot_sqid);
+      cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
+
+      if (lock_take) begin
+        lock_state <= LOCK_DRAIN;
+      end else if (issue_load || issue_fail) begin
+        lock_state <= LOCK_IDLE;
+      end
+
+      if (s3_move && !s3_fail && s3.fuse == FUSE_FIRST) begin
+        partner_failed <= 1'b0;
+      end else if (s3_move && s3_fail && s3.fuse == FUSE_SECOND) begin
+        partner_failed <= 1'b1;
+      end
+
+      if (issue_fail && issue.fuse == FUSE_FIRST) begin
+        pair_broken <= 1'b1;
+      end else if (issue_load && issue.fuse == FUSE_FIRST) begin
+        pair_broken <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_move && !s3_fail) begin
+      issue <= s3;
+      issue.elba <= {s3_sum_hi[31:0], s3_sum_lo};
+      cfg_ctx <= s3.ctx;
+      cfg_lba4k <= s3.lba4k;
+      cfg_pi_en <= s3.pi_en;
+      cfg_picfg <= s3.picfg;
+    end
+  end
+
+  // LOCK TABLE AND WRITE EPOCHS
+  logic out_load;
+  logic [CTX_W-1:0] out_load_ctx;
+  logic out_load_counted;
+
+  unv_cmd_lock #(
+      .NUM_CTX(NUM_CTX)
+  ) u_lock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .query_load   (s3_move && !s3_fail),
+      .query_nsid   (s3.nsid),
+      .query_slba   (s3.slba),
+      .query_elba   ({s3_sum_hi[31:0], s3_sum_lo}),
+      .overlap      (lock_overlap),
+      .entry_free   (lock_entry_free),
+      .take         (lock_take),
+      .take_nsid    (issue.nsid),
+      .take_slba    (issue.slba),
+      .take_elba    (issue.elba),
+      .cancel       (lock_cancel),
+      .bind_valid   (issue_hold),
+      .bind_ctx     (issue.ctx),
+      .drained      (lock_drained),
+      .issue_valid  (out_load),
+      .issue_ctx    (out_load_ctx),
+      .issue_counted(out_load_counted),
+      .done_valid   (ftl_done_valid),
+      .done_ctx     (ftl_done_ctx),
+      .release_valid(cpl_done_valid),
+      .release_ctx  (cpl_done_ctx)
+  );
+
+  // FUSED WRITE HOLD
+  // The pair's Write waits here, off the issue stage, for its Compare's completion.
+  unv_cmd_dec_t hold;
+  logic [CTX_W-1:0] hold_compare_ctx;
+  logic hold_result_valid;
+  logic hold_result_ok;
+  logic hold_fail;
+  logic grant_hold;
+
+  assign hold_issue = (hold_state == HOLD_WAIT) && hold_result_valid && hold_result_ok
+      && !quiesce && out_free && (!hold.wdata || (wq_free > wq_reserved));
+  assign hold_fail = grant_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      hold_state <= HOLD_IDLE;
+      hold_result_valid <= 1'b0;
+      hold_result_ok <= 1'b0;
+    end else begin
+      unique case (hold_state)
+        HOLD_IDLE: begin
+          if (issue_load && issue.fuse == FUSE_FIRST) begin
+            hold_state <= HOLD_AWAIT;
+            hold_result_valid <= 1'b0;
+          end
+        end
+        HOLD_AWAIT: begin
+          if (issue_hold) begin
+            hold_state <= HOLD_WAIT;
+          end
+        end
+        default: begin
+          if (hold_issue || hold_fail) begin
+            hold_state <= HOLD_IDLE;
+          end
+        end
+      endcase
+      if (hold_state != HOLD_IDLE && cpl_done_valid && cpl_done_ctx == hold_compare_ctx) begin
+        hold_result_valid <= 1'b1;
+        hold_result_ok <= (cpl_done_status == STATUS_OK);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_load && issue.fuse == FUSE_FIRST) begin
+      hold_compare_ctx <= issue.ctx;
+    end
+    if (issue_hold) begin
+      hold <= issue;
+    end
+  end
+
+  // COMPLETIONS WITHOUT THE FTL
+  // Abort answers first, then the held Write, the issue stage and decode failures.
+  logic fail_free;
+  logic want_hold;
+  logic want_issue;
+
+  assign fail_free = !fail_valid || fail_ready;
+  assign want_hold = (hold_state == HOLD_WAIT) && hold_result_valid && !hold_result_ok;
+  assign want_issue = issue_valid && (issue_abort || (issue.fuse == FUSE_SECOND && pair_broken)
+      || (issue.fuse == FUSE_FIRST && lock_state == LOCK_IDLE && partner_failed));
+  assign abort_cpl_ready = fail_free;
+  assign grant_hold = fail_free && !abort_cpl_valid && want_hold;
+  assign grant_issue = fail_free && !abort_cpl_valid && !want_hold && want_issue;
+  assign grant_s3 = fail_free && !abort_cpl_valid && !want_hold && !want_issue && s3_valid
+      && s3_fail;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       fail_valid <= 1'b0;
-    end else if (s3_move && s3_status != STATUS_OK) begin
+    end else if ((abort_cpl_valid && fail_free) || grant_hold || grant_issue || grant_s3) begin
       fail_valid <= 1'b1;
     end else if (fail_ready) begin
       fail_valid <= 1'b0;
@@ -472,49 +884,22 @@ module unv_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    if (s3_move && s3_status != STATUS_OK) begin
+    if (abort_cpl_valid && fail_free) begin
+      fail_ctx <= abort_cpl_ctx;
+      fail_status <= abort_cpl_status;
+      fail_dw0 <= abort_cpl_dw0;
+    end else if (grant_hold) begin
+      fail_ctx <= hold.ctx;
+      fail_status <= mk_status(SCT_GENERIC, SC_FUSED_FAILED);
+      fail_dw0 <= '0;
+    end else if (grant_issue) begin
+      fail_ctx <= issue.ctx;
+      fail_status <= issue_fail_status;
+      fail_dw0 <= '0;
+    end else if (grant_s3) begin
       fail_ctx <= s3.ctx;
       fail_status <= s3_status;
-    end
-  end
-
-  // ISSUE STAGE
-  // Commands wait here before FTL issue; the PI settings of a read leave as it enters.
-  decoded_t issue;
-  logic out_valid;
-  logic out_wdata;
-  logic out_flush;
-  logic out_move;
-  logic out_free;
-  logic [WqCountW-1:0] wq_reserved;
-
-  assign out_move = out_valid && ftl_cmd_ready;
-  assign out_free = !out_valid || out_move;
-  assign wq_reserved = WqCountW'(out_valid && out_wdata);
-  assign issue_load = issue_valid && !quiesce && out_free
-      && (!issue.wdata || (wq_free > wq_reserved));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      issue_valid <= 1'b0;
-      cfg_valid   <= 1'b0;
-    end else begin
-      if (s3_move && s3_status == STATUS_OK) begin
-        issue_valid <= 1'b1;
-      end else if (issue_load) begin
-        issue_valid <= 1'b0;
-      end
-      cfg_valid <= s3_move && (s3_status == STATUS_OK) && (s3.opc == FTL_READ);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_move && s3_status == STATUS_OK) begin
-      issue <= s3;
-      cfg_ctx <= s3.ctx;
-      cfg_lba4k <= s3.lba4k;
-      cfg_pi_en <= s3.pi_en;
-      cfg_picfg <= s3.picfg;
+      fail_dw0 <= '0;
     end
   end
 
@@ -523,7 +908,7 @@ module unv_cmd_decode
   logic flush_done_seen;
 
   assign flush_take = shutdown && !cmd_busy && !flush_active && !flush_done_seen && !clear
-      && !quiesce && !issue_valid && out_free && (pref_count != 2'd0) && !sqe_pop;
+      && !quiesce && !issue_valid && out_free && pref_valid && !sqe_pop && !hold_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -549,10 +934,18 @@ module unv_cmd_decode
   end
 
   // FTL COMMAND
+  unv_cmd_dec_t out_rec;
+
+  assign out_rec = hold_issue ? hold : issue;
+  assign out_load = issue_load || hold_issue || flush_take;
+  assign out_load_ctx = flush_take ? pref_head : out_rec.ctx;
+  assign out_load_counted = !flush_take
+      && ((out_rec.opc == FTL_WRITE) || (out_rec.opc == FTL_WZEROES));
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       out_valid <= 1'b0;
-    end else if (issue_load || flush_take) begin
+    end else if (out_load) begin
       out_valid <= 1'b1;
     end else if (out_move) begin
       out_valid <= 1'b0;
@@ -560,20 +953,20 @@ module unv_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    if (issue_load) begin
-      ftl_cmd_tag <= issue.ctx;
-      ftl_cmd_nsid <= issue.nsid;
-      ftl_cmd_slba <= issue.slba;
-      ftl_cmd_nlb <= issue.nlb;
-      ftl_cmd_opc <= issue.opc;
-      ftl_cmd_fua <= issue.fua;
-      ftl_cmd_pi <= issue.pi_en;
-      out_wdata <= issue.wdata;
+    if (issue_load || hold_issue) begin
+      ftl_cmd_tag <= out_rec.ctx;
+      ftl_cmd_nsid <= out_rec.nsid;
+      ftl_cmd_slba <= out_rec.slba;
+      ftl_cmd_nlb <= out_rec.nlb;
+      ftl_cmd_opc <= out_rec.opc;
+      ftl_cmd_fua <= out_rec.fua;
+      ftl_cmd_pi <= out_rec.pi_en;
+      out_wdata <= out_rec.wdata;
       out_flush <= 1'b0;
-      wq_cmd.ctx <= issue.ctx;
-      wq_cmd.data <= issue.data;
-      wq_cmd.pi_en <= issue.pi_en;
-      wq_cmd.picfg <= issue.picfg;
+      wq_cmd.ctx <= out_rec.ctx;
+      wq_cmd.data <= out_rec.data;
+      wq_cmd.pi_en <= out_rec.pi_en;
+      wq_cmd.picfg <= out_rec.picfg;
     end else if (flush_take) begin
       ftl_cmd_tag <= pref_head;
       ftl_cmd_nsid <= NsidAll;
@@ -592,7 +985,11 @@ module unv_cmd_decode
   // The unit generator sees a write only once the FTL has taken its command
   assign wq_push = out_move && out_wdata;
 
+  // ABORT CANDIDATES IN FLIGHT
+  assign cand_live = pair_cand_live | (s2_valid ? s2_cand : '0) | (s3_valid ? s3_cand : '0)
+      | (issue_valid ? issue_cand : '0);
+
   assign decode_busy = !sqe_empty || s2_valid || s3_valid || issue_valid || fail_valid
-      || (out_valid && !out_flush);
+      || (out_valid && !out_flush) || pair_busy || (hold_state != HOLD_IDLE);
 
 endmodule

@@ -44,6 +44,7 @@ module unv_cmd_gate
     output logic                    fail_ready,
     input  logic        [CTX_W-1:0] fail_ctx,
     input  unv_status_t             fail_status,
+    input  logic        [     31:0] fail_dw0,     // Abort answers carry DW0
 
     // Chunk release from the data path
     input  logic                      release_valid,
@@ -210,6 +211,7 @@ module unv_cmd_gate
       ev = EV_FAIL;
       ev_ctx = fail_ctx;
       ev_status = fail_status;
+      ev_dw0 = fail_dw0;
     end
     if (clear) begin
       ev = EV_NONE;

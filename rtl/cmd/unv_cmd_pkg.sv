@@ -19,6 +19,48 @@ package unv_cmd_pkg;
     unv_picfg_t       picfg;
   } unv_cmd_wcmd_t;
 
+  // Fused pairs and abort
+  localparam int unsigned LOCK_ENTRIES = 4;
+  localparam int unsigned PAIR_ENTRIES = 4;
+  localparam int unsigned ABORT_SLOTS = 4;
+
+  typedef enum logic [1:0] {
+    FUSE_NONE,
+    FUSE_FIRST,  // Compare of a formed pair
+    FUSE_SECOND  // Write of a formed pair
+  } unv_fuse_e;
+
+  // Parameter error locations for the error log
+  localparam logic [15:0] ERRLOC_NONE = 16'hFFFF;
+  localparam logic [15:0] ERRLOC_NSID = 16'h0004;
+  localparam logic [15:0] ERRLOC_PSDT = 16'h0601;
+  localparam logic [15:0] ERRLOC_PRINFO = 16'h0233;
+  localparam logic [15:0] ERRLOC_NLB = 16'h0030;
+  localparam logic [15:0] ERRLOC_FUSE = 16'h0001;
+  localparam logic [15:0] ERRLOC_SLBA = 16'h0028;
+
+  // Decoded command between the decode stages
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [QID_W-1:0]  sqid;
+    logic [15:0]       cid;
+    logic [NSID_W-1:0] nsid;
+    logic [LBA_W-1:0]  slba;
+    logic [LBA_W-1:0]  elba;         // last block, set by the range stages
+    logic [NLB_W-1:0]  nlb;
+    unv_ftl_op_e       opc;
+    logic              fua;
+    logic              pi_en;
+    logic              lba4k;
+    logic              wdata;        // Write or Compare, host data goes to the FTL
+    unv_picfg_t        picfg;
+    unv_cmd_data_t     data;
+    unv_status_t       status;       // first failing check so far
+    logic              range_check;
+    logic [LBA_W-1:0]  nsze;
+    unv_fuse_e         fuse;
+  } unv_cmd_dec_t;
+
   // Segment request as sent to the translation unit
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;

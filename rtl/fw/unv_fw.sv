@@ -41,15 +41,16 @@ module unv_fw
            unv_bufwin_if.fw                     win,
            unv_event_if.fw                      db_evt,
            unv_event_if.fw                      fetch_evt,
-           unv_event_if.fw                      dma_evt
+           unv_event_if.fw                      dma_evt,
+           unv_errlog_if.fw                     errlog
 );
 
   localparam int unsigned CHUNKS = BUF_KIB / 4;
   localparam logic [CHUNK_W:0] WR_QUOTA_RESET = (CHUNK_W + 1)'((CHUNKS - 1) / 2);
   localparam logic [CHUNK_W:0] RD_QUOTA_RESET = (CHUNK_W + 1)'(CHUNKS - 1) - WR_QUOTA_RESET;
   localparam int unsigned CD_WORDS = 5;
-  localparam int unsigned SETTLE_CYCLES = 16;  // a grant in flight reaches sq_busy by then
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = 6;
+  localparam logic [15:0] NQ_RESET = 16'(NUM_IOQ - 1);
 
   typedef enum logic [2:0] {
     BUS_IDLE,
@@ -59,19 +60,6 @@ module unv_fw
     BUS_BRESP,
     BUS_RRESP
   } bus_state_e;
-
-  typedef enum logic [1:0] {
-    ADMIN_IDLE,
-    ADMIN_SQ,
-    ADMIN_CQ
-  } admin_state_e;
-
-  typedef enum logic [1:0] {
-    QCFG_IDLE,
-    QCFG_ISSUE,
-    QCFG_SETTLE,
-    QCFG_DRAIN
-  } qcfg_state_e;
 
   // AXI4-LITE CAPTURE
   logic aw_held;
@@ -116,11 +104,15 @@ module unv_fw
   logic [QSZ_W-1:0] qcfg_size;
   logic [31:0] qcfg_attr;
   unv_qop_e qcfg_op;
-  qcfg_state_e qcfg_state;
+  logic qcfg_busy;
   logic qcfg_done;
   logic qcfg_error;
-  logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
-  admin_state_e admin_state;
+  logic qcfg_done_pulse;
+  logic [15:0] nq_sq;
+  logic [15:0] nq_cq;
+  logic [31:0] aec;
+  logic [2:0] aen_pending;
+  logic cfs_q;
   logic [15:0] stale_count;
   logic [15:0] hwrite_err_count;
   logic [31:0] err_addr;
@@ -136,6 +128,21 @@ module unv_fw
   logic [CHUNK_W:0] rd_quota;
   logic [NUM_NS-1:0][63:0] ns_size;
   logic [NUM_NS-1:0][5:0] ns_format;
+
+  // ERROR LOG STATE
+  logic errlog_pop;
+  logic [4:0] errlog_count;
+  logic errlog_overflow;
+  logic [31:0] errlog_total;
+  logic errlog_head_valid;
+  logic [QID_W-1:0] errlog_head_sqid;
+  logic [15:0] errlog_head_cid;
+  unv_status_t errlog_head_status;
+  logic [15:0] errlog_head_location;
+  logic [NSID_W-1:0] errlog_head_nsid;
+  logic [LBA_W-1:0] errlog_head_slba;
+
+  logic [31:0] aen_dw0;
 
   // EVENT STATE
   logic stale_pending;
@@ -174,6 +181,11 @@ module unv_fw
       merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
     end
     return merged;
+  endfunction
+
+  // LBA formats: metadata size in 15:0 and the log2 of the block size in 23:16
+  function automatic logic [31:0] lbaf_word(input logic [1:0] index);
+    return {8'd0, index[1] ? 8'd12 : 8'd9, 8'd0, index[0] ? 8'd8 : 8'd0};
   endfunction
 
   // AXI4-LITE CHANNELS
@@ -307,11 +319,14 @@ module unv_fw
           2'd0: reg_rdata = ns_size[ar_addr[8:4]][31:0];
           2'd1: reg_rdata = ns_size[ar_addr[8:4]][63:32];
           2'd2: reg_rdata = 32'(ns_format[ar_addr[8:4]]);
+          2'd3: reg_rdata = {30'd0, ns_format[ar_addr[8:4]][1], ns_format[ar_addr[8:4]][2]};
           default: reg_rdata = '0;
         endcase
       end
     end else if ((ar_addr >= FW_MBOX_SQE) && (ar_addr < FW_CPL_HANDLE)) begin
       reg_rdata = mbox_head_sqe[ar_addr[5:2]*32+:32];
+    end else if (ar_addr[FW_ADDR_W-1:4] == FW_LBAF[FW_ADDR_W-1:4]) begin
+      reg_rdata = lbaf_word(ar_addr[3:2]);
     end else if ((ar_addr >= FW_FEAT_CD) && (ar_addr < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
       reg_rdata = coal_dis[cd_read_word];
     end else begin
@@ -348,7 +363,7 @@ module unv_fw
         FW_QCFG_SIZE: reg_rdata = 32'(qcfg_size);
         FW_QCFG_ATTR: reg_rdata = qcfg_attr;
         FW_QCFG_CMD: reg_rdata = 32'(qcfg_op);
-        FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_state != QCFG_IDLE};
+        FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_busy};
         FW_EVT_STATUS: reg_rdata = {evt_overflow, 15'd0, evt_count};
         FW_EVT_DATA0: reg_rdata = {evt_head_valid, 15'd0, evt_head_qid, evt_head_kind};
         FW_EVT_DATA1: reg_rdata = evt_head_data;
@@ -362,6 +377,17 @@ module unv_fw
         FW_BUILD: begin
           reg_rdata = {16'(NUM_CTX), 8'(NUM_IOQ), 5'd0, WRR_EN, PI_EN, SGL_EN};
         end
+        FW_FEAT_NQ: reg_rdata = {nq_cq, nq_sq};
+        FW_FEAT_AEC: reg_rdata = aec;
+        FW_ERRLOG_STATUS: reg_rdata = {errlog_overflow, 26'd0, errlog_count};
+        FW_ERRLOG_ID: reg_rdata = {errlog_head_valid, 7'd0, errlog_head_sqid, errlog_head_cid};
+        FW_ERRLOG_STATUS_LOC: reg_rdata = {errlog_head_location, 1'b0, errlog_head_status};
+        FW_ERRLOG_LBA_LO: reg_rdata = errlog_head_slba[31:0];
+        FW_ERRLOG_LBA_HI: reg_rdata = errlog_head_slba[63:32];
+        FW_ERRLOG_NSID: reg_rdata = errlog_head_nsid;
+        FW_ERRLOG_TOTAL: reg_rdata = errlog_total;
+        FW_AEN_PENDING: reg_rdata = 32'(aen_pending);
+        FW_AEN_DW0: reg_rdata = aen_dw0;
         default: reg_rdata = '0;
       endcase
     end
@@ -382,7 +408,7 @@ module unv_fw
   assign write_hit = reg_write && (w_strb != '0);
   assign cpl_post = write_hit && (write_word == FW_CPL_STATUS);
   assign xfer_start = write_hit && (write_word == FW_XFER_CTRL);
-  assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD) && (qcfg_state == QCFG_IDLE);
+  assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD);
   assign mbox_pop = write_hit && (write_word == FW_MBOX_POP) && w_data[0];
   assign evt_pop = write_hit && (write_word == FW_EVT_POP) && w_data[0];
   assign cpl_hdl.gen = cpl_handle[19:16];
@@ -411,6 +437,9 @@ module unv_fw
       coal_dis <= '0;
       wr_quota <= WR_QUOTA_RESET;
       rd_quota <= RD_QUOTA_RESET;
+      nq_sq <= NQ_RESET;
+      nq_cq <= NQ_RESET;
+      aec <= '0;
     end else if (write_hit) begin
       if (write_word == FW_FEAT_ARB) begin
         arb_burst <= w_strb[0] ? w_data[2:0] : arb_burst;
@@ -427,6 +456,13 @@ module unv_fw
       end
       if ((write_word >= FW_FEAT_CD) && (write_word < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
         coal_dis[cd_write_word] <= merge_bytes(coal_dis[cd_write_word], w_data, w_strb);
+      end
+      if (write_word == FW_FEAT_NQ) begin
+        nq_sq <= 16'(merge_bytes({16'd0, nq_sq}, w_data, w_strb));
+        nq_cq <= 16'(merge_bytes({16'd0, nq_cq}, {16'd0, w_data[31:16]}, {2'b00, w_strb[3:2]}));
+      end
+      if (write_word == FW_FEAT_AEC) begin
+        aec <= merge_bytes(aec, w_data, w_strb);
       end
       if (write_word == FW_BUF_QUOTA) begin
         wr_quota <= w_strb[0] ? w_data[CHUNK_W:0] : wr_quota;
@@ -586,131 +622,91 @@ module unv_fw
   end
 
   // QUEUE CONFIGURATION AND ADMIN LOAD
-  logic admin_busy;
-  logic qcfg_valid_fw;
-  logic qid_ok;
-  logic qcfg_args_ok;
-  unv_qop_e qcfg_new_op;
+  unv_fw_qcfg #(
+      .NQ(NQ)
+  ) u_qcfg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl      (ctrl),
+      .qcfg      (qcfg),
+      .qstate    (qstate),
+      .start     (qcfg_start),
+      .start_op  (w_data[2:0]),
+      .qid       (qcfg_qid),
+      .base      (qcfg_base),
+      .size      (qcfg_size),
+      .cqid      (qcfg_attr[7:0]),
+      .prio      (qcfg_attr[9:8]),
+      .vector    (qcfg_attr[23:16]),
+      .ien       (qcfg_attr[24]),
+      .nq_sq     (nq_sq),
+      .nq_cq     (nq_cq),
+      .busy      (qcfg_busy),
+      .done      (qcfg_done),
+      .error     (qcfg_error),
+      .op        (qcfg_op),
+      .done_pulse(qcfg_done_pulse)
+  );
 
-  assign admin_busy = (admin_state != ADMIN_IDLE);
-  assign qid_ok = (qcfg_qid != '0) && (int'(qcfg_qid) < NQ);
-  assign qcfg_new_op = unv_qop_e'(w_data[2:0]);
+  // ERROR LOG
+  assign errlog_pop = write_hit && (write_word == FW_ERRLOG_POP) && w_data[0];
 
-  // Creates need the entry sizes of CC and a page-aligned base
-  always_comb begin
-    qcfg_args_ok = qid_ok;
-    if (qcfg_new_op == QOP_CREATE_SQ) begin
-      qcfg_args_ok = qid_ok && (ctrl.iosqes == 4'd6) && (qcfg_base[11:0] == '0);
-    end else if (qcfg_new_op == QOP_CREATE_CQ) begin
-      qcfg_args_ok = qid_ok && (ctrl.iocqes == 4'd4) && (qcfg_base[11:0] == '0);
-    end
-  end
-  assign qcfg_valid_fw = (qcfg_state == QCFG_ISSUE) && !admin_busy;
+  unv_fw_errlog #(
+      .DEPTH(16)
+  ) u_errlog (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .errlog        (errlog),
+      .pop           (errlog_pop),
+      .overflow_clear(write_hit && (write_word == FW_ERRLOG_STATUS) && w_strb[3] && w_data[31]),
+      .count         (errlog_count),
+      .overflow      (errlog_overflow),
+      .total         (errlog_total),
+      .head_valid    (errlog_head_valid),
+      .head_sqid     (errlog_head_sqid),
+      .head_cid      (errlog_head_cid),
+      .head_status   (errlog_head_status),
+      .head_location (errlog_head_location),
+      .head_nsid     (errlog_head_nsid),
+      .head_slba     (errlog_head_slba)
+  );
 
-  always_comb begin
-    qcfg.valid = admin_busy || qcfg_valid_fw;
-    qcfg.op = qcfg_op;
-    qcfg.qid = qcfg_qid;
-    qcfg.base = qcfg_base;
-    qcfg.qsize = qcfg_size;
-    qcfg.cqid = qcfg_attr[7:0];
-    qcfg.prio = qcfg_attr[9:8];
-    qcfg.vector = qcfg_attr[23:16];
-    qcfg.ien = qcfg_attr[24];
-    if (admin_state == ADMIN_SQ) begin
-      qcfg.op = QOP_CREATE_SQ;
-      qcfg.qid = '0;
-      qcfg.base = ctrl.asq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_asqs);
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
-    end else if (admin_state == ADMIN_CQ) begin
-      qcfg.op = QOP_CREATE_CQ;
-      qcfg.qid = '0;
-      qcfg.base = ctrl.acq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_acqs);
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
-    end
-  end
+  // ASYNCHRONOUS EVENTS
+  // Each pending bit stays until firmware clears it, so a source does not repeat meanwhile.
+  logic db_taken;
+
+  assign db_taken = db_evt.valid && db_evt.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      admin_state <= ADMIN_IDLE;
-      ctrl.admin_load_done <= 1'b0;
+      aen_pending <= '0;
+      cfs_q <= 1'b0;
     end else begin
-      ctrl.admin_load_done <= 1'b0;
-      case (admin_state)
-        ADMIN_IDLE: begin
-          if (ctrl.admin_load) begin
-            admin_state <= ADMIN_SQ;
-          end
-        end
-        ADMIN_SQ: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_CQ;
-          end
-        end
-        default: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_IDLE;
-            ctrl.admin_load_done <= 1'b1;
-          end
-        end
-      endcase
+      cfs_q <= ctrl.csts[CSTS_CFS];
+      if (write_hit && (write_word == FW_AEN_PENDING) && w_strb[0]) begin
+        aen_pending <= aen_pending & ~w_data[2:0];
+      end
+      if (db_taken && (db_evt.kind == EVT_DB_NO_QUEUE)) begin
+        aen_pending[0] <= 1'b1;
+      end
+      if (db_taken && (db_evt.kind == EVT_DB_SQ_TAIL || db_evt.kind == EVT_DB_CQ_HEAD)) begin
+        aen_pending[1] <= 1'b1;
+      end
+      if (ctrl.csts[CSTS_CFS] && !cfs_q) begin
+        aen_pending[2] <= 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
-      qcfg_state <= QCFG_IDLE;
-      qcfg_op <= QOP_NONE;
-      qcfg_done <= 1'b0;
-      qcfg_error <= 1'b0;
-      settle_count <= '0;
-    end else begin
-      case (qcfg_state)
-        QCFG_IDLE: begin
-          if (qcfg_start) begin
-            qcfg_op <= qcfg_new_op;
-            qcfg_done <= 1'b0;
-            qcfg_error <= 1'b0;
-            if (!qcfg_args_ok || (qcfg_new_op == QOP_NONE) || (w_data[2:0] > QOP_DELETE_CQ)) begin
-              qcfg_done  <= 1'b1;
-              qcfg_error <= 1'b1;
-            end else begin
-              qcfg_state <= QCFG_ISSUE;
-            end
-          end
-        end
-        QCFG_ISSUE: begin
-          if (qcfg_valid_fw && qcfg.ready) begin
-            settle_count <= '0;
-            if (qcfg_op == QOP_DELETE_SQ) begin
-              qcfg_state <= QCFG_SETTLE;
-            end else begin
-              qcfg_state <= QCFG_IDLE;
-              qcfg_done  <= 1'b1;
-            end
-          end
-        end
-        QCFG_SETTLE: begin
-          settle_count <= settle_count + 1'b1;
-          if (int'(settle_count) == SETTLE_CYCLES - 1) begin
-            qcfg_state <= QCFG_DRAIN;
-          end
-        end
-        default: begin
-          if (!qstate.sq_busy[qcfg_qid]) begin
-            qcfg_state <= QCFG_IDLE;
-            qcfg_done  <= 1'b1;
-          end
-        end
-      endcase
+  // Error type, information, and the Error Information log page
+  always_comb begin
+    aen_dw0 = '0;
+    if (aen_pending[0]) begin
+      aen_dw0 = 32'h0001_0000;
+    end else if (aen_pending[1]) begin
+      aen_dw0 = 32'h0001_0100;
+    end else if (aen_pending[2]) begin
+      aen_dw0 = 32'h0001_0300;
     end
   end
 
@@ -840,9 +836,7 @@ module unv_fw
       if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
         irq_sticky[FW_IRQ_XFER] <= 1'b1;
       end
-      if ((qcfg_start && !qcfg_args_ok) || ((qcfg_state == QCFG_ISSUE) && qcfg_valid_fw && qcfg.ready &&
-                                      (qcfg_op != QOP_DELETE_SQ)) ||
-          ((qcfg_state == QCFG_DRAIN) && !qstate.sq_busy[qcfg_qid])) begin
+      if (qcfg_done_pulse) begin
         irq_sticky[FW_IRQ_QCFG] <= 1'b1;
       end
       if (ctrl.clear) begin
@@ -858,6 +852,8 @@ module unv_fw
     irq_status = irq_sticky;
     irq_status[FW_IRQ_MBOX] = (mbox_count != '0);
     irq_status[FW_IRQ_EVENT] = (evt_count != '0);
+    irq_status[FW_IRQ_ERRLOG] = (errlog_count != '0);
+    irq_status[FW_IRQ_AEN] = (aen_pending != '0);
   end
 
   assign ctrl.fw_cfs = cfs_set;

@@ -23,8 +23,8 @@ module unv_fw_evtq
     output logic           [     31:0] head_data
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SOURCES = 3;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   typedef struct packed {
     unv_evt_e         kind;
@@ -32,11 +32,12 @@ module unv_fw_evtq
     logic [31:0]      data;
   } event_t;
 
-  event_t mem[DEPTH];
-  logic [PTR_W-1:0] wr_ptr;
-  logic [PTR_W-1:0] rd_ptr;
-  logic [PTR_W:0] fill;
   logic full;
+  logic empty;
+  logic [CountW-1:0] fill;
+  event_t fifo_head;
+  event_t fifo_entries_unused[DEPTH];
+  logic [DEPTH-1:0] fifo_valid_unused;
   logic [SOURCES-1:0] src_valid;
   logic [SOURCES-1:0] src_grant;
   logic [$clog2(SOURCES)-1:0] rr_last;
@@ -44,8 +45,6 @@ module unv_fw_evtq
   event_t in_event;
   logic in_valid;
   logic take;
-
-  assign full = (fill == (PTR_W + 1)'(DEPTH));
 
   // SOURCE SELECT
   assign src_valid = {dma_evt.valid, fetch_evt.valid, db_evt.valid};
@@ -98,17 +97,26 @@ module unv_fw_evtq
   assign dma_evt.ready = src_grant[2];
   assign take = in_valid && !full;
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      mem[wr_ptr] <= in_event;
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(event_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (1'b0),
+      .push       (take),
+      .push_data  (in_event),
+      .pop        (pop && !empty),
+      .head       (fifo_head),
+      .empty      (empty),
+      .full       (full),
+      .count      (fill),
+      .entries    (fifo_entries_unused),
+      .entry_valid(fifo_valid_unused)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      fill <= '0;
       overflow <= 1'b0;
       rr_last <= '0;
       head_valid <= 1'b0;
@@ -124,19 +132,12 @@ module unv_fw_evtq
       if (in_valid && full) begin
         overflow <= 1'b1;
       end
-      if (take) begin
-        wr_ptr <= wr_ptr + 1'b1;
-      end
       if (pop) begin
-        head_valid <= (fill != '0);
-        head_kind  <= mem[rd_ptr].kind;
-        head_qid   <= mem[rd_ptr].qid;
-        head_data  <= mem[rd_ptr].data;
-        if (fill != '0) begin
-          rd_ptr <= rd_ptr + 1'b1;
-        end
+        head_valid <= !empty;
+        head_kind  <= fifo_head.kind;
+        head_qid   <= fifo_head.qid;
+        head_data  <= fifo_head.data;
       end
-      fill <= fill + (PTR_W + 1)'(take) - (PTR_W + 1)'(pop && (fill != '0));
     end
   end
 

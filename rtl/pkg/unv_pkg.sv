@@ -159,6 +159,19 @@ package unv_pkg;
   localparam logic [FW_ADDR_W-1:0] FW_ERR_ADDR_LO = 16'h0138;
   localparam logic [FW_ADDR_W-1:0] FW_ERR_ADDR_HI = 16'h013C;
   localparam logic [FW_ADDR_W-1:0] FW_BUILD = 16'h0140;
+  localparam logic [FW_ADDR_W-1:0] FW_FEAT_NQ = 16'h0144;
+  localparam logic [FW_ADDR_W-1:0] FW_FEAT_AEC = 16'h0148;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_STATUS = 16'h0150;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_POP = 16'h0154;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_ID = 16'h0158;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_STATUS_LOC = 16'h015C;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_LBA_LO = 16'h0160;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_LBA_HI = 16'h0164;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_NSID = 16'h0168;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_TOTAL = 16'h016C;
+  localparam logic [FW_ADDR_W-1:0] FW_AEN_PENDING = 16'h0170;
+  localparam logic [FW_ADDR_W-1:0] FW_AEN_DW0 = 16'h0174;
+  localparam logic [FW_ADDR_W-1:0] FW_LBAF = 16'h0180;  // four read-only formats
   localparam logic [FW_ADDR_W-1:0] FW_NS_TABLE = 16'h0400;  // 16 bytes a namespace
   localparam logic [FW_ADDR_W-1:0] FW_WINDOW = 16'h1000;  // the firmware chunk, 4 KiB
   localparam logic [31:0] FW_VERSION_VALUE = 32'h0001_0000;
@@ -168,6 +181,8 @@ package unv_pkg;
   localparam int unsigned FW_IRQ_EVENT = 1;
   localparam int unsigned FW_IRQ_XFER = 2;
   localparam int unsigned FW_IRQ_QCFG = 3;
+  localparam int unsigned FW_IRQ_ERRLOG = 4;
+  localparam int unsigned FW_IRQ_AEN = 5;
 
   // Queue configuration commands
   typedef enum logic [2:0] {

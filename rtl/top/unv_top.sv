@@ -181,6 +181,7 @@ module unv_top
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_cplreq_if cplreq ();
+  unv_errlog_if errlog ();
   unv_hwr_if cqe_wr ();
   unv_hwr_if irq_wr ();
   unv_irqev_if irqev ();
@@ -294,6 +295,7 @@ module unv_top
       .clk           (clk),
       .rst_n         (rst_n),
       .ctrl          (ctrl.cmd),
+      .qstate        (qstate.reader),
       .fwcfg         (fwcfg.unit),
       .sqe           (sqe.cmd),
       .mbox          (mbox.cmd),
@@ -305,6 +307,7 @@ module unv_top
       .egr           (egr.cmd),
       .ing           (ing.cmd),
       .cplreq        (cplreq.cmd),
+      .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
       .ftl_cmd_ready (ftl_cmd_ready),
       .ftl_cmd_tag   (ftl_cmd_tag),
@@ -504,7 +507,8 @@ module unv_top
       .win         (bufwin.fw),
       .db_evt      (db_evt.fw),
       .fetch_evt   (fetch_evt.fw),
-      .dma_evt     (dma_evt.fw)
+      .dma_evt     (dma_evt.fw),
+      .errlog      (errlog.fw)
   );
 
 endmodule

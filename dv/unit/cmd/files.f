@@ -8,6 +8,7 @@ rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_fwcfg_if.sv
+rtl/if/unv_qstate_if.sv
 rtl/if/unv_sqe_if.sv
 rtl/if/unv_mbox_if.sv
 rtl/if/unv_fwcpl_if.sv
@@ -18,8 +19,14 @@ rtl/if/unv_chunk_if.sv
 rtl/if/unv_egr_if.sv
 rtl/if/unv_ing_if.sv
 rtl/if/unv_cplreq_if.sv
+rtl/if/unv_errlog_if.sv
 rtl/cmd/unv_cmd_pkg.sv
 rtl/common/unv_fifo.sv
+rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_pair.sv
+rtl/cmd/unv_cmd_abort.sv
+rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_data.sv
@@ -31,3 +38,5 @@ rtl/chk/unv_cmd_bind.sv
 
 // TESTBENCH
 dv/unit/cmd/tb_unv_cmd.sv
+dv/unit/cmd/tb_unv_cmd_lock.sv
+dv/unit/cmd/tb_unv_cmd_abort.sv

@@ -67,6 +67,14 @@ module tb_unv_cmd #(
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_cplreq_if cplreq ();
+  unv_errlog_if errlog ();
+  unv_qstate_if #(.NQ(5)) qstate ();
+
+  // Queue pointers are only read by the abort slots, which this bench does not arm
+  assign qstate.sq_valid = '1;
+  assign qstate.sq_tail = '0;
+  assign qstate.sq_head = '0;
+  assign qstate.sq_size = '1;
 
   logic ftl_cmd_valid;
   logic ftl_cmd_ready;
@@ -92,6 +100,7 @@ module tb_unv_cmd #(
       .rst_n         (rst_n),
       .ctrl          (ctrl.cmd),
       .fwcfg         (fwcfg.unit),
+      .qstate        (qstate.reader),
       .sqe           (sqe.cmd),
       .mbox          (mbox.cmd),
       .fwcpl         (fwcpl.cmd),
@@ -102,6 +111,7 @@ module tb_unv_cmd #(
       .egr           (egr.cmd),
       .ing           (ing.cmd),
       .cplreq        (cplreq.cmd),
+      .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
       .ftl_cmd_ready (ftl_cmd_ready),
       .ftl_cmd_tag   (ftl_cmd_tag),
@@ -285,7 +295,13 @@ module tb_unv_cmd #(
     c.unit_count = fmt.lba4k ? c.blocks : (c.blocks + 7) / 8;
     c.total_bytes = fmt.lba4k ? 32'(c.blocks) * 4096 : 32'(c.blocks) * 512;
     c.exp_status = STATUS_OK;
-    if (c.sqid == 0 || c.fuse != 0 || !hw_opc) begin
+    if (c.sqid != 0 && c.fuse == 2'b01) begin
+      // A first half whose next SQE is not a second half
+      c.kind = KIND_FAIL;
+      c.exp_status = mk_status(SCT_GENERIC, SC_FUSED_MISSING);
+      return;
+    end
+    if (c.sqid == 0 || !hw_opc) begin
       c.kind = KIND_FW;
       return;
     end
@@ -409,6 +425,18 @@ module tb_unv_cmd #(
     for (int i = 0; i < num_cmds; i++) begin
       cmds.push_back(make_cmd(i));
       cid_cmd[i] = i;
+    end
+    // A first half needs a later SQE of its SQ to resolve it
+    for (int q = 1; q <= 4; q++) begin
+      for (int i = num_cmds - 1; i >= 0; i--) begin
+        if (cmds[i].sqid == 8'(q)) begin
+          if (cmds[i].fuse != 0) begin
+            cmds[i].fuse = 2'b00;
+            reference(cmds[i]);
+          end
+          break;
+        end
+      end
     end
     for (int i = 0; i < num_cmds; i++) begin
       if (cmds[i].kind == KIND_HW) expect_ftl.push_back(i);
@@ -735,7 +763,7 @@ module tb_unv_cmd #(
                  egr.ready, chunk.alloc_valid, chunk.alloc_ready, ing.blk_valid, ing.blk_ready,
                  cplreq.valid, cplreq.ready, ftl_cpl_valid, ftl_cpl_ready);
       $display("   pref %0d stored %0d s2 %b s3 %b issue %b out %b fail %b empty %b",
-               dut.u_decode.pref_count, dut.u_decode.free_stored, dut.u_decode.s2_valid,
+               dut.u_decode.u_free.pref_count, dut.u_decode.u_free.free_stored, dut.u_decode.s2_valid,
                dut.u_decode.s3_valid, dut.u_decode.issue_valid, dut.u_decode.out_valid,
                dut.u_decode.fail_valid, dut.u_decode.sqe_empty);
     end

@@ -1,0 +1,108 @@
+// Error log feed: every failed completion request of a hardware command.
+module unv_cmd_errlog
+  import unv_pkg::*;
+  import unv_cmd_pkg::*;
+#(
+    parameter int unsigned NUM_CTX = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Command identity, written as each command is delivered
+    input logic              info_valid,
+    input logic [ CTX_W-1:0] info_ctx,
+    input logic              info_hw,        // completed by the hardware, not by firmware
+    input logic [NSID_W-1:0] info_nsid,
+    input logic [ LBA_W-1:0] info_slba,
+    input logic [      15:0] info_location,
+
+    // Completion requests released by the gate
+    input logic                     cpl_valid,
+    input logic        [CTX_W-1:0]  cpl_ctx,
+    input logic        [QID_W-1:0]  cpl_sqid,
+    input logic        [     15:0]  cpl_cid,
+    input unv_status_t              cpl_status,
+
+          unv_errlog_if.cmd    errlog
+);
+
+  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int unsigned InfoW = 1 + NSID_W + LBA_W + 16;
+
+  logic [InfoW-1:0] info_rdata;
+  logic read_q;
+  logic [QID_W-1:0] sqid_q;
+  logic [15:0] cid_q;
+  unv_status_t status_q;
+  logic stored_hw;
+  logic [NSID_W-1:0] stored_nsid;
+  logic [LBA_W-1:0] stored_slba;
+  logic [15:0] stored_location;
+  logic [15:0] location;
+
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(InfoW)
+  ) u_info (
+      .clk  (clk),
+      .re   (cpl_valid),
+      .raddr(CtxAddrW'(cpl_ctx)),
+      .rdata(info_rdata),
+      .we   (info_valid),
+      .waddr(CtxAddrW'(info_ctx)),
+      .wdata({info_hw, info_nsid, info_slba, info_location})
+  );
+
+  // LOOKUP
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= cpl_valid && (cpl_status != STATUS_OK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_valid) begin
+      sqid_q   <= cpl_sqid;
+      cid_q    <= cpl_cid;
+      status_q <= cpl_status;
+    end
+  end
+
+  assign {stored_hw, stored_nsid, stored_slba, stored_location} = info_rdata;
+
+  // Decode found these, so the delivery stage knew the field; LBA range is found later
+  always_comb begin
+    location = ERRLOC_NONE;
+    if (status_q.sct == SCT_GENERIC) begin
+      unique case (status_q.sc)
+        SC_LBA_RANGE: location = ERRLOC_SLBA;
+        SC_INVALID_NS, SC_INVALID_FIELD, SC_FUSED_MISSING: location = stored_location;
+        default: location = ERRLOC_NONE;
+      endcase
+    end
+  end
+
+  // RECORD
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      errlog.valid <= 1'b0;
+    end else begin
+      errlog.valid <= read_q && stored_hw;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      errlog.sqid <= sqid_q;
+      errlog.cid <= cid_q;
+      errlog.status <= status_q;
+      errlog.location <= location;
+      errlog.nsid <= stored_nsid;
+      errlog.slba <= stored_slba;
+    end
+  end
+
+endmodule

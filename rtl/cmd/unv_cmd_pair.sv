@@ -1,0 +1,116 @@
+// First halves of fused pairs waiting for the next SQE of their SQ.
+module unv_cmd_pair
+  import unv_pkg::*;
+  import unv_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Lookup by the SQ of the intake head
+    input  logic                   [      QID_W-1:0] lookup_sqid,
+    output logic                                     hit,
+    output logic                   [      CTX_W-1:0] hit_ctx,
+    output unv_sqe_t                                 hit_sqe,
+    output logic                   [ABORT_SLOTS-1:0] hit_cand,
+    input  logic                                     take,         // free the hit entry
+    output logic                                     full,
+
+    // New first half
+    input logic                   park,
+    input logic [      QID_W-1:0] park_sqid,
+    input logic [      CTX_W-1:0] park_ctx,
+    input unv_sqe_t               park_sqe,
+    input logic [ABORT_SLOTS-1:0] park_cand,
+
+    // Abort slots
+    input  logic [ABORT_SLOTS-1:0]            mark,
+    input  logic [ABORT_SLOTS-1:0][QID_W-1:0] slot_sqid,
+    input  logic [ABORT_SLOTS-1:0]            finish,
+    output logic [ABORT_SLOTS-1:0]            cand_live,
+
+    output logic busy
+);
+
+  localparam int unsigned IndexW = $clog2(PAIR_ENTRIES);
+
+  logic [PAIR_ENTRIES-1:0] valid;
+  logic [PAIR_ENTRIES-1:0][QID_W-1:0] sqid;
+  logic [PAIR_ENTRIES-1:0][CTX_W-1:0] ctx;
+  unv_sqe_t [PAIR_ENTRIES-1:0] sqe;
+  logic [PAIR_ENTRIES-1:0][ABORT_SLOTS-1:0] cand;
+  logic [IndexW-1:0] hit_index;
+  logic [IndexW-1:0] free_index;
+
+  // LOOKUP
+  // An SQ has at most one waiting first half, so at most one entry hits.
+  always_comb begin
+    hit = 1'b0;
+    hit_index = '0;
+    free_index = '0;
+    for (int e = PAIR_ENTRIES - 1; e >= 0; e--) begin
+      if (valid[e] && (sqid[e] == lookup_sqid)) begin
+        hit = 1'b1;
+        hit_index = IndexW'(e);
+      end
+      if (!valid[e]) begin
+        free_index = IndexW'(e);
+      end
+    end
+  end
+
+  assign full = &valid;
+  assign busy = |valid;
+  assign hit_ctx = ctx[hit_index];
+  assign hit_sqe = sqe[hit_index];
+  assign hit_cand = cand[hit_index];
+
+  // ENTRIES
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid <= '0;
+    end else begin
+      if (take) begin
+        valid[hit_index] <= 1'b0;
+      end
+      if (park) begin
+        valid[free_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park) begin
+      sqid[free_index] <= park_sqid;
+      ctx[free_index]  <= park_ctx;
+      sqe[free_index]  <= park_sqe;
+    end
+  end
+
+  // Candidate bits of the abort slots
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cand <= '0;
+    end else begin
+      for (int e = 0; e < PAIR_ENTRIES; e++) begin
+        for (int k = 0; k < ABORT_SLOTS; k++) begin
+        if (park && (free_index == IndexW'(e))) begin
+          cand[e][k] <= park_cand[k] && !finish[k];
+        end else if (finish[k]) begin
+          cand[e][k] <= 1'b0;
+        end else if (mark[k] && (sqid[e] == slot_sqid[k])) begin
+          cand[e][k] <= 1'b1;
+        end
+      end
+    end
+    end
+  end
+
+  always_comb begin
+    cand_live = '0;
+    for (int e = 0; e < PAIR_ENTRIES; e++) begin
+      cand_live |= valid[e] ? cand[e] : '0;
+    end
+  end
+
+endmodule
