@@ -10,10 +10,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'NQ'*"
 // unv_cmd: SGL descriptors are not decoded yet, so every PSDT other than 00b is refused
 lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'SGL_EN'*"
 // unv_cmd_decode: the issue stage keeps the whole decode record, whose check fields are spent
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'issue'*"
-// unv_cmd_decode: the held fused Write and the FTL command source are whole decode records too
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'hold'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'out_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'issue'*"
+// unv_cmd_issue: the held fused Write and the FTL command source are whole decode records too
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'hold'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'out_rec'*"
 
 // Package constants serve every unit and the testbenches, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/unv_pkg.sv"

@@ -2,6 +2,10 @@
 rtl/chk/unv_arb_chk.sv
 rtl/chk/unv_buf_chk.sv
 rtl/chk/unv_cmd_chk.sv
+rtl/chk/unv_cmd_lock_chk.sv
+rtl/chk/unv_cmd_abort_chk.sv
+rtl/chk/unv_cmd_issue_chk.sv
+rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_dma_chk.sv
 rtl/chk/unv_doorbell_chk.sv
@@ -17,6 +21,7 @@ rtl/chk/unv_xlat_chk.sv
 rtl/chk/unv_arb_bind.sv
 rtl/chk/unv_buf_bind.sv
 rtl/chk/unv_cmd_bind.sv
+rtl/chk/unv_cmd_fused_bind.sv
 rtl/chk/unv_cpl_bind.sv
 rtl/chk/unv_dma_bind.sv
 rtl/chk/unv_doorbell_bind.sv

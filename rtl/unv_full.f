@@ -50,6 +50,7 @@ rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
 rtl/cmd/unv_cmd_errlog.sv
+rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv

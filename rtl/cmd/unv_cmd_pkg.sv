@@ -30,6 +30,19 @@ package unv_cmd_pkg;
     FUSE_SECOND  // Write of a formed pair
   } unv_fuse_e;
 
+  typedef logic [ABORT_SLOTS-1:0] unv_cand_t;  // abort slots a command can still match
+
+  // Candidate bits of a stage, updated as slots arm and finish
+  function automatic unv_cand_t cand_update(input unv_cand_t cand, input logic [QID_W-1:0] stage_sqid,
+                                        input unv_cand_t mark, input unv_cand_t finish,
+                                        input logic [ABORT_SLOTS-1:0][QID_W-1:0] sqids);
+    unv_cand_t result;
+    for (int k = 0; k < ABORT_SLOTS; k++) begin
+      result[k] = !finish[k] && (cand[k] || (mark[k] && (stage_sqid == sqids[k])));
+    end
+    return result;
+  endfunction
+
   // Parameter error locations for the error log
   localparam logic [15:0] ERRLOC_NONE = 16'hFFFF;
   localparam logic [15:0] ERRLOC_NSID = 16'h0004;

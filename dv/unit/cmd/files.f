@@ -27,6 +27,7 @@ rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
 rtl/cmd/unv_cmd_errlog.sv
+rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_data.sv
@@ -34,7 +35,12 @@ rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_cmd_chk.sv
+rtl/chk/unv_cmd_lock_chk.sv
+rtl/chk/unv_cmd_abort_chk.sv
+rtl/chk/unv_cmd_issue_chk.sv
+rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cmd_bind.sv
+rtl/chk/unv_cmd_fused_bind.sv
 
 // TESTBENCH
 dv/unit/cmd/tb_unv_cmd.sv

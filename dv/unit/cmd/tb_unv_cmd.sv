@@ -764,7 +764,7 @@ module tb_unv_cmd #(
                  cplreq.valid, cplreq.ready, ftl_cpl_valid, ftl_cpl_ready);
       $display("   pref %0d stored %0d s2 %b s3 %b issue %b out %b fail %b empty %b",
                dut.u_decode.u_free.pref_count, dut.u_decode.u_free.free_stored, dut.u_decode.s2_valid,
-               dut.u_decode.s3_valid, dut.u_decode.issue_valid, dut.u_decode.out_valid,
+               dut.u_decode.s3_valid, dut.u_decode.issue_valid, dut.u_decode.u_issue.out_valid,
                dut.u_decode.fail_valid, dut.u_decode.sqe_empty);
     end
     // Context credits
