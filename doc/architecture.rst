@@ -191,10 +191,32 @@ unv_fetch
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
-  The data part generates write units, keeps them in chunk order and schedules read blocks.
-  The gate keeps its per-context counters in flops, so a completion leaves three cycles
-  after the FTL completion when nothing else is pending.
+  mailbox. The data part generates write units, keeps them in chunk order and schedules read
+  blocks. The gate keeps its per-context counters in flops, so a completion leaves three
+  cycles after the FTL completion when nothing else is pending.
+
+  Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
+  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
+  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  it and then takes one of four entries. It flips the write epoch and waits for the
+  in-flight counter of the old epoch to reach zero, which covers every Write and Write
+  Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
+  and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
+  hold, where it waits for the Compare's completion request without blocking the stage.
+  Overlap of a command against the lock entries is compared in two stages, partial 32-bit
+  compares as it enters the issue stage and the combination there.
+
+  Abort is matched without a search. Each of the four slots records the SQ's tail minus its
+  delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
+  while the intake pauses. SQEs of that SQ taken from the intake count against that number
+  and carry a candidate bit per slot down to the issue stage, and the commands already past
+  the intake get the bit when the slot arms. A candidate whose CID matches at the intake or
+  at the issue stage is completed with 0/07h. A slot finishes when it has matched, or when
+  its count is used up and no candidate bit is left in flight.
+
+  Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
+  parameter error location of each command are written by context in a 1R1W RAM at delivery
+  and read back when the gate releases a completion with a non-zero status.
 
 unv_xlat
   Four PRP walker engines with eight prefetched list entries each and one list tag each. The
@@ -231,4 +253,7 @@ unv_irq
 unv_fw
   The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
   one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
-  the admin queue pair through the queue configuration port.
+  the admin queue pair through the queue configuration port. Queue commands and the admin
+  load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
+  hardware acts on are plain registers on ``unv_fwcfg_if``.

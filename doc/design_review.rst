@@ -130,9 +130,11 @@ Second review
    * - R2-3
      - Two overlapping fused Compare and Write pairs both succeed or deadlock.
      - high
-     - Not built yet. The rule is in the interface specification (fused commands and
-       abort), and fused commands go to firmware meanwhile.
-     - planned test of two overlapping pairs
+     - A pair waits at the issue stage, before it takes a lock entry or issues its Compare,
+       until no held entry overlaps its range, and then waits for every write issued before
+       it (write epochs). Its own Write bypasses the lock through the fused hold.
+     - unit test ``cmd/lock_random``; ``tests/fused_smoke`` (pairs against plain writes
+       before and after them); the test of two overlapping pairs on two SQs is not written
    * - R2-4
      - One full CQ takes every context and stops all other queues, admin included.
      - high
@@ -144,9 +146,12 @@ Second review
      - An abort slot armed after its command completed never resolves and aborts a later
        command with the same CID.
      - medium
-     - Not built yet. The rule is in the interface specification, and Abort is handled by
-       firmware meanwhile.
-     - planned test of an Abort racing its command's CQE
+     - A slot counts the SQEs before the tail it recorded and matches only those. It
+       finishes as not aborted when they have all been delivered and none is left before
+       FTL issue.
+     - unit test ``cmd/abort_random``; ``tests/abort_smoke`` (an Abort of a completed
+       command whose CID is then reused); the test of an Abort racing its command's CQE is
+       not written
    * - R2-6
      - Shutdown never finishes while an Asynchronous Event Request is outstanding.
      - high
