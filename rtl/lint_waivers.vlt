@@ -18,8 +18,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'out_rec'
 // Package constants serve every unit and the testbenches, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/unv_pkg.sv"
 
-// unv_fw: every firmware register is a dword, so byte lanes come from the write strobes
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw.sv" -match "*'s_fw_awaddr'[1:0]*"
+// unv_fw_bus: every firmware register is a dword, so byte lanes come from the write strobes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw_bus.sv" -match "*'s_fw_awaddr'[1:0]*"
 
 // unv_qbase_if: queue bases are 4 KiB aligned (firmware refuses others), so their low bits are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_qbase_if.sv" -match "*'rsp_base'[11:0]*"

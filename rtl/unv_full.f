@@ -75,6 +75,8 @@ rtl/fw/unv_fw.sv
 rtl/fw/unv_fw_evtq.sv
 rtl/fw/unv_fw_mbox.sv
 rtl/fw/unv_fw_qcfg.sv
+rtl/fw/unv_fw_bus.sv
+rtl/fw/unv_fw_events.sv
 rtl/fw/unv_fw_errlog.sv
 
 // TOP

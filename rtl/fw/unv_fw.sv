@@ -52,34 +52,13 @@ module unv_fw
   localparam int unsigned IRQ_BITS = 6;
   localparam logic [15:0] NQ_RESET = 16'(NUM_IOQ - 1);
 
-  typedef enum logic [2:0] {
-    BUS_IDLE,
-    BUS_WIN_READ,
-    BUS_WIN_WAIT,
-    BUS_WIN_WRITE,
-    BUS_BRESP,
-    BUS_RRESP
-  } bus_state_e;
-
-  // AXI4-LITE CAPTURE
-  logic aw_held;
-  logic [FW_ADDR_W-1:2] aw_addr;  // byte lanes come from the strobes
-  logic w_held;
+  // AXI4-LITE SLAVE
+  logic [FW_ADDR_W-1:2] aw_addr;
   logic [FW_DATA_W-1:0] w_data;
   logic [FW_STRB_W-1:0] w_strb;
-  logic ar_held;
   logic [FW_ADDR_W-1:0] ar_addr;
-  bus_state_e bus_state;
-  logic bus_is_read;
-  logic [11:2] win_offset;
-  logic [FW_DATA_W-1:0] bus_wdata;
-  logic [FW_DATA_W-1:0] read_data;
   logic [FW_DATA_W-1:0] reg_rdata;
-  logic start_read;
-  logic start_write;
   logic reg_write;
-  logic in_window_ar;
-  logic in_window_aw;
 
   // REGISTER STATE
   logic [IRQ_BITS-1:0] irq_sticky;
@@ -112,7 +91,6 @@ module unv_fw
   logic [15:0] nq_cq;
   logic [31:0] aec;
   logic [2:0] aen_pending;
-  logic cfs_q;
   logic [15:0] stale_count;
   logic [15:0] hwrite_err_count;
   logic [31:0] err_addr;
@@ -145,19 +123,6 @@ module unv_fw
   logic [31:0] aen_dw0;
 
   // EVENT STATE
-  logic stale_pending;
-  logic [31:0] stale_data;
-  logic enable_pending;
-  logic disable_pending;
-  logic shutdown_pending;
-  logic reset_pending;
-  logic reset_was_nssr;
-  logic run_q;
-  logic shutdown_q;
-  logic local_valid;
-  unv_evt_e local_kind;
-  logic [31:0] local_data;
-  logic local_ready;
   logic evt_pop;
   logic [15:0] evt_count;
   logic evt_overflow;
@@ -174,134 +139,39 @@ module unv_fw
   logic [QID_W-1:0] mbox_head_sqid;
   unv_sqe_t mbox_head_sqe;
 
-  function automatic logic [31:0] merge_bytes(
-      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
-      merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
-
   // LBA formats: metadata size in 15:0 and the log2 of the block size in 23:16
   function automatic logic [31:0] lbaf_word(input logic [1:0] index);
     return {8'd0, index[1] ? 8'd12 : 8'd9, 8'd0, index[0] ? 8'd8 : 8'd0};
   endfunction
 
-  // AXI4-LITE CHANNELS
-  assign s_fw_awready = !aw_held;
-  assign s_fw_wready = !w_held;
-  assign s_fw_arready = !ar_held;
-  assign s_fw_bresp = 2'b00;
-  assign s_fw_rresp = 2'b00;
-  assign s_fw_bvalid = (bus_state == BUS_BRESP);
-  assign s_fw_rvalid = (bus_state == BUS_RRESP);
-  assign s_fw_rdata = read_data;
-
-  assign in_window_ar = (ar_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
-  assign in_window_aw = (aw_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
-  assign start_read = (bus_state == BUS_IDLE) && ar_held;
-  assign start_write = (bus_state == BUS_IDLE) && !ar_held && aw_held && w_held;
-  assign reg_write = start_write && !in_window_aw;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held <= 1'b0;
-      ar_held <= 1'b0;
-      bus_state <= BUS_IDLE;
-      bus_is_read <= 1'b0;
-    end else begin
-      if (s_fw_awvalid && s_fw_awready) begin
-        aw_held <= 1'b1;
-      end
-      if (s_fw_wvalid && s_fw_wready) begin
-        w_held <= 1'b1;
-      end
-      if (s_fw_arvalid && s_fw_arready) begin
-        ar_held <= 1'b1;
-      end
-
-      case (bus_state)
-        BUS_IDLE: begin
-          if (start_read) begin
-            ar_held <= 1'b0;
-            bus_is_read <= 1'b1;
-            bus_state <= in_window_ar ? BUS_WIN_READ : BUS_RRESP;
-          end else if (start_write) begin
-            aw_held <= 1'b0;
-            w_held <= 1'b0;
-            bus_is_read <= 1'b0;
-            if (!in_window_aw) begin
-              bus_state <= BUS_BRESP;
-            end else if (w_strb == '1) begin
-              bus_state <= BUS_WIN_WRITE;
-            end else begin
-              bus_state <= BUS_WIN_READ;
-            end
-          end
-        end
-        BUS_WIN_READ: begin
-          if (win.ready) begin
-            bus_state <= BUS_WIN_WAIT;
-          end
-        end
-        BUS_WIN_WAIT: begin
-          if (win.rsp_valid) begin
-            bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
-          end
-        end
-        BUS_WIN_WRITE: begin
-          if (win.ready) begin
-            bus_state <= BUS_BRESP;
-          end
-        end
-        BUS_BRESP: begin
-          if (s_fw_bready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-        default: begin
-          if (s_fw_rready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_fw_awvalid && s_fw_awready) begin
-      aw_addr <= s_fw_awaddr[FW_ADDR_W-1:2];
-    end
-    if (s_fw_wvalid && s_fw_wready) begin
-      w_data <= s_fw_wdata;
-      w_strb <= s_fw_wstrb;
-    end
-    if (s_fw_arvalid && s_fw_arready) begin
-      ar_addr <= s_fw_araddr;
-    end
-    if (start_read) begin
-      win_offset <= ar_addr[11:2];
-      read_data  <= reg_rdata;
-    end else if (start_write) begin
-      win_offset <= aw_addr[11:2];
-      bus_wdata  <= w_data;
-    end
-    if ((bus_state == BUS_WIN_WAIT) && win.rsp_valid) begin
-      if (bus_is_read) begin
-        read_data <= win.rsp_rdata;
-      end else begin
-        bus_wdata <= merge_bytes(win.rsp_rdata, bus_wdata, w_strb);
-      end
-    end
-  end
-
-  // FIRMWARE CHUNK WINDOW
-  assign win.valid = (bus_state == BUS_WIN_READ) || (bus_state == BUS_WIN_WRITE);
-  assign win.we = (bus_state == BUS_WIN_WRITE);
-  assign win.addr = {FW_CHUNK, win_offset, 2'b00};
-  assign win.wdata = bus_wdata;
+  unv_fw_bus u_bus (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_fw_awaddr (s_fw_awaddr),
+      .s_fw_awvalid(s_fw_awvalid),
+      .s_fw_awready(s_fw_awready),
+      .s_fw_wdata  (s_fw_wdata),
+      .s_fw_wstrb  (s_fw_wstrb),
+      .s_fw_wvalid (s_fw_wvalid),
+      .s_fw_wready (s_fw_wready),
+      .s_fw_bresp  (s_fw_bresp),
+      .s_fw_bvalid (s_fw_bvalid),
+      .s_fw_bready (s_fw_bready),
+      .s_fw_araddr (s_fw_araddr),
+      .s_fw_arvalid(s_fw_arvalid),
+      .s_fw_arready(s_fw_arready),
+      .s_fw_rdata  (s_fw_rdata),
+      .s_fw_rresp  (s_fw_rresp),
+      .s_fw_rvalid (s_fw_rvalid),
+      .s_fw_rready (s_fw_rready),
+      .win         (win),
+      .reg_rdata   (reg_rdata),
+      .ar_addr     (ar_addr),
+      .aw_addr     (aw_addr),
+      .w_data      (w_data),
+      .w_strb      (w_strb),
+      .reg_write   (reg_write)
+  );
 
   // Word of the coalescing-disable bits, counted from FEAT_CD
   logic [2:0] cd_read_word;
@@ -671,45 +541,6 @@ module unv_fw
       .head_slba     (errlog_head_slba)
   );
 
-  // ASYNCHRONOUS EVENTS
-  // Each pending bit stays until firmware clears it, so a source does not repeat meanwhile.
-  logic db_taken;
-
-  assign db_taken = db_evt.valid && db_evt.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aen_pending <= '0;
-      cfs_q <= 1'b0;
-    end else begin
-      cfs_q <= ctrl.csts[CSTS_CFS];
-      if (write_hit && (write_word == FW_AEN_PENDING) && w_strb[0]) begin
-        aen_pending <= aen_pending & ~w_data[2:0];
-      end
-      if (db_taken && (db_evt.kind == EVT_DB_NO_QUEUE)) begin
-        aen_pending[0] <= 1'b1;
-      end
-      if (db_taken && (db_evt.kind == EVT_DB_SQ_TAIL || db_evt.kind == EVT_DB_CQ_HEAD)) begin
-        aen_pending[1] <= 1'b1;
-      end
-      if (ctrl.csts[CSTS_CFS] && !cfs_q) begin
-        aen_pending[2] <= 1'b1;
-      end
-    end
-  end
-
-  // Error type, information, and the Error Information log page
-  always_comb begin
-    aen_dw0 = '0;
-    if (aen_pending[0]) begin
-      aen_dw0 = 32'h0001_0000;
-    end else if (aen_pending[1]) begin
-      aen_dw0 = 32'h0001_0100;
-    end else if (aen_pending[2]) begin
-      aen_dw0 = 32'h0001_0300;
-    end
-  end
-
   // MAILBOX
   unv_fw_mbox #(
       .DEPTH(64)
@@ -727,100 +558,35 @@ module unv_fw
       .head_sqe   (mbox_head_sqe)
   );
 
-  // LOCAL EVENTS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stale_pending <= 1'b0;
-      stale_data <= '0;
-      enable_pending <= 1'b0;
-      disable_pending <= 1'b0;
-      shutdown_pending <= 1'b0;
-      reset_pending <= 1'b0;
-      reset_was_nssr <= 1'b0;
-      run_q <= 1'b0;
-      shutdown_q <= 1'b0;
-      stale_count <= '0;
-      hwrite_err_count <= '0;
-      err_addr <= '0;
-    end else begin
-      run_q <= ctrl.run;
-      shutdown_q <= ctrl.shutdown;
-      if (ctrl.run && !run_q) begin
-        enable_pending <= 1'b1;
-      end
-      if (!ctrl.run && run_q) begin
-        disable_pending <= 1'b1;
-      end
-      if (ctrl.shutdown && !shutdown_q) begin
-        shutdown_pending <= 1'b1;
-      end
-      if (func_clear_start) begin
-        reset_pending  <= 1'b1;
-        reset_was_nssr <= ctrl.csts[CSTS_NSSRO];
-      end
-      if ((cpl_post && !fwcpl.valid && cpl_stale) || (xfer_start && !xfer_busy && xfer_stale)) begin
-        stale_pending <= 1'b1;
-        stale_data <= cpl_post ? cpl_handle : xfer_handle;
-        stale_count <= stale_count + 1'b1;
-      end
-
-      if (local_valid && local_ready) begin
-        case (local_kind)
-          EVT_STALE: stale_pending <= 1'b0;
-          EVT_CC_ENABLE: enable_pending <= 1'b0;
-          EVT_CC_DISABLE: disable_pending <= 1'b0;
-          EVT_SHUTDOWN: shutdown_pending <= 1'b0;
-          default: reset_pending <= 1'b0;
-        endcase
-      end
-
-      if (dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR)) begin
-        hwrite_err_count <= hwrite_err_count + 1'b1;
-        err_addr <= dma_evt.data;
-      end
-    end
-  end
-
-  always_comb begin
-    local_valid = 1'b1;
-    local_kind  = EVT_NONE;
-    local_data  = '0;
-    if (stale_pending) begin
-      local_kind = EVT_STALE;
-      local_data = stale_data;
-    end else if (enable_pending) begin
-      local_kind = EVT_CC_ENABLE;
-    end else if (disable_pending) begin
-      local_kind = EVT_CC_DISABLE;
-    end else if (shutdown_pending) begin
-      local_kind = EVT_SHUTDOWN;
-    end else if (reset_pending) begin
-      local_kind = reset_was_nssr ? EVT_NSSR : EVT_FLR;
-    end else begin
-      local_valid = 1'b0;
-    end
-  end
-
-  unv_fw_evtq #(
+  // EVENTS
+  unv_fw_events #(
       .DEPTH(16)
-  ) u_evtq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .db_evt     (db_evt),
-      .fetch_evt  (fetch_evt),
-      .dma_evt    (dma_evt),
-      .local_valid(local_valid),
-      .local_kind (local_kind),
-      .local_qid  ('0),
-      .local_data (local_data),
-      .local_ready(local_ready),
-      .pop        (evt_pop),
-      .count      (evt_count),
-      .overflow   (evt_overflow),
-      .head_valid (evt_head_valid),
-      .head_kind  (evt_head_kind),
-      .head_qid   (evt_head_qid),
-      .head_data  (evt_head_data)
+  ) u_events (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (ctrl.run),
+      .shutdown        (ctrl.shutdown),
+      .csts            (ctrl.csts),
+      .func_clear_start(func_clear_start),
+      .stale_valid     ((cpl_post && !fwcpl.valid && cpl_stale)
+                        || (xfer_start && !xfer_busy && xfer_stale)),
+      .stale_handle    (cpl_post ? cpl_handle : xfer_handle),
+      .db_evt          (db_evt),
+      .fetch_evt       (fetch_evt),
+      .dma_evt         (dma_evt),
+      .pop             (evt_pop),
+      .aen_clear       ((write_hit && (write_word == FW_AEN_PENDING) && w_strb[0]) ? w_data[2:0] : '0),
+      .count           (evt_count),
+      .overflow        (evt_overflow),
+      .head_valid      (evt_head_valid),
+      .head_kind       (evt_head_kind),
+      .head_qid        (evt_head_qid),
+      .head_data       (evt_head_data),
+      .aen_pending     (aen_pending),
+      .aen_dw0         (aen_dw0),
+      .stale_count     (stale_count),
+      .hwrite_err_count(hwrite_err_count),
+      .err_addr        (err_addr)
   );
 
   // INTERRUPT AND CFS

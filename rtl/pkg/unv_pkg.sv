@@ -176,6 +176,16 @@ package unv_pkg;
   localparam logic [FW_ADDR_W-1:0] FW_WINDOW = 16'h1000;  // the firmware chunk, 4 KiB
   localparam logic [31:0] FW_VERSION_VALUE = 32'h0001_0000;
 
+  // Register write with byte strobes
+  function automatic logic [31:0] merge_bytes(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
   // Firmware interrupt causes
   localparam int unsigned FW_IRQ_MBOX = 0;
   localparam int unsigned FW_IRQ_EVENT = 1;

@@ -1,0 +1,172 @@
+// AXI4-Lite slave of the firmware registers, one access at a time, and the chunk window.
+module unv_fw_bus
+  import unv_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic    [FW_ADDR_W-1:0] s_fw_awaddr,
+    input  logic                    s_fw_awvalid,
+    output logic                    s_fw_awready,
+    input  logic    [FW_DATA_W-1:0] s_fw_wdata,
+    input  logic    [FW_STRB_W-1:0] s_fw_wstrb,
+    input  logic                    s_fw_wvalid,
+    output logic                    s_fw_wready,
+    output logic    [          1:0] s_fw_bresp,
+    output logic                    s_fw_bvalid,
+    input  logic                    s_fw_bready,
+    input  logic    [FW_ADDR_W-1:0] s_fw_araddr,
+    input  logic                    s_fw_arvalid,
+    output logic                    s_fw_arready,
+    output logic    [FW_DATA_W-1:0] s_fw_rdata,
+    output logic    [          1:0] s_fw_rresp,
+    output logic                    s_fw_rvalid,
+    input  logic                    s_fw_rready,
+           unv_bufwin_if.fw         win,
+
+    // Register access
+    input  logic [FW_DATA_W-1:0] reg_rdata,  // for ar_addr, taken as the read starts
+    output logic [FW_ADDR_W-1:0] ar_addr,
+    output logic [FW_ADDR_W-1:2] aw_addr,    // byte lanes come from the strobes
+    output logic [FW_DATA_W-1:0] w_data,
+    output logic [FW_STRB_W-1:0] w_strb,
+    output logic                 reg_write   // pulse, a register write outside the window
+);
+
+  typedef enum logic [2:0] {
+    BUS_IDLE,
+    BUS_WIN_READ,
+    BUS_WIN_WAIT,
+    BUS_WIN_WRITE,
+    BUS_BRESP,
+    BUS_RRESP
+  } bus_state_e;
+
+  logic aw_held;
+  logic w_held;
+  logic ar_held;
+  bus_state_e bus_state;
+  logic bus_is_read;
+  logic [11:2] win_offset;
+  logic [FW_DATA_W-1:0] bus_wdata;
+  logic [FW_DATA_W-1:0] read_data;
+  logic start_read;
+  logic start_write;
+  logic in_window_ar;
+  logic in_window_aw;
+
+  // AXI4-LITE CHANNELS
+  assign s_fw_awready = !aw_held;
+  assign s_fw_wready = !w_held;
+  assign s_fw_arready = !ar_held;
+  assign s_fw_bresp = 2'b00;
+  assign s_fw_rresp = 2'b00;
+  assign s_fw_bvalid = (bus_state == BUS_BRESP);
+  assign s_fw_rvalid = (bus_state == BUS_RRESP);
+  assign s_fw_rdata = read_data;
+
+  assign in_window_ar = (ar_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
+  assign in_window_aw = (aw_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
+  assign start_read = (bus_state == BUS_IDLE) && ar_held;
+  assign start_write = (bus_state == BUS_IDLE) && !ar_held && aw_held && w_held;
+  assign reg_write = start_write && !in_window_aw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      ar_held <= 1'b0;
+      bus_state <= BUS_IDLE;
+      bus_is_read <= 1'b0;
+    end else begin
+      if (s_fw_awvalid && s_fw_awready) begin
+        aw_held <= 1'b1;
+      end
+      if (s_fw_wvalid && s_fw_wready) begin
+        w_held <= 1'b1;
+      end
+      if (s_fw_arvalid && s_fw_arready) begin
+        ar_held <= 1'b1;
+      end
+
+      case (bus_state)
+        BUS_IDLE: begin
+          if (start_read) begin
+            ar_held <= 1'b0;
+            bus_is_read <= 1'b1;
+            bus_state <= in_window_ar ? BUS_WIN_READ : BUS_RRESP;
+          end else if (start_write) begin
+            aw_held <= 1'b0;
+            w_held <= 1'b0;
+            bus_is_read <= 1'b0;
+            if (!in_window_aw) begin
+              bus_state <= BUS_BRESP;
+            end else if (w_strb == '1) begin
+              bus_state <= BUS_WIN_WRITE;
+            end else begin
+              bus_state <= BUS_WIN_READ;
+            end
+          end
+        end
+        BUS_WIN_READ: begin
+          if (win.ready) begin
+            bus_state <= BUS_WIN_WAIT;
+          end
+        end
+        BUS_WIN_WAIT: begin
+          if (win.rsp_valid) begin
+            bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
+          end
+        end
+        BUS_WIN_WRITE: begin
+          if (win.ready) begin
+            bus_state <= BUS_BRESP;
+          end
+        end
+        BUS_BRESP: begin
+          if (s_fw_bready) begin
+            bus_state <= BUS_IDLE;
+          end
+        end
+        default: begin
+          if (s_fw_rready) begin
+            bus_state <= BUS_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_fw_awvalid && s_fw_awready) begin
+      aw_addr <= s_fw_awaddr[FW_ADDR_W-1:2];
+    end
+    if (s_fw_wvalid && s_fw_wready) begin
+      w_data <= s_fw_wdata;
+      w_strb <= s_fw_wstrb;
+    end
+    if (s_fw_arvalid && s_fw_arready) begin
+      ar_addr <= s_fw_araddr;
+    end
+    if (start_read) begin
+      win_offset <= ar_addr[11:2];
+      read_data  <= reg_rdata;
+    end else if (start_write) begin
+      win_offset <= aw_addr[11:2];
+      bus_wdata  <= w_data;
+    end
+    if ((bus_state == BUS_WIN_WAIT) && win.rsp_valid) begin
+      if (bus_is_read) begin
+        read_data <= win.rsp_rdata;
+      end else begin
+        bus_wdata <= merge_bytes(win.rsp_rdata, bus_wdata, w_strb);
+      end
+    end
+  end
+
+  // FIRMWARE CHUNK WINDOW
+  assign win.valid = (bus_state == BUS_WIN_READ) || (bus_state == BUS_WIN_WRITE);
+  assign win.we = (bus_state == BUS_WIN_WRITE);
+  assign win.addr = {FW_CHUNK, win_offset, 2'b00};
+  assign win.wdata = bus_wdata;
+
+endmodule
