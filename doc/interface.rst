@@ -1332,6 +1332,12 @@ stage meanwhile.
    * - FUSE 11b
      - 0/02h
      -
+   * - the SQ is deleted while the first half waits for its second half
+     - 0/08h
+     -
+   * - CC.SHN is set while the first half waits for its second half
+     - 0/0Ah
+     -
 
 A pair that is waiting when a reset starts is cleared with every other command and gets no
 CQE, and the lock table and pairing entries are empty after the reset.

@@ -95,6 +95,17 @@ task automatic test_fused_smoke();
     wait_done(other);
   end
   drain();
+
+  // A first half left waiting when its SQ is deleted
+  io(compare, OPC_COMPARE, 2, 1, 64'd600, 1, 0, 0, 1'b0);
+  compare.status = status_of(SCT_GENERIC, SC_ABORT_SQ_DELETED);
+  set_fuse(compare, 2'b01);
+  ring_sq(2);
+  wait_cycles(200);
+  delete_io_queue(1'b1, 2);
+  wait_done(compare);
+  delete_io_queue(1'b0, 2);
+  drain();
 endtask
 
 task automatic test_abort_smoke();

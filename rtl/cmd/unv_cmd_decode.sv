@@ -244,6 +244,9 @@ module unv_cmd_decode
 
   // PAIRING ENTRIES
   logic pair_hit;
+  logic pair_drop;
+  logic pair_drop_deleted;
+  logic [QID_W-1:0] pair_hit_sqid;
   logic [CTX_W-1:0] pair_hit_ctx;
   unv_sqe_t pair_hit_sqe;
   cand_t pair_hit_cand;
@@ -253,17 +256,24 @@ module unv_cmd_decode
   cand_t pair_cand_live;
   logic pair_busy;
 
-  unv_cmd_pair u_pair (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .lookup_sqid(head_sqid),
-      .hit        (pair_hit),
-      .hit_ctx    (pair_hit_ctx),
-      .hit_sqe    (pair_hit_sqe),
-      .hit_cand   (pair_hit_cand),
-      .take       (pair_take),
-      .full       (pair_full),
+  unv_cmd_pair #(
+      .NQ(NQ)
+  ) u_pair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .sq_valid    (sq_valid),
+      .shutdown    (shutdown),
+      .lookup_sqid (head_sqid),
+      .hit         (pair_hit),
+      .hit_ctx     (pair_hit_ctx),
+      .hit_sqe     (pair_hit_sqe),
+      .hit_cand    (pair_hit_cand),
+      .hit_sqid    (pair_hit_sqid),
+      .take        (pair_take),
+      .full        (pair_full),
+      .drop        (pair_drop),
+      .drop_deleted(pair_drop_deleted),
       .park       (pair_park),
       .park_sqid  (head_sqid),
       .park_ctx   (pref_head),
@@ -283,6 +293,7 @@ module unv_cmd_decode
   // FIRST STAGE: FIELDS, NAMESPACE AND LIMIT CHECKS
   // The decoder sees the intake head, or a waiting first half being injected ahead of it.
   logic inject;
+  logic inject_drop;
   unv_sqe_t entry;
   logic [7:0] opcode;
   logic [NSID_W-1:0] nsid;
@@ -312,7 +323,8 @@ module unv_cmd_decode
   cand_t s1_cand;
   logic [31:0] ref_base;
 
-  assign inject = !sqe_empty && head_io && pair_hit;
+  assign inject_drop = !(!sqe_empty && head_io && pair_hit) && pair_drop && !pair_open;
+  assign inject = (!sqe_empty && head_io && pair_hit) || inject_drop;
   assign entry = inject ? pair_hit_sqe : head_entry;
   assign opcode = sqe_opc(entry);
   assign nsid = sqe_nsid(entry);
@@ -363,7 +375,7 @@ module unv_cmd_decode
   logic head_second;
   logic head_orphan;
 
-  assign pair_forms = inject && (head_fuse == 2'b10);
+  assign pair_forms = inject && !inject_drop && (head_fuse == 2'b10);
   assign halves_differ = (sqe_opc(pair_hit_sqe) != OPC_COMPARE)
       || (sqe_opc(head_entry) != OPC_WRITE)
       || (sqe_nsid(pair_hit_sqe) != sqe_nsid(head_entry))
@@ -400,7 +412,7 @@ module unv_cmd_decode
   assign route_fw = to_firmware && !route_abort && (!head_io || head_fuse == 2'b00)
       && !(|s1_match);
 
-  assign s1_free = !sqe_empty && !clear && !abort_arming;
+  assign s1_free = (!sqe_empty || inject_drop) && !clear && !abort_arming;
   assign s1_take_abort = s1_free && !inject && pref_valid && route_abort && abort_arm_ready;
   assign s1_take_park = s1_free && !inject && pref_valid && route_park;
   assign s1_take_fw = s1_free && !inject && pref_valid && route_fw && (!mbox_valid || mbox_ready);
@@ -427,7 +439,7 @@ module unv_cmd_decode
   always_comb begin
     s1 = '0;
     s1.ctx = inject ? pair_hit_ctx : pref_head;
-    s1.sqid = head_sqid;
+    s1.sqid = inject ? pair_hit_sqid : head_sqid;
     s1.cid = sqe_cid(entry);
     s1.nsid = nsid;
     s1.slba = sqe_slba(entry);
@@ -474,7 +486,10 @@ module unv_cmd_decode
     // Fused and abort outcomes, strongest last
     if (inject) begin
       s1.fuse = pair_forms ? FUSE_FIRST : FUSE_NONE;
-      if (!pair_forms) begin
+      if (inject_drop && pair_drop_deleted) begin
+        s1.status = mk_status(SCT_GENERIC, SC_ABORT_SQ_DELETED);
+        s1_errloc = ERRLOC_NONE;
+      end else if (!pair_forms) begin
         s1.status = mk_status(SCT_GENERIC, SC_FUSED_MISSING);
         s1_errloc = ERRLOC_FUSE;
       end else if (halves_differ) begin

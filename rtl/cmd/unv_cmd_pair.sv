@@ -2,10 +2,14 @@
 module unv_cmd_pair
   import unv_pkg::*;
   import unv_cmd_pkg::*;
-(
-    input logic clk,
-    input logic rst_n,
-    input logic clear,
+#(
+    parameter int unsigned NQ = 129
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          clear,
+    input logic [NQ-1:0] sq_valid,
+    input logic          shutdown,
 
     // Lookup by the SQ of the intake head
     input  logic                   [      QID_W-1:0] lookup_sqid,
@@ -13,8 +17,13 @@ module unv_cmd_pair
     output logic                   [      CTX_W-1:0] hit_ctx,
     output unv_sqe_t                                 hit_sqe,
     output logic                   [ABORT_SLOTS-1:0] hit_cand,
-    input  logic                                     take,         // free the hit entry
+    output logic                   [      QID_W-1:0] hit_sqid,
+    input  logic                                     take,         // free the selected entry
     output logic                                     full,
+
+    // A first half that can no longer pair: its SQ was deleted, or fetch stopped for shutdown
+    output logic                                     drop,
+    output logic                                     drop_deleted,
 
     // New first half
     input logic                   park,
@@ -41,6 +50,12 @@ module unv_cmd_pair
   logic [PAIR_ENTRIES-1:0][ABORT_SLOTS-1:0] cand;
   logic [IndexW-1:0] hit_index;
   logic [IndexW-1:0] free_index;
+  logic [IndexW-1:0] drop_index;
+  logic [IndexW-1:0] sel_index;
+  logic [(1<<QID_W)-1:0] valid_pad;
+  logic [PAIR_ENTRIES-1:0] deleted;
+
+  assign valid_pad = (1 << QID_W)'(sq_valid);
 
   // LOOKUP
   // An SQ has at most one waiting first half, so at most one entry hits.
@@ -48,7 +63,14 @@ module unv_cmd_pair
     hit = 1'b0;
     hit_index = '0;
     free_index = '0;
+    drop = 1'b0;
+    drop_index = '0;
     for (int e = PAIR_ENTRIES - 1; e >= 0; e--) begin
+      deleted[e] = !valid_pad[sqid[e]];
+      if (valid[e] && (deleted[e] || shutdown)) begin
+        drop = 1'b1;
+        drop_index = IndexW'(e);
+      end
       if (valid[e] && (sqid[e] == lookup_sqid)) begin
         hit = 1'b1;
         hit_index = IndexW'(e);
@@ -61,9 +83,13 @@ module unv_cmd_pair
 
   assign full = &valid;
   assign busy = |valid;
-  assign hit_ctx = ctx[hit_index];
-  assign hit_sqe = sqe[hit_index];
-  assign hit_cand = cand[hit_index];
+  // The intake head's own first half goes first; a dropped one is taken when there is none
+  assign sel_index = hit ? hit_index : drop_index;
+  assign drop_deleted = deleted[drop_index];
+  assign hit_ctx = ctx[sel_index];
+  assign hit_sqe = sqe[sel_index];
+  assign hit_sqid = sqid[sel_index];
+  assign hit_cand = cand[sel_index];
 
   // ENTRIES
   always_ff @(posedge clk) begin
@@ -71,7 +97,7 @@ module unv_cmd_pair
       valid <= '0;
     end else begin
       if (take) begin
-        valid[hit_index] <= 1'b0;
+        valid[sel_index] <= 1'b0;
       end
       if (park) begin
         valid[free_index] <= 1'b1;
