@@ -46,6 +46,7 @@ rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv

@@ -5,6 +5,7 @@ rtl/arb/unv_arb.sv
 rtl/fetch/unv_fetch.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv

@@ -102,7 +102,6 @@ module unv_cmd_decode
 );
 
   localparam int unsigned SqeRecW = QID_W + SQE_W;
-  localparam logic [NSID_W-1:0] NsidAll = '1;
 
   typedef unv_cand_t cand_t;
 
@@ -295,79 +294,31 @@ module unv_cmd_decode
   logic inject;
   logic inject_drop;
   unv_sqe_t entry;
-  logic [7:0] opcode;
-  logic [NSID_W-1:0] nsid;
-  logic [NLB_W-1:0] nlb;
-  logic [3:0] prinfo;
   logic is_read;
-  logic is_write;
-  logic is_compare;
-  logic is_flush;
-  logic is_wzeroes;
-  logic has_data;
   logic to_firmware;
-  logic nsid_in_table;
-  logic [NS_IDX_W-1:0] ns_index;
-  unv_nsfmt_t fmt;
-  logic ns_ok;
-  logic [NLB_W:0] blocks;
-  logic [4:0] limit_shift;
-  logic mdts_fail;
-  logic psdt_fail;
-  logic prinfo_fail;
-  logic pi_on;
   unv_status_t own_status;
   logic [15:0] own_errloc;
+  unv_cmd_dec_t fields;
   unv_cmd_dec_t s1;
   logic [15:0] s1_errloc;  // for the error log
   cand_t s1_cand;
-  logic [31:0] ref_base;
 
   assign inject_drop = !(!sqe_empty && head_io && pair_hit) && pair_drop && !pair_open;
   assign inject = (!sqe_empty && head_io && pair_hit) || inject_drop;
   assign entry = inject ? pair_hit_sqe : head_entry;
-  assign opcode = sqe_opc(entry);
-  assign nsid = sqe_nsid(entry);
-  assign nlb = sqe_nlb(entry);
-  assign prinfo = sqe_prinfo(entry);
-
-  assign is_read = (opcode == OPC_READ);
-  assign is_write = (opcode == OPC_WRITE);
-  assign is_compare = (opcode == OPC_COMPARE);
-  assign is_flush = (opcode == OPC_FLUSH);
-  assign is_wzeroes = (opcode == OPC_WRITE_ZEROES);
-  assign has_data = is_read || is_write || is_compare;
-  assign to_firmware = !head_io || !(has_data || is_flush || is_wzeroes);
-
-  assign nsid_in_table = (nsid != '0) && (nsid <= NSID_W'(NS_MAX));
-  assign ns_index = NS_IDX_W'(nsid - NSID_W'(1));
-  assign fmt = ns[ns_index];
-  assign ns_ok = (nsid_in_table && fmt.active) || (is_flush && nsid == NsidAll);
-  assign pi_on = PI_EN && (fmt.pit != 2'd0);
-
-  // MDTS is in 4 KiB pages; 512 B formats get eight blocks a page
-  assign blocks = {1'b0, nlb} + (NLB_W + 1)'(1);
-  assign limit_shift = {1'b0, mdts} + (fmt.lba4k ? 5'd0 : 5'd3);
-  assign mdts_fail = has_data && (mdts != 4'd0) && (32'(blocks) > (32'd1 << limit_shift));
-  assign psdt_fail = has_data && (sqe_psdt(entry) != 2'b00);
-
-  // Type 3 has no reference tag to check, and a build without PI takes no PRINFO
-  assign prinfo_fail = (fmt.pit != 2'd0) && (has_data || is_wzeroes)
-      && ((!PI_EN && prinfo != 4'd0) || (fmt.pit == 2'd3 && prinfo[0]));
-
-  always_comb begin
-    own_status = STATUS_OK;
-    own_errloc = ERRLOC_NONE;
-    if (!ns_ok) begin
-      own_status = mk_status(SCT_GENERIC, SC_INVALID_NS);
-      own_errloc = ERRLOC_NSID;
-    end else if (psdt_fail || prinfo_fail || mdts_fail) begin
-      own_status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
-      own_errloc = psdt_fail ? ERRLOC_PSDT : (prinfo_fail ? ERRLOC_PRINFO : ERRLOC_NLB);
-    end
-  end
-
-  assign ref_base = (fmt.pit == 2'd2) ? sqe_dw(entry, 14) : sqe_slba(entry) [31:0];
+  unv_cmd_fields #(
+      .PI_EN(PI_EN)
+  ) u_fields (
+      .entry      (entry),
+      .io         (head_io),
+      .mdts       (mdts),
+      .ns         (ns),
+      .fields     (fields),
+      .is_read    (is_read),
+      .to_firmware(to_firmware),
+      .own_status (own_status),
+      .own_errloc (own_errloc)
+  );
 
   // Fused pair checks: the halves must name one range and be Compare then Write
   logic pair_forms;
@@ -437,51 +388,12 @@ module unv_cmd_decode
   end
 
   always_comb begin
-    s1 = '0;
+    s1 = fields;
     s1.ctx = inject ? pair_hit_ctx : pref_head;
     s1.sqid = inject ? pair_hit_sqid : head_sqid;
     s1.cid = sqe_cid(entry);
-    s1.nsid = nsid;
-    s1.slba = sqe_slba(entry);
-    s1.nlb = nlb;
-    s1.fua = sqe_fua(entry) && !is_flush;
-    s1.pi_en = pi_on && !is_flush;
-    s1.lba4k = fmt.lba4k;
-    s1.wdata = is_write || is_compare;
-    if (is_read) begin
-      s1.opc = FTL_READ;
-    end else if (is_write) begin
-      s1.opc = FTL_WRITE;
-    end else if (is_wzeroes) begin
-      s1.opc = FTL_WZEROES;
-    end else if (is_compare) begin
-      s1.opc = FTL_COMPARE;
-    end else begin
-      s1.opc = FTL_FLUSH;
-    end
-    s1.picfg.pit = pi_on ? fmt.pit : 2'd0;
-    s1.picfg.pract = pi_on && prinfo[3];
-    s1.picfg.prchk = pi_on ? prinfo[2:0] : 3'd0;
-    s1.picfg.apptag = sqe_dw(entry, 15) [15:0];
-    s1.picfg.appmask = sqe_dw(entry, 15) [31:16];
-    s1.picfg.reftag = ref_base;
-    s1.data.prp1 = sqe_prp1(entry);
-    s1.data.prp2 = sqe_prp2(entry);
-    s1.data.layout.lba4k = fmt.lba4k;
-    s1.data.layout.ms8 = fmt.ms8;
-    s1.data.layout.ext = fmt.ext;
-    s1.data.layout.pi_xfer = fmt.ms8 && !(pi_on && prinfo[3]);
-    s1.data.layout.mptr = sqe_mptr(entry);
-    s1.data.total_bytes = fmt.lba4k ? (32'(blocks) << 12) : (32'(blocks) << 9);
-    s1.data.nlb = nlb;
-    s1.range_check = !is_flush;
-    s1.nsze = fmt.nsze;
     s1.status = own_status;
     s1_errloc = own_errloc;
-    if (to_firmware) begin
-      s1.data.layout = '0;
-      s1.data.total_bytes = '0;
-    end
 
     // Fused and abort outcomes, strongest last
     if (inject) begin
@@ -522,7 +434,7 @@ module unv_cmd_decode
   assign info_valid = sqe_pop || pair_take;
   assign info_ctx = s1.ctx;
   assign info_hw = inject || !route_fw;
-  assign info_nsid = (!inject && route_abort) ? '0 : nsid;
+  assign info_nsid = (!inject && route_abort) ? '0 : fields.nsid;
   assign info_slba = (!inject && route_abort) ? '0 : s1.slba;
   assign info_location = s1_errloc;
 
@@ -623,7 +535,7 @@ module unv_cmd_decode
       alloc_sqid <= head_sqid;
       alloc_cid <= sqe_cid(head_entry);
       alloc_is_read <= is_read && !to_firmware;
-      alloc_uncounted <= to_firmware && !head_io && (opcode == ADM_AER);
+      alloc_uncounted <= to_firmware && !head_io && (sqe_opc(head_entry) == ADM_AER);
       alloc_data <= s1.data;
     end
   end

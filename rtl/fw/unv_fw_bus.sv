@@ -55,9 +55,10 @@ module unv_fw_bus
   logic in_window_aw;
 
   // AXI4-LITE CHANNELS
-  assign s_fw_awready = !aw_held;
-  assign s_fw_wready = !w_held;
-  assign s_fw_arready = !ar_held;
+  // No transfer is taken while rst_n is low, because it would be lost to the reset
+  assign s_fw_awready = rst_n && !aw_held;
+  assign s_fw_wready = rst_n && !w_held;
+  assign s_fw_arready = rst_n && !ar_held;
   assign s_fw_bresp = 2'b00;
   assign s_fw_rresp = 2'b00;
   assign s_fw_bvalid = (bus_state == BUS_BRESP);

@@ -23,6 +23,7 @@ rtl/if/unv_errlog_if.sv
 rtl/cmd/unv_cmd_pkg.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv

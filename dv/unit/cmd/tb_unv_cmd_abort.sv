@@ -184,7 +184,7 @@ module tb_unv_cmd_abort;
 
       // The host writes SQEs
       if ($urandom_range(0, 2) == 0) begin
-        int q = $urandom_range(1, 3);
+        automatic int q = $urandom_range(1, 3);
         if (waiting[q] < 20) begin
           waiting[q]++;
           sq_tail[q] = (sq_tail[q] == sq_size[q]) ? '0 : sq_tail[q] + 16'd1;
@@ -193,7 +193,7 @@ module tb_unv_cmd_abort;
 
       // Deliveries, never while a slot arms
       if (!arming && $urandom_range(0, 1) == 0) begin
-        int q = $urandom_range(1, 3);
+        automatic int q = $urandom_range(1, 3);
         if (waiting[q] > 0) begin
           pop_valid = 1'b1;
           pop_sqid = QID_W'(q);
@@ -228,7 +228,7 @@ module tb_unv_cmd_abort;
       for (int i = tokens.size() - 1; i >= 0; i--) begin
         tokens[i].lifetime--;
         if (tokens[i].lifetime <= 0) begin
-          int k = tokens[i].slot;
+          automatic int k = tokens[i].slot;
           bit hit;
           hit = tokens[i].will_match && slots[k].used && !slots[k].result_known;
           slots[k].live--;
@@ -251,8 +251,8 @@ module tb_unv_cmd_abort;
 
       // An Abort arrives
       if (!pop_valid && arm_ready && $urandom_range(0, 5) == 0) begin
-        int q = $urandom_range(0, 4);
-        int k = free_slot_model();
+        automatic int q = $urandom_range(0, 4);
+        automatic int k = free_slot_model();
         answer_t answer;
         arm_valid = 1'b1;
         arm_sqid = 16'(q);
@@ -280,7 +280,7 @@ module tb_unv_cmd_abort;
       #1;
       if (cpl_valid && cpl_ready) begin
         begin
-          int found = -1;
+          automatic int found = -1;
           foreach (answers[i]) begin
             if (answers[i].ctx == cpl_ctx) found = i;
           end

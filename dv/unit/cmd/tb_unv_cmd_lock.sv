@@ -207,7 +207,7 @@ module tb_unv_cmd_lock;
         takes++;
       end else if (pending_bind >= 0 && $urandom_range(0, 2) == 0) begin
         // Either the Write reaches its hold, or the pair breaks
-        int c = free_ctx();
+        automatic int c = free_ctx();
         foreach (locks[i]) begin
           if (locks[i].id == pending_bind) begin
             if ($urandom_range(0, 4) == 0 || c < 0) begin
@@ -228,7 +228,7 @@ module tb_unv_cmd_lock;
 
       // Commands issued to the FTL
       if (!bind_valid && $urandom_range(0, 5) == 0) begin
-        int c = free_ctx();
+        automatic int c = free_ctx();
         if (c >= 0) begin
           cmd_t command;
           command.ctx = 10'(c);
@@ -245,7 +245,7 @@ module tb_unv_cmd_lock;
 
       // FTL completions, in any order
       if (inflight.size() != 0 && $urandom_range(0, 1) == 0) begin
-        int pick = $urandom_range(0, inflight.size() - 1);
+        automatic int pick = $urandom_range(0, inflight.size() - 1);
         if (inflight[pick].done < 0 && inflight[pick].issued < cycle) begin
           done_valid = 1'b1;
           done_ctx = inflight[pick].ctx;
