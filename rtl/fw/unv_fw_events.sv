@@ -44,6 +44,11 @@ module unv_fw_events
   unv_evt_e local_kind;
   logic [31:0] local_data;
   logic local_ready;
+  logic hwrite_err;
+  logic err_seen;
+  logic [31:0] err_addr_q;
+
+  assign hwrite_err = dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR);
 
   // ASYNCHRONOUS EVENTS
   // Each pending bit stays until firmware clears it, so a source does not repeat meanwhile.
@@ -97,7 +102,7 @@ module unv_fw_events
       shutdown_q <= 1'b0;
       stale_count <= '0;
       hwrite_err_count <= '0;
-      err_addr <= '0;
+      err_seen <= 1'b0;
     end else begin
       run_q <= run;
       shutdown_q <= shutdown;
@@ -130,12 +135,22 @@ module unv_fw_events
         endcase
       end
 
-      if (dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR)) begin
+      if (hwrite_err) begin
         hwrite_err_count <= hwrite_err_count + 1'b1;
-        err_addr <= dma_evt.data;
+        err_seen <= 1'b1;
       end
     end
   end
+
+  // The address register has no reset, which keeps rst_n off its load path; it reads as zero
+  // until the first error.
+  always_ff @(posedge clk) begin
+    if (hwrite_err) begin
+      err_addr_q <= dma_evt.data;
+    end
+  end
+
+  assign err_addr = err_seen ? err_addr_q : '0;
 
   always_comb begin
     local_valid = 1'b1;
