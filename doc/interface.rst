@@ -383,12 +383,13 @@ top-level simulation and assumed by the ``drain_bound`` proof:
      - Offers no new read or write address after its second cycle. ``dma_busy`` falls within
        ``8 + R + W`` cycles and stays low until the clear ends.
    * - unv_pi
-     - Starts no FTL write packet. ``pi_busy`` falls within ``8 + P`` cycles and stays low
-       until the clear ends.
+     - Starts no FTL write packet after the first cycle of quiesce. ``pi_busy`` falls within
+       ``8 + P`` cycles and stays low until the clear ends.
    * - unv_fetch, unv_xlat, unv_cpl, unv_irq
-     - Ask unv_dma for no new read or write. unv_dma refuses them in any case.
+     - None of their own. A request they hand to unv_dma after quiesce has begun is never
+       offered on AXI, does not count in ``dma_busy`` and is dropped by the clear.
    * - unv_cmd
-     - Sends no new FTL command and takes no new chunk.
+     - Offers no new FTL command after the first cycle of quiesce.
    * - unv_arb
      - Makes no grant from the cycle after quiesce rises until the controller runs again.
 
@@ -401,7 +402,8 @@ command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a cont
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
 a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
-during a shutdown runs the reset drain described above, and SHST returns to 00b at its end.
+during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
+then reads 10b again if CC.SHN is still set.
 
 Queues
 ------

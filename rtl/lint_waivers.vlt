@@ -37,3 +37,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"
+
+// unv_fifo: the arbiter's CQ hold queue holds one entry a grant in flight, far below its depth,
+// and is never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty reference: '*'"

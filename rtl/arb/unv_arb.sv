@@ -18,6 +18,8 @@ module unv_arb
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned Slots = Groups * GroupSize;
   localparam int unsigned Classes = 5;
+  localparam int unsigned HoldDepth = 8;  // grants in flight, at most one a CQ
+  localparam int unsigned LoadGap = 4;  // cycles from one grant to the next
 
   // Class order is also the priority order under weighted round robin
   typedef enum logic [2:0] {
@@ -28,21 +30,63 @@ module unv_arb
     CLS_LOW    = 3'd4
   } class_e;
 
-  logic          soft_reset;
-  logic          allowed;
-  logic          wrr_mode;
-  logic          accept;
-  logic [NQ-1:0] mask;
-  logic [NQ-1:0] mask_next;
+  typedef struct packed {
+    logic [GroupW-1:0] group;
+    logic [3:0]        index;
+  } position_t;
+
+  logic soft_reset;
+  logic allowed;
+  logic wrr_mode;
+  logic accept;
 
   assign soft_reset = ctrl.clear;
   assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear;
   assign wrr_mode = WRR_EN && (ctrl.ams == AMS_WRR);
   assign accept = grant.valid && grant.ready;
 
-  // GRANT MASK
-  // An SQ stays masked from its grant until the non-empty flag computed from its new fetch
-  // head is registered, which is one cycle after fetch reports the head visible.
+  function automatic class_e sq_class(input int unsigned s, input logic [1:0] prio,
+                                      input logic weighted);
+    if (!weighted) begin
+      return CLS_HIGH;
+    end
+    if (s == 0) begin
+      return CLS_ADMIN;
+    end
+    case (prio)
+      2'd0: return CLS_URGENT;
+      2'd1: return CLS_HIGH;
+      2'd2: return CLS_MEDIUM;
+      default: return CLS_LOW;
+    endcase
+  endfunction
+
+  // GRANT PACING
+  // A grant is loaded at most every LoadGap cycles. By then the SQ mask, the CQ hold, the
+  // round-robin positions and the class credits written by the last grant have reached the
+  // group winners, and the fetch unit's room flags count that grant.
+  logic                       load_grant;
+  logic                       load_q;
+  logic [$clog2(LoadGap)-1:0] gap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      load_q <= 1'b0;
+      gap_q  <= '0;
+    end else begin
+      load_q <= load_grant;
+      if (load_grant) begin
+        gap_q <= $bits(gap_q)'(LoadGap - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+    end
+  end
+
+  // SQ MASK
+  // An SQ is masked from the cycle after its grant until fetch reports its new fetch head.
+  logic [   NQ-1:0] mask;
+  logic [   NQ-1:0] mask_next;
   logic             done_q;
   logic [QID_W-1:0] done_qid_q;
 
@@ -52,7 +96,7 @@ module unv_arb
       if (done_q && (int'(done_qid_q) == s)) begin
         mask_next[s] = 1'b0;
       end
-      if (accept && (int'(grant.qid) == s)) begin
+      if (load_q && (int'(grant.qid) == s)) begin
         mask_next[s] = 1'b1;
       end
     end
@@ -70,7 +114,57 @@ module unv_arb
     end
   end
 
-  // STAGE 1: NON-EMPTY AND CREDIT
+  // CQ HOLD
+  // The CQ credit flag shows a grant's burst four cycles after fetch commits it, so every SQ
+  // of the granted SQ's CQ waits until then instead of reading a credit that is too high.
+  logic [      NQ-1:0] hold;
+  logic [QID_W-1:0]    hold_cq;
+  logic                hold_push;
+  logic                hold_pop;
+  logic                release_q;
+  logic [QID_W-1:0]    hold_head;
+  logic                hold_empty;
+
+  assign hold_push = load_q;
+  assign hold_cq   = qstate.sq_cqid[grant.qid];
+  assign hold_pop  = release_q && !hold_empty;
+
+  unv_fifo #(
+      .WIDTH(QID_W),
+      .DEPTH(HoldDepth)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (hold_push),
+      .push_data  (hold_cq),
+      .pop        (hold_pop),
+      .head       (hold_head),
+      .empty      (hold_empty),
+      .full       (),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      hold      <= '0;
+      release_q <= 1'b0;
+    end else begin
+      release_q <= done_q;
+      for (int c = 0; c < NQ; c++) begin
+        if (hold_pop && (int'(hold_head) == c)) begin
+          hold[c] <= 1'b0;
+        end
+        if (hold_push && (int'(hold_cq) == c)) begin
+          hold[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // STAGE 1: NON-EMPTY AND CQ CREDIT
   logic [NQ-1:0] nonempty_q;
   logic [NQ-1:0] credit_ok_q;
 
@@ -86,102 +180,108 @@ module unv_arb
     end
   end
 
-  // STAGE 2: ELIGIBLE BY CLASS
+  // STAGE 2: REQUESTS BY CLASS
+  // Room here only steers the class choice. The grant itself checks the room flags of the
+  // cycle it is loaded.
   logic [Classes-1:0][Slots-1:0] class_req_q;
+  logic [Classes-1:0]            class_any_q;
+  logic [     NQ-1:0]            cq_open;
 
-  function automatic class_e sq_class(input int unsigned s, input logic [1:0] prio,
-                                      input logic weighted);
-    if (s == 0) begin
-      return CLS_ADMIN;
+  assign cq_open = credit_ok_q & ~hold;
+
+  function automatic logic class_room(input class_e cls, input logic admin);
+    if (cls == CLS_ADMIN || admin) begin
+      return grant.res_admin;
     end
-    if (!weighted) begin
-      return CLS_HIGH;
+    if (cls == CLS_URGENT) begin
+      return grant.res_reserve;
     end
-    case (prio)
-      2'd0: return CLS_URGENT;
-      2'd1: return CLS_HIGH;
-      2'd2: return CLS_MEDIUM;
-      default: return CLS_LOW;
-    endcase
+    return grant.res_normal;
   endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       class_req_q <= '0;
+      class_any_q <= '0;
     end else begin
-      class_req_q <= '0;
+      logic [Classes-1:0][Slots-1:0] req;
+      req = '0;
       for (int s = 0; s < NQ; s++) begin
-        logic   has_credit;
-        logic   room;
         class_e cls;
-        has_credit = (int'(qstate.sq_cqid[s]) < NQ) && credit_ok_q[qstate.sq_cqid[s]];
+        logic   has_credit;
         cls = sq_class(s, qstate.sq_prio[s], wrr_mode);
-        room = (cls == CLS_ADMIN || cls == CLS_URGENT) ? grant.res_reserve : grant.res_normal;
-        if (!wrr_mode && s == 0) begin
-          // Under plain round robin the admin SQ competes with the I/O SQs
-          class_req_q[CLS_HIGH][s] <= nonempty_q[s] && has_credit && !mask_next[s] && room;
-        end else begin
-          class_req_q[cls][s] <= nonempty_q[s] && has_credit && !mask_next[s] && room;
-        end
+        has_credit = (int'(qstate.sq_cqid[s]) < NQ) && cq_open[qstate.sq_cqid[s]];
+        req[cls][s] = nonempty_q[s] && has_credit && !mask_next[s] && class_room(cls, s == 0);
+      end
+      class_req_q <= req;
+      for (int k = 0; k < Classes; k++) begin
+        class_any_q[k] <= |req[k];
       end
     end
   end
 
   // CLASS CHOICE
-  // The class is chosen from the previous cycle's request flags, so a class that has just
-  // emptied costs one idle cycle and nothing else.
-  logic   [Classes-1:0] class_any_q;
-  logic   [        1:0] wrr_turn;  // 0 high, 1 medium, 2 low
-  logic   [        7:0] wrr_count;
-  class_e               chosen;
+  // High, medium and low spend a credit a grant and reload together once no class with a
+  // request has credit left. A class without requests keeps its credit.
+  logic   [8:0] credit          [CLS_HIGH:CLS_LOW];
+  class_e       chosen;
+  logic         chosen_reload;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      class_any_q <= '0;
+  function automatic logic [8:0] class_weight(input class_e cls);
+    case (cls)
+      CLS_HIGH: return {1'b0, fwcfg.arb_hpw} + 9'd1;
+      CLS_MEDIUM: return {1'b0, fwcfg.arb_mpw} + 9'd1;
+      default: return {1'b0, fwcfg.arb_lpw} + 9'd1;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic high_ok;
+    logic medium_ok;
+    logic low_ok;
+    high_ok = class_any_q[CLS_HIGH] && (credit[CLS_HIGH] != '0);
+    medium_ok = class_any_q[CLS_MEDIUM] && (credit[CLS_MEDIUM] != '0);
+    low_ok = class_any_q[CLS_LOW] && (credit[CLS_LOW] != '0);
+    chosen_reload = 1'b0;
+    if (!wrr_mode) begin
+      chosen = CLS_HIGH;
+    end else if (class_any_q[CLS_ADMIN]) begin
+      chosen = CLS_ADMIN;
+    end else if (class_any_q[CLS_URGENT]) begin
+      chosen = CLS_URGENT;
+    end else if (high_ok) begin
+      chosen = CLS_HIGH;
+    end else if (medium_ok) begin
+      chosen = CLS_MEDIUM;
+    end else if (low_ok) begin
+      chosen = CLS_LOW;
     end else begin
-      for (int k = 0; k < Classes; k++) begin
-        class_any_q[k] <= |class_req_q[k];
+      chosen_reload = 1'b1;
+      if (class_any_q[CLS_HIGH]) begin
+        chosen = CLS_HIGH;
+      end else if (class_any_q[CLS_MEDIUM]) begin
+        chosen = CLS_MEDIUM;
+      end else begin
+        chosen = CLS_LOW;
       end
     end
   end
 
-  function automatic class_e wrr_class(input logic [1:0] turn);
-    case (turn)
-      2'd0: return CLS_HIGH;
-      2'd1: return CLS_MEDIUM;
-      default: return CLS_LOW;
-    endcase
-  endfunction
+  // STAGE 3: GROUP WINNERS
+  // Each group gives its lowest request and its lowest request above the class position.
+  // Only the group that holds the position uses the second.
+  position_t [Classes-1:0]             last;
+  logic      [  Slots-1:0]             chosen_req;
+  position_t                           chosen_last;
+  logic      [ Groups-1:0]             any_q;
+  logic      [ Groups-1:0][       3:0] low_q;
+  logic      [ Groups-1:0]             above_any_q;
+  logic      [ Groups-1:0][       3:0] above_q;
+  class_e                              class_q;
+  logic                                reload_q;
+  logic      [ GroupW-1:0]             last_group_q;
 
-  function automatic logic [1:0] wrr_after(input logic [1:0] turn);
-    return (turn == 2'd2) ? 2'd0 : turn + 2'd1;
-  endfunction
-
-  always_comb begin
-    logic [1:0] turn;
-    turn   = wrr_turn;
-    chosen = CLS_HIGH;
-    if (class_any_q[CLS_ADMIN]) begin
-      chosen = CLS_ADMIN;
-    end else if (class_any_q[CLS_URGENT]) begin
-      chosen = CLS_URGENT;
-    end else if (class_any_q[wrr_class(turn)]) begin
-      chosen = wrr_class(turn);
-    end else if (class_any_q[wrr_class(wrr_after(turn))]) begin
-      chosen = wrr_class(wrr_after(turn));
-    end else begin
-      chosen = wrr_class(wrr_after(wrr_after(turn)));
-    end
-  end
-
-  // STAGE 3: WINNER OF EACH GROUP
-  logic   [Groups-1:0]      group_valid_q;
-  logic   [Groups-1:0][3:0] group_pick_q;
-  class_e                   group_class_q;
-  logic   [Groups-1:0][3:0] group_last;
-  logic   [ Slots-1:0]      chosen_req;
-
-  function automatic logic [4:0] rr_pick16(input logic [15:0] req, input logic [3:0] last);
+  function automatic logic [4:0] first_set(input logic [15:0] req);
     logic [4:0] pick;
     pick = '0;
     for (int i = 15; i >= 0; i--) begin
@@ -189,125 +289,109 @@ module unv_arb
         pick = {1'b1, 4'(i)};
       end
     end
-    for (int i = 15; i >= 0; i--) begin
-      if (req[i] && (i > int'(last))) begin
-        pick = {1'b1, 4'(i)};
-      end
-    end
     return pick;
   endfunction
 
-  assign chosen_req = class_req_q[chosen];
+  assign chosen_req  = class_req_q[chosen];
+  assign chosen_last = last[chosen];
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      group_valid_q <= '0;
-      group_pick_q  <= '0;
-      group_class_q <= CLS_HIGH;
+      any_q       <= '0;
+      low_q       <= '0;
+      above_any_q <= '0;
+      above_q     <= '0;
+      class_q     <= CLS_HIGH;
+      reload_q    <= 1'b0;
+      last_group_q <= '0;
     end else begin
       for (int g = 0; g < Groups; g++) begin
-        logic [4:0] pick;
-        pick = rr_pick16(chosen_req[g*GroupSize+:GroupSize], group_last[g]);
-        group_valid_q[g] <= pick[4];
-        group_pick_q[g]  <= pick[3:0];
+        logic [15:0] req;
+        logic [15:0] above_mask;
+        logic [ 4:0] low;
+        logic [ 4:0] above;
+        req = chosen_req[g*GroupSize+:GroupSize];
+        above_mask = ~(16'h0001 << chosen_last.index) & ~((16'h0001 << chosen_last.index) - 1'b1);
+        low = first_set(req);
+        above = first_set(req & above_mask);
+        any_q[g] <= low[4];
+        low_q[g] <= low[3:0];
+        above_any_q[g] <= above[4];
+        above_q[g] <= above[3:0];
       end
-      group_class_q <= chosen;
+      class_q  <= chosen;
+      reload_q <= chosen_reload;
+      last_group_q <= chosen_last.group;
     end
   end
 
   // STAGE 4: GRANT
-  logic   [Groups-1:0] top_req;
-  logic   [GroupW-1:0] top_last;
-  logic   [GroupW-1:0] top_pick;
-  logic                top_found;
-  class_e              grant_class;
-  logic                load_grant;
+  // Round robin by SQ ID: the rest of the position's group first, then the next group with
+  // a request, wrapping to the position's own group last.
+  logic   [GroupW-1:0] next_group;
+  logic                next_found;
+  logic                stay;
+  logic   [GroupW-1:0] win_group;
+  logic   [       3:0] win_index;
+  logic   [ QID_W-1:0] win_qid;
+  logic                win_room;
 
   always_comb begin
-    for (int g = 0; g < Groups; g++) begin
-      int unsigned s;
-      s = g * GroupSize + int'(group_pick_q[g]);
-      top_req[g] = group_valid_q[g] && (s < NQ) && !mask_next[s];
-    end
-  end
-
-  always_comb begin
-    top_pick  = '0;
-    top_found = 1'b0;
+    next_group = '0;
+    next_found = 1'b0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      if (top_req[g]) begin
-        top_pick  = GroupW'(g);
-        top_found = 1'b1;
+      if (any_q[g]) begin
+        next_group = GroupW'(g);
+        next_found = 1'b1;
       end
     end
     for (int g = Groups - 1; g >= 0; g--) begin
-      if (top_req[g] && (g > int'(top_last))) begin
-        top_pick = GroupW'(g);
+      if (any_q[g] && (g > int'(last_group_q))) begin
+        next_group = GroupW'(g);
       end
     end
   end
 
-  assign load_grant = allowed && top_found && (!grant.valid || grant.ready);
+  assign stay = above_any_q[last_group_q];
+  assign win_group = stay ? last_group_q : next_group;
+  assign win_index = stay ? above_q[last_group_q] : low_q[next_group];
+  assign win_qid = QID_W'(int'(win_group) * GroupSize + int'(win_index));
+  assign win_room = class_room(class_q, win_qid == '0);
+
+  assign load_grant = allowed && next_found && win_room && !grant.valid && (gap_q == '0)
+      && (int'(win_qid) < NQ);
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       grant.valid   <= 1'b0;
       grant.qid     <= '0;
       grant.reserve <= 1'b0;
-      grant_class   <= CLS_HIGH;
     end else if (load_grant) begin
       grant.valid   <= 1'b1;
-      grant.qid     <= QID_W'(int'(top_pick) * GroupSize + int'(group_pick_q[top_pick]));
-      grant.reserve <= (group_class_q == CLS_ADMIN) || (group_class_q == CLS_URGENT);
-      grant_class   <= group_class_q;
+      grant.qid     <= win_qid;
+      grant.reserve <= (class_q == CLS_ADMIN) || (class_q == CLS_URGENT);
     end else if (accept) begin
       grant.valid <= 1'b0;
     end
   end
 
-  // ROUND-ROBIN POINTERS
+  // POSITIONS AND CREDITS
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      group_last <= '0;
-      top_last   <= '0;
+      last <= '0;
+      for (int k = int'(CLS_HIGH); k <= int'(CLS_LOW); k++) begin
+        credit[k] <= '0;
+      end
     end else if (load_grant) begin
-      group_last[top_pick] <= group_pick_q[top_pick];
-      top_last             <= top_pick;
-    end
-  end
-
-  // WEIGHTED ROUND ROBIN
-  // Weights are 0's based and count grants, so a weight of w gives w + 1 grants a turn.
-  function automatic logic [7:0] class_weight(input class_e cls);
-    case (cls)
-      CLS_HIGH: return fwcfg.arb_hpw;
-      CLS_MEDIUM: return fwcfg.arb_mpw;
-      default: return fwcfg.arb_lpw;
-    endcase
-  endfunction
-
-  function automatic logic [1:0] class_turn(input class_e cls);
-    case (cls)
-      CLS_HIGH: return 2'd0;
-      CLS_MEDIUM: return 2'd1;
-      default: return 2'd2;
-    endcase
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      wrr_turn  <= '0;
-      wrr_count <= '0;
-    end else if (accept && wrr_mode && (grant_class != CLS_ADMIN)
-                 && (grant_class != CLS_URGENT)) begin
-      logic [7:0] used;
-      used = (class_turn(grant_class) == wrr_turn) ? wrr_count : 8'd0;
-      if (used == class_weight(grant_class)) begin
-        wrr_turn  <= wrr_after(class_turn(grant_class));
-        wrr_count <= '0;
-      end else begin
-        wrr_turn  <= class_turn(grant_class);
-        wrr_count <= used + 8'd1;
+      last[class_q] <= '{group: win_group, index: win_index};
+      if (wrr_mode && (class_q != CLS_ADMIN) && (class_q != CLS_URGENT)) begin
+        for (int k = int'(CLS_HIGH); k <= int'(CLS_LOW); k++) begin
+          if (reload_q) begin
+            credit[k] <= class_weight(class_e'(k)) - ((k == int'(class_q)) ? 9'd1 : 9'd0);
+          end else if (k == int'(class_q)) begin
+            credit[k] <= credit[k] - 9'd1;
+          end
+        end
       end
     end
   end

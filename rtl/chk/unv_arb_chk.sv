@@ -7,7 +7,9 @@ module unv_arb_chk
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
-    input logic             allowed,
+    input logic             run,
+    input logic             quiesce,
+    input logic             shutdown,
     input logic             grant_valid,
     input logic             grant_ready,
     input logic [QID_W-1:0] grant_qid,
@@ -57,8 +59,16 @@ module unv_arb_chk
   assert property (@(posedge clk) disable iff (!active) done_valid |-> open_grant[done_qid])
   else $error("done for SQ %0d without an open grant", done_qid);
 
-  a_grant_only_allowed :
-  assert property (@(posedge clk) disable iff (!active) $rose(grant_valid) |-> $past(allowed))
+  // A grant is loaded only while the controller runs without a drain or shutdown, and
+  // every grant is a new rise of valid
+  a_grant_only_running :
+  assert property (@(posedge clk) disable iff (!active)
+      $rose(grant_valid) |-> $past(run && !quiesce && !shutdown))
   else $error("grant raised while arbitration was stopped");
+
+  a_grant_after_gap :
+  assert property (@(posedge clk) disable iff (!active)
+      grant_valid && grant_ready |=> !grant_valid)
+  else $error("a new grant was loaded in the cycle the previous one was taken");
 
 endmodule

@@ -31,9 +31,7 @@ bind unv_top unv_top_props_chk #(
     .awlen(m_host_awlen),
     .awvalid(m_host_awvalid),
     .awready(m_host_awready),
-    .wlast(m_host_wlast),
     .wvalid(m_host_wvalid),
-    .wready(m_host_wready),
     .bvalid(m_host_bvalid),
     .bready(m_host_bready),
     .arid(m_host_arid),
@@ -47,5 +45,10 @@ bind unv_top unv_top_props_chk #(
     .ftl_wr_tready(ftl_wr_tready),
     .ftl_wr_tlast(ftl_wr_tlast),
     .ftl_abort_req(ftl_abort_req),
-    .ftl_abort_ack(ftl_abort_ack)
+    .ftl_abort_ack(ftl_abort_ack),
+    .ftl_cmd_valid(ftl_cmd_valid),
+    .ftl_cmd_ready(ftl_cmd_ready),
+    .quiesce(ctrl.quiesce),
+    .dma_busy(ctrl.dma_busy),
+    .pi_busy(ctrl.pi_busy)
 );

@@ -38,9 +38,7 @@ module unv_top_props_chk
     input logic     [        7:0]            awlen,
     input logic                              awvalid,
     input logic                              awready,
-    input logic                              wlast,
     input logic                              wvalid,
-    input logic                              wready,
     input logic                              bvalid,
     input logic                              bready,
     input logic     [  HID_W-1:0]            arid,
@@ -55,7 +53,13 @@ module unv_top_props_chk
     input logic                              ftl_wr_tready,
     input logic                              ftl_wr_tlast,
     input logic                              ftl_abort_req,
-    input logic                              ftl_abort_ack
+    input logic                              ftl_abort_ack,
+    // FTL command port and the sequencer's drain
+    input logic                              ftl_cmd_valid,
+    input logic                              ftl_cmd_ready,
+    input logic                              quiesce,
+    input logic                              dma_busy,
+    input logic                              pi_busy
 );
 
   localparam int unsigned CqeCid = 96;  // CQE bit positions, DW3 holds CID, phase and status
@@ -289,8 +293,9 @@ module unv_top_props_chk
   // RESET DRAIN
   // From the third cycle after CC.EN falls until the clear ends, no new read or write
   // address is offered, and CSTS.RDY falls within 16 + R + W + P + A + NUM_CTX + 64
-  // cycles, with R, W, P and A the longest host read, host write response, FTL packet and
-  // FTL abort times seen so far, counted from the cycle of the CC write.
+  // cycles, with R, W, P and A the longest host read, host write, FTL packet and FTL abort
+  // times seen so far, counted from the cycle of the CC write. R and W run from the cycle an
+  // address is first offered to the last read beat or the write response.
   logic            en_q;
   logic            clear_q;
   logic            window;
@@ -302,6 +307,8 @@ module unv_top_props_chk
   longint unsigned fall_cycle;
   longint unsigned read_start   [1<<HID_W];
   longint unsigned read_max;
+  longint unsigned ar_first;
+  longint unsigned aw_first;
   longint unsigned write_last   [       $];
   longint unsigned write_max;
   longint unsigned packet_start;
@@ -355,15 +362,21 @@ module unv_top_props_chk
       abort_max <= 0;
       abort_q <= 1'b0;
     end else begin
+      if (arvalid && !ar_open_q) begin
+        ar_first <= cycle;
+      end
+      if (awvalid && !aw_open_q) begin
+        aw_first <= cycle;
+      end
       if (arvalid && arready) begin
-        read_start[arid] <= cycle;
+        read_start[arid] <= ar_open_q ? ar_first : cycle;
       end
       if (rvalid && rready && rlast && cycle - read_start[rid] > read_max) begin
         read_max <= cycle - read_start[rid];
       end
 
-      if (wvalid && wready && wlast) begin
-        write_last.push_back(cycle);
+      if (awvalid && awready) begin
+        write_last.push_back(aw_open_q ? aw_first : cycle);
       end
       if (bvalid && bready && write_last.size() != 0) begin
         if (cycle - write_last[0] > write_max) begin
@@ -402,6 +415,68 @@ module unv_top_props_chk
   assert property (@(posedge clk) disable iff (!rst_n) window && since_fall >= 2 |->
       !(arvalid && !ar_open_q))
   else $error("read address issued %0d cycles after CC.EN fell", since_fall + 1);
+
+  // Promises of the units that the drain bound rests on, counted from quiesce rising. A busy
+  // flag is checked when it falls, once the responses it waited for have set R, W and P,
+  // and dma_busy may not stay high with nothing outstanding on the host bus.
+  logic            quiesce_q;
+  longint unsigned quiesce_cycles;
+  int unsigned     reads_open;
+  int unsigned     writes_open;
+  int unsigned     dma_quiet;
+  logic            host_quiet;
+  logic            dma_settled;  // dma_busy has been low in quiesce since its third cycle
+
+  assign host_quiet = (reads_open == 0) && (writes_open == 0) && !arvalid && !awvalid && !wvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_q <= 1'b0;
+      quiesce_cycles <= 0;
+      reads_open <= 0;
+      writes_open <= 0;
+      dma_quiet <= 0;
+      dma_settled <= 1'b0;
+    end else begin
+      dma_settled <= quiesce && (dma_settled || (quiesce_cycles >= 2 && !dma_busy));
+      quiesce_q <= quiesce;
+      quiesce_cycles <= quiesce ? quiesce_cycles + 1 : 0;
+      reads_open <= reads_open + ((arvalid && arready) ? 1 : 0)
+          - ((rvalid && rready && rlast) ? 1 : 0);
+      writes_open <= writes_open + ((awvalid && awready) ? 1 : 0) - ((bvalid && bready) ? 1 : 0);
+      dma_quiet <= (quiesce && !clear && dma_busy && host_quiet) ? dma_quiet + 1 : 0;
+    end
+  end
+
+  a_drain_dma_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce && $fell(dma_busy) |-> quiesce_cycles <= 8 + read_max + write_max)
+  else $error("dma_busy fell %0d cycles into quiesce, above 8 + R + W = %0d", quiesce_cycles,
+              8 + read_max + write_max);
+
+  a_drain_dma_not_stuck :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_quiet < 16)
+  else $error("dma_busy held high in quiesce with nothing outstanding on the host bus");
+
+  a_drain_dma_stays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_settled |-> !dma_busy)
+  else $error("dma_busy rose again during the drain");
+
+  a_drain_pi_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce && $fell(pi_busy) |-> quiesce_cycles <= 8 + packet_max)
+  else $error("pi_busy fell %0d cycles into quiesce, above 8 + P = %0d", quiesce_cycles,
+              8 + packet_max);
+
+  a_drain_pi_no_new_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce && quiesce_q |-> !(ftl_wr_tvalid && !packet_open))
+  else $error("FTL write packet started %0d cycles into quiesce", quiesce_cycles);
+
+  a_drain_no_new_ftl_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce && quiesce_q |-> !(ftl_cmd_valid && !$past(ftl_cmd_valid && !ftl_cmd_ready)))
+  else $error("FTL command offered %0d cycles into quiesce", quiesce_cycles);
 
   a_drain_rdy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window && rdy_q && !rdy |->

@@ -686,19 +686,44 @@ module unv_fetch
     end
   end
 
-  // RESERVE STATUS
+  // ROOM FOR THE ARBITER
+  // Grants accepted but not yet committed are counted as full bursts, so a flag read in the
+  // cycle after a grant was accepted already leaves room for that grant.
+  localparam int unsigned RoomW = (CtxCntW + 1 > 11) ? CtxCntW + 1 : 11;
+
+  logic [      2:0] inflight;
+  logic [      2:0] burst_log;
+  logic [RoomW-1:0] inflight_sqes;
+  logic [RoomW-1:0] land_room;
+  logic [RoomW-1:0] ctx_room;
+  logic [RoomW-1:0] tags_room;
+
+  assign inflight = 3'(grant_accept) + 3'(p1_valid) + 3'(p2_valid) + 3'(p3_valid);
+  assign burst_log = (fwcfg.arb_burst < 3'd6) ? fwcfg.arb_burst : 3'd6;
+  assign inflight_sqes = RoomW'(inflight) << min_log(burst_log, ep_max_read_req);
+  assign land_room = RoomW'(land_free);
+  assign ctx_room = RoomW'(ctx_credit);
+  assign tags_room = RoomW'(tags_used) + RoomW'(inflight);
+
+  function automatic logic [2:0] min_log(input logic [2:0] arb_log, input logic [MPS_W-1:0] mrrs);
+    logic [2:0] mrrs_log;
+    mrrs_log = (mrrs >= MPS_W'(5)) ? 3'd6 : 3'(mrrs) + 3'd1;
+    return (arb_log < mrrs_log) ? arb_log : mrrs_log;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       grant.res_normal  <= 1'b0;
       grant.res_reserve <= 1'b0;
+      grant.res_admin   <= 1'b0;
     end else begin
-      grant.res_normal <= ((int'(tags_used) + TagReserve) < NUM_TAGS)
-          && (int'(land_free) >= LandReserve + int'(min2(
-          burst_max, count_t'(LAND_SQES - LandReserve)
-      ))) && (int'(ctx_credit) > CtxReserveAll);
-      grant.res_reserve <= (int'(tags_used) < NUM_TAGS) && (int'(land_free) >= int'(min2(
-          burst_max, count_t'(LAND_SQES - LandReserve)
-      ))) && (ctx_credit != '0);
+      grant.res_normal <= (tags_room + RoomW'(TagReserve) < RoomW'(NUM_TAGS))
+          && (land_room > RoomW'(LandReserve) + inflight_sqes)
+          && (ctx_room > RoomW'(CtxReserveAll) + inflight_sqes);
+      grant.res_reserve <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
+          && (ctx_room > RoomW'(CtxReserveAdmin) + inflight_sqes);
+      grant.res_admin <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
+          && (ctx_room > inflight_sqes);
     end
   end
 

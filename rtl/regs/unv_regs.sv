@@ -206,9 +206,11 @@ module unv_regs
   logic      [BAR0_STRB_W-1:0] mx_wstrb_q;
   logic                        outputs_free;
 
+  // The ready signals look at rst_n itself, because the state behind them is lost in every
+  // cycle that rst_n is low, the first one included.
   assign outputs_free = !db_valid_q && !db2_valid_q && !mx_valid_q;
-  assign s_bar0_awready = (w_state_q == W_IDLE);
-  assign s_bar0_wready = (w_state_q == W_DATA) && outputs_free;
+  assign s_bar0_awready = rst_n && (w_state_q == W_IDLE);
+  assign s_bar0_wready = rst_n && (w_state_q == W_DATA) && outputs_free;
   assign s_bar0_bvalid = (w_state_q == W_RESP);
   assign s_bar0_bid = w_id_q;
   assign s_bar0_bresp = AxiOkay;
@@ -267,7 +269,7 @@ module unv_regs
                                                   (r_decode == DEC_PBA)) && !mx_valid_q &&
       !(w_fire && ((w_decode == DEC_TABLE) || (w_decode == DEC_PBA)));
 
-  assign s_bar0_arready = (r_state_q == R_IDLE);
+  assign s_bar0_arready = rst_n && (r_state_q == R_IDLE);
   assign s_bar0_rvalid = (r_state_q == R_DATA);
   assign s_bar0_rid = r_id_q;
   assign s_bar0_rdata = r_data_q;
