@@ -91,8 +91,9 @@ partners:
        queue wrap, 4 KiB, max read request, CQ credit, tags, landing space, contexts) and
        pulses ``done_valid`` with the SQ once the new fetch head is visible in
        ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ from its
-       grant to its ``done``. ``res_normal`` and ``res_reserve`` tell whether a maximal
-       burst fits outside the admin and urgent reserve, or with it.
+       grant to its ``done``. ``res_normal``, ``res_reserve`` and ``res_admin`` tell whether
+       at least one SQE fits for a weighted, urgent or admin grant after every grant in
+       flight has taken a full burst.
    * - ``unv_rd_if``
      - fetch, xlat to dma
      - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
@@ -165,10 +166,15 @@ Units as built
 
 unv_regs
   The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
-  write over two doorbells into two transfers. The sequencer walks idle, admin load, run,
-  shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through quiesce (settle
-  8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to fall), the FTL abort handshake and
-  a clear of ``NUM_CTX + 64`` cycles. ``rst_n`` starts the sequencer in clear.
+  write over two doorbells into two transfers. Its ready signals are gated by ``rst_n`` so
+  that nothing is taken in a cycle whose state the reset discards. The sequencer walks idle,
+  admin load, run, shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through
+  quiesce (settle 8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to be low together),
+  the FTL abort handshake and a clear of ``NUM_CTX + 64`` cycles. An FLR or NSSR that comes
+  during quiesce or abort joins the drain, and one that comes during the clear restarts it
+  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``rst_n`` starts the
+  sequencer in clear. The drain bound holds only while the units keep the promises that the
+  interface specification lists, and the top-level checker asserts each of them.
 
 unv_doorbell
   Doorbells are checked against the queue's flop state in two cycles and either update the
@@ -176,10 +182,24 @@ unv_doorbell
   with one reader (fetch and cpl) and firmware as the only writer.
 
 unv_arb
-  Four stages: request vector, group winners in nine groups of sixteen, the winner of the
-  nine, and the grant register. With weighted round robin the admin and urgent classes are
-  taken first and the high, medium and low classes by weight. A granted SQ stays masked
-  until one cycle after fetch reports its new head.
+  Four stages: per-SQ flags (SQ non-empty, CQ credit), requests sorted by class with the
+  class choice, the winners of the nine groups of sixteen, and the grant register. Round
+  robin puts every SQ into one class. Weighted round robin takes admin, then urgent, then
+  high, medium and low by their credit counters, which reload together once no class with a
+  request has credit left. Each class keeps its own round-robin position (group and index),
+  and the last stage picks the rest of that group first, then the next group with a
+  request, so the order is round robin by SQ ID.
+
+  - A grant is loaded at most every four cycles, and only while the last one has been taken.
+    By then the SQ mask, the CQ hold, the positions and the credits written by the previous
+    grant have reached the group winners, and the fetch unit's room flags count it. Fetch
+    takes a grant every other cycle at most, so this costs nothing at line rate.
+  - A granted SQ is masked until fetch reports its new head. Its CQ is held from the grant
+    until four cycles after fetch's done, because unv_cpl's CQ credit shows a burst only
+    then. Together with the room flags this keeps grants from coming back empty.
+  - The room of the grant's class (``res_normal``, ``res_reserve``, ``res_admin``) is read
+    in the cycle the grant is loaded. The older copy in the request stage only steers the
+    class choice.
 
 unv_fetch
   Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
@@ -187,6 +207,14 @@ unv_fetch
   reservations. The landing buffer holds 128 SQEs, bursts are delivered in grant order, and
   a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
   credit in unv_cpl follows a grant two cycles later.
+
+  - The room flags for the arbiter count every grant between acceptance and commit as a full
+    burst, so a flag read the cycle after a grant was taken already leaves room for it. A
+    flag means room for at least one SQE, and the commit stage sizes the burst.
+  - A weighted grant may use whatever landing space, tags and contexts lie outside the admin
+    and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
+    longer needs the whole landing buffer free for a full burst. Admin grants may also use
+    the admin share of ``NUM_CTX / 64`` contexts.
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA

@@ -540,6 +540,6 @@ task automatic run_test(input string name);
     "cc_disable_one_write": test_cc_disable_one_write();
     "fw_irq_clears": test_fw_irq_clears();
     "fw_reset_values": test_fw_reset_values();
-    default: $fatal(1, "unknown test '%s'", name);
+    default: run_arb_test(name);
   endcase
 endtask

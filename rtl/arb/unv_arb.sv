@@ -185,6 +185,7 @@ module unv_arb
   // cycle it is loaded.
   logic [Classes-1:0][Slots-1:0] class_req_q;
   logic [Classes-1:0]            class_any_q;
+  logic [CLS_LOW:CLS_HIGH]       class_pending_q;  // some SQ has SQEs and a CQ slot
   logic [     NQ-1:0]            cq_open;
 
   assign cq_open = credit_ok_q & ~hold;
@@ -203,29 +204,39 @@ module unv_arb
     if (!rst_n || soft_reset) begin
       class_req_q <= '0;
       class_any_q <= '0;
+      class_pending_q <= '0;
     end else begin
       logic [Classes-1:0][Slots-1:0] req;
+      logic [Classes-1:0][Slots-1:0] pending;
       req = '0;
+      pending = '0;
       for (int s = 0; s < NQ; s++) begin
         class_e cls;
-        logic   has_credit;
+        logic   cq_ok;
         cls = sq_class(s, qstate.sq_prio[s], wrr_mode);
-        has_credit = (int'(qstate.sq_cqid[s]) < NQ) && cq_open[qstate.sq_cqid[s]];
-        req[cls][s] = nonempty_q[s] && has_credit && !mask_next[s] && class_room(cls, s == 0);
+        cq_ok = (int'(qstate.sq_cqid[s]) < NQ) && credit_ok_q[qstate.sq_cqid[s]];
+        pending[cls][s] = nonempty_q[s] && cq_ok;
+        req[cls][s] = nonempty_q[s] && (int'(qstate.sq_cqid[s]) < NQ)
+            && cq_open[qstate.sq_cqid[s]] && !mask_next[s] && class_room(cls, s == 0);
       end
       class_req_q <= req;
       for (int k = 0; k < Classes; k++) begin
         class_any_q[k] <= |req[k];
       end
+      for (int k = int'(CLS_HIGH); k <= int'(CLS_LOW); k++) begin
+        class_pending_q[k] <= |pending[k];
+      end
     end
   end
 
   // CLASS CHOICE
-  // High, medium and low spend a credit a grant and reload together once no class with a
-  // request has credit left. A class without requests keeps its credit.
+  // High, medium and low spend a credit a grant and reload together once no class with SQEs
+  // to fetch has credit left. A class with credit whose SQs all wait for a grant in flight
+  // is waited for, which takes a few cycles, so its weight holds even with one SQ.
   logic   [8:0] credit          [CLS_HIGH:CLS_LOW];
   class_e       chosen;
   logic         chosen_reload;
+  logic         chosen_wait;
 
   function automatic logic [8:0] class_weight(input class_e cls);
     case (cls)
@@ -243,6 +254,7 @@ module unv_arb
     medium_ok = class_any_q[CLS_MEDIUM] && (credit[CLS_MEDIUM] != '0);
     low_ok = class_any_q[CLS_LOW] && (credit[CLS_LOW] != '0);
     chosen_reload = 1'b0;
+    chosen_wait = 1'b0;
     if (!wrr_mode) begin
       chosen = CLS_HIGH;
     end else if (class_any_q[CLS_ADMIN]) begin
@@ -255,6 +267,11 @@ module unv_arb
       chosen = CLS_MEDIUM;
     end else if (low_ok) begin
       chosen = CLS_LOW;
+    end else if ((class_pending_q[CLS_HIGH] && (credit[CLS_HIGH] != '0))
+                 || (class_pending_q[CLS_MEDIUM] && (credit[CLS_MEDIUM] != '0))
+                 || (class_pending_q[CLS_LOW] && (credit[CLS_LOW] != '0))) begin
+      chosen = CLS_HIGH;
+      chosen_wait = 1'b1;
     end else begin
       chosen_reload = 1'b1;
       if (class_any_q[CLS_HIGH]) begin
@@ -292,7 +309,7 @@ module unv_arb
     return pick;
   endfunction
 
-  assign chosen_req  = class_req_q[chosen];
+  assign chosen_req  = chosen_wait ? '0 : class_req_q[chosen];
   assign chosen_last = last[chosen];
 
   always_ff @(posedge clk) begin

@@ -35,5 +35,11 @@ bind unv_fetch unv_fetch_chk #(
     .base_ready(sq_base.req_ready),
     .base_qid(sq_base.req_qid),
     .grant_accept(grant_accept),
-    .done_valid(grant.done_valid)
+    .done_valid(grant.done_valid),
+    .qgrant_valid(qstate.grant_valid),
+    .qgrant_count(qstate.grant_count),
+    .deliver_half(deliver_half),
+    .half_valid(half_valid),
+    .half_second(half_second),
+    .sqe_building(sqe_building)
 );

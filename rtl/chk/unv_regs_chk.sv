@@ -115,6 +115,8 @@ module unv_regs_chk
   else $error("second MSI-X read issued before the first was answered");
 
   // SEQUENCER
+  // A change made by rst_n itself is seen in the first cycle after a one-cycle rst_n, so the
+  // checks of what a clear may change skip that cycle.
   a_run_ready :
   assert property (run |-> csts[CSTS_RDY] && !quiesce && !clear)
   else $error("run without RDY, or during a drain");
@@ -124,11 +126,11 @@ module unv_regs_chk
   else $error("clear shorter than NUM_CTX + 64 cycles");
 
   a_clear_after_abort :
-  assert property ($rose(clear) |-> $past(ftl_abort_req && ftl_abort_ack))
+  assert property ($rose(clear) && $past(rst_n) |-> $past(ftl_abort_req && ftl_abort_ack))
   else $error("clear started before the FTL abort was acknowledged");
 
   a_abort_after_idle :
-  assert property ($rose(ftl_abort_req) |-> $past(!dma_busy && !pi_busy && quiesce))
+  assert property ($rose(ftl_abort_req) && $past(rst_n) |-> $past(!dma_busy && !pi_busy && quiesce))
   else $error("FTL abort requested before the host side was idle");
 
   a_abort_hold :
@@ -148,11 +150,11 @@ module unv_regs_chk
   else $error("clear_func outside clear");
 
   a_rdy_falls_after_clear :
-  assert property ($fell(csts[CSTS_RDY]) |-> $past(clear) && !clear)
+  assert property ($fell(csts[CSTS_RDY]) && $past(rst_n) |-> $past(clear) && !clear)
   else $error("RDY fell outside the end of a clear");
 
   a_gen_steps_after_clear :
-  assert property (!$stable(gen) |-> $past(clear) && !clear)
+  assert property (!$stable(gen) && $past(rst_n) |-> $past(clear) && !clear)
   else $error("reset generation changed outside the end of a clear");
 
   a_flr_done_after_clear :
