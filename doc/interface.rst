@@ -397,7 +397,10 @@ Shutdown
 ^^^^^^^^
 
 CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new fetches. The
-controller treats the two alike. Commands already fetched run to their CQE. When every
+controller treats the two alike. No fetch is granted from the third cycle after the BAR0 data
+beat that sets CC.SHN. A fetch granted before that still reads its SQEs. Its read address is
+offered by the 20th cycle after the beat while ARREADY stays high, and later by one cycle for
+every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to their CQE. When every
 command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
@@ -492,7 +495,10 @@ SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
 High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
 bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
 in that order, that has an SQ to grant and credit left, and takes one credit from that class.
-When no class with an SQ to grant has credit left, all three credits are reloaded. With every
+A class with credit left whose SQs hold SQEs and have CQ slots, but all still have a grant in
+flight, is waited for (about ten cycles), so its weight holds even with one SQ in the class.
+When no class with SQEs to fetch and a free CQ slot has credit left, all three credits are
+reloaded. With every
 class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
 A weight written while credits are partly used applies from the next reload.
 

@@ -41,3 +41,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'ent
 // unv_fifo: the arbiter's CQ hold queue holds one entry a grant in flight, far below its depth,
 // and is never looked into
 lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty reference: '*'"
+
+// unv_fifo: the fetch unit's issue, base and output queues are sized by their own counts and
+// are never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch.sv" -match "*empty reference: '*'"

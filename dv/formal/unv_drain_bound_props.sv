@@ -105,7 +105,9 @@ module unv_drain_bound_props
   );
 
   // UNITS
-  // The units report busy and flush status as the stated response bounds allow.
+  // The units report busy and flush status as the stated response bounds allow: dma_busy
+  // is low from 8 + R + W cycles into quiesce on, pi_busy from 8 + P cycles on, as the
+  // top-level checker asserts in simulation.
   assign ctrl.admin_load_done = admin_load_done_in;
   assign ctrl.fw_cfs = 1'b0;
   assign ctrl.fetch_cfs = 1'b0;
@@ -162,8 +164,8 @@ module unv_drain_bound_props
     end else begin
       assume (rst_n);
     end
-    if (int'(quiet) >= DRAIN_RW) assume (!dma_busy_in);
-    if (int'(quiet) >= DRAIN_P) assume (!pi_busy_in);
+    if (int'(quiet) >= 8 + DRAIN_RW) assume (!dma_busy_in);
+    if (int'(quiet) >= 8 + DRAIN_P) assume (!pi_busy_in);
     if (int'(abort_wait) >= DRAIN_A) assume (abort_ack_in);
   end
 

@@ -117,6 +117,70 @@ task automatic test_wrr_weights();
   drain();
 endtask
 
+// Two SQs a class, bursts of four and 1,000 cycles of host read latency: over 400 fetch
+// reads the classes split 240, 120 and 40 for the weights 5, 2 and 0, and the two SQs of a
+// class take turns.
+task automatic test_wrr_pairs();
+  unv_tb_cmd cmd;
+  int unsigned priorities[$];
+  int unsigned granted[7];
+  int unsigned seen;
+  int unsigned class_total;
+  int unsigned expected[3];
+  longint unsigned start;
+  bit counting;
+
+  priorities = '{1, 2, 3, 1, 2, 3};
+  bring_up_weighted(priorities, 64);
+  fw.write(FW_FEAT_ARB, 32'h0502_0002);
+  host.read_latency_min = 1000;
+  host.read_latency_max = 1000;
+  ftl.cpl_latency_min = 20;
+  ftl.cpl_latency_max = 100;
+  for (int unsigned qid = 1; qid <= 6; qid++)
+    while (!model.sq[qid].full()) io(cmd, OPC_FLUSH, qid, 1, 0, 1, 0, 0, 1'b0);
+  for (int unsigned qid = 1; qid <= 6; qid++) ring_sq(qid);
+  wait_cycles(3000);
+
+  counting = 1'b1;
+  seen = 0;
+  start = cycle;
+  fork
+    while (counting) begin
+      for (int unsigned qid = 1; qid <= 6; qid++)
+        if (model.sq[qid].entries - 1 - model.sq[qid].used() > 8) begin
+          while (!model.sq[qid].full()) io(cmd, OPC_FLUSH, qid, 1, 0, 1, 0, 0, 1'b0);
+          ring_sq(qid);
+        end
+      @(posedge clk);
+    end
+    begin
+      while (seen < 400 && cycle - start < 400000) begin
+        @(posedge clk);
+        if (host_arvalid && host_arready && host_arid >= 8'h80 && host_arid <= 8'h9F) begin
+          granted[sq_of_address(host_araddr, 6)]++;
+          seen++;
+        end
+      end
+      counting = 1'b0;
+    end
+  join
+
+  $display("MEASURE wrr_pairs SQ 1 to 6: %0d %0d %0d %0d %0d %0d", granted[1], granted[2],
+           granted[3], granted[4], granted[5], granted[6]);
+  expected = '{240, 120, 40};
+  for (int unsigned k = 0; k < 3; k++) begin
+    class_total = granted[k + 1] + granted[k + 4];
+    if (class_total + 4 < expected[k] || class_total > expected[k] + 4)
+      tb_fail($sformatf("priority %0d had %0d of 400 fetch reads, expected %0d", k + 1,
+                        class_total, expected[k]));
+    if (granted[k + 1] > granted[k + 4] + 2 || granted[k + 4] > granted[k + 1] + 2)
+      tb_fail($sformatf("SQs %0d and %0d of one class had %0d and %0d fetch reads", k + 1,
+                        k + 4, granted[k + 1], granted[k + 4]));
+  end
+  drain(1000000);
+endtask
+
 // URGENT BOUND
 // 32 weighted SQs 64 deep fill the fetch path with full bursts at 600 cycles of host read
 // latency while an urgent SQ gets one SQE at a time, alone and then with another urgent SQ
@@ -189,6 +253,7 @@ task automatic run_arb_test(input string name);
   case (name)
     "rst_pulse_fetch": test_rst_pulse_fetch();
     "wrr_weights": test_wrr_weights();
+    "wrr_pairs": test_wrr_pairs();
     "urgent_bound": test_urgent_bound();
     default: $fatal(1, "unknown test '%s'", name);
   endcase

@@ -49,6 +49,7 @@ bind unv_top unv_top_props_chk #(
     .ftl_cmd_valid(ftl_cmd_valid),
     .ftl_cmd_ready(ftl_cmd_ready),
     .quiesce(ctrl.quiesce),
+    .shutdown(ctrl.shutdown),
     .dma_busy(ctrl.dma_busy),
     .pi_busy(ctrl.pi_busy)
 );

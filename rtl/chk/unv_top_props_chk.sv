@@ -58,6 +58,7 @@ module unv_top_props_chk
     input logic                              ftl_cmd_valid,
     input logic                              ftl_cmd_ready,
     input logic                              quiesce,
+    input logic                              shutdown,
     input logic                              dma_busy,
     input logic                              pi_busy
 );
@@ -477,6 +478,25 @@ module unv_top_props_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       quiesce && quiesce_q |-> !(ftl_cmd_valid && !$past(ftl_cmd_valid && !ftl_cmd_ready)))
   else $error("FTL command offered %0d cycles into quiesce", quiesce_cycles);
+
+  // SHUTDOWN
+  // The sequencer's shutdown flag rises two cycles after the CC.SHN data beat. Fetches
+  // granted before it leave within 20 cycles of the beat, not counting cycles that ARREADY
+  // held an address back.
+  int unsigned shutdown_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !shutdown) begin
+      shutdown_cycles <= 0;
+    end else if (!(arvalid && !arready)) begin
+      shutdown_cycles <= shutdown_cycles + 1;
+    end
+  end
+
+  a_shutdown_no_new_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shutdown && shutdown_cycles >= 18 && arvalid && !ar_open_q |-> !(arid >= 8'h80 && arid <= 8'h9F))
+  else $error("SQE read offered %0d cycles into the shutdown", shutdown_cycles + 2);
 
   a_drain_rdy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window && rdy_q && !rdy |->

@@ -348,65 +348,63 @@ module unv_fetch
   end
 
   // ISSUE AND BASE FIFOS
-  issue_t [IssueDepth-1:0] issue_fifo;
-  logic [$clog2(IssueDepth+1)-1:0] issue_count;
-  logic [$clog2(IssueDepth)-1:0] issue_rd;
-  logic [$clog2(IssueDepth)-1:0] issue_wr;
-  base_t [BaseDepth-1:0] base_fifo;
-  logic [$clog2(BaseDepth+1)-1:0] base_count;
-  logic [$clog2(BaseDepth)-1:0] base_rd;
-  logic [$clog2(BaseDepth)-1:0] base_wr;
-  issue_t issue_head;
-  base_t base_head;
-  logic issue_pop;
+  issue_t                           issue_in;
+  issue_t                           issue_head;
+  logic   [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic                             issue_empty;
+  base_t                            base_in;
+  base_t                            base_head;
+  logic                             base_empty;
+  logic                             issue_pop;
 
   assign issue_room = int'(issue_count) < IssueDepth;
-  assign issue_head = issue_fifo[issue_rd];
-  assign base_head  = base_fifo[base_rd];
   assign base_pop   = issue_pop;
 
-  always_ff @(posedge clk) begin
-    if (p3_advance) begin
-      issue_fifo[issue_wr].empty <= !commit;
-      issue_fifo[issue_wr].tag   <= tag_alloc[TagW-1:0];
-      issue_fifo[issue_wr].fhead <= p3_fhead;
-      issue_fifo[issue_wr].count <= p3_count;
-    end
-    if (sq_base.rsp_valid) begin
-      base_fifo[base_wr].page <= sq_base.rsp_base[HADDR_W-1:12];
-      base_fifo[base_wr].upper_inc <= sq_base.rsp_base[HADDR_W-1:22] + 1'b1;
-    end
+  always_comb begin
+    issue_in.empty = !commit;
+    issue_in.tag = tag_alloc[TagW-1:0];
+    issue_in.fhead = p3_fhead;
+    issue_in.count = p3_count;
+    base_in.page = sq_base.rsp_base[HADDR_W-1:12];
+    base_in.upper_inc = sq_base.rsp_base[HADDR_W-1:22] + 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      issue_count <= '0;
-      issue_rd <= '0;
-      issue_wr <= '0;
-      base_count <= '0;
-      base_rd <= '0;
-      base_wr <= '0;
-    end else begin
-      issue_count <= issue_count + $bits(issue_count)'(p3_advance) - $bits(issue_count)'(issue_pop);
-      if (p3_advance) begin
-        issue_wr <= issue_wr + 1'b1;
-      end
-      if (issue_pop) begin
-        issue_rd <= issue_rd + 1'b1;
-      end
-      base_count <= base_count + $bits(
-          base_count
-      )'(sq_base.rsp_valid) - $bits(
-          base_count
-      )'(base_pop);
-      if (sq_base.rsp_valid) begin
-        base_wr <= base_wr + 1'b1;
-      end
-      if (base_pop) begin
-        base_rd <= base_rd + 1'b1;
-      end
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(issue_t)),
+      .DEPTH(IssueDepth)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (p3_advance),
+      .push_data  (issue_in),
+      .pop        (issue_pop),
+      .head       (issue_head),
+      .empty      (issue_empty),
+      .full       (),
+      .count      (issue_count),
+      .entries    (),
+      .entry_valid()
+  );
+
+  // Base answers come in request order, at most BaseDepth owed, so the FIFO never overflows
+  unv_fifo #(
+      .WIDTH($bits(base_t)),
+      .DEPTH(BaseDepth)
+  ) u_base (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (sq_base.rsp_valid),
+      .push_data  (base_in),
+      .pop        (base_pop),
+      .head       (base_head),
+      .empty      (base_empty),
+      .full       (),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
 
   // READ REQUEST
   // SQ bases are 4 KiB aligned, so the page number takes the fetch head's high bits and
@@ -414,7 +412,7 @@ module unv_fetch
   logic rd_accept;
 
   assign rd_accept = rd.req_valid && rd.req_ready;
-  assign issue_pop = (issue_count != '0) && (base_count != '0)
+  assign issue_pop = !issue_empty && !base_empty
       && (issue_head.empty || ((!rd.req_valid || rd_accept) && !ctrl.quiesce));
 
   always_ff @(posedge clk) begin
@@ -540,40 +538,36 @@ module unv_fetch
   assign out_push = half_valid && half_second;
 
   // OUTPUT FIFO
-  out_t [OutDepth-1:0] out_fifo;
-  logic [$clog2(OutDepth)-1:0] out_rd;
-  logic [$clog2(OutDepth)-1:0] out_wr;
-
+  out_t          out_in;
+  out_t          out_head;
+  logic          out_empty;
   logic [QW-1:0] out_qid;
 
-  assign out_pop   = sqe.valid && sqe.ready;
-  assign out_qid   = out_fifo[out_rd].qid;
-  assign sqe.valid = (out_count != '0);
-  assign sqe.sqid  = QID_W'(out_fifo[out_rd].qid);
-  assign sqe.entry = out_fifo[out_rd].entry;
+  assign out_in.qid = half_qid;
+  assign out_in.entry = {land_rdata, low_half};
+  assign out_pop = sqe.valid && sqe.ready;
+  assign out_qid = out_head.qid;
+  assign sqe.valid = !out_empty;
+  assign sqe.sqid = QID_W'(out_head.qid);
+  assign sqe.entry = out_head.entry;
 
-  always_ff @(posedge clk) begin
-    if (out_push) begin
-      out_fifo[out_wr].qid   <= half_qid;
-      out_fifo[out_wr].entry <= {land_rdata, low_half};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      out_count <= '0;
-      out_rd <= '0;
-      out_wr <= '0;
-    end else begin
-      out_count <= out_count + $bits(out_count)'(out_push) - $bits(out_count)'(out_pop);
-      if (out_push) begin
-        out_wr <= out_wr + 1'b1;
-      end
-      if (out_pop) begin
-        out_rd <= out_rd + 1'b1;
-      end
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (out_push),
+      .push_data  (out_in),
+      .pop        (out_pop),
+      .head       (out_head),
+      .empty      (out_empty),
+      .full       (),
+      .count      (out_count),
+      .entries    (),
+      .entry_valid()
+  );
 
   // TAG TABLE AND COUNTERS
   logic                 release_tag;

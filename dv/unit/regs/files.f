@@ -32,3 +32,4 @@ rtl/chk/unv_irq_bind.sv
 // TESTBENCH
 dv/unit/regs/unv_regs_tb.sv
 dv/unit/regs/unv_regs_tb_stride.sv
+dv/unit/regs/unv_regs_tb_nowrr.sv

@@ -2,7 +2,8 @@
 module unv_regs_tb
   import unv_pkg::*;
 #(
-    parameter int unsigned DSTRD = 0
+    parameter int unsigned DSTRD = 0,
+    parameter bit WRR_EN = 1'b1
 );
 
   localparam int unsigned NumIoq = 8;
@@ -86,7 +87,7 @@ module unv_regs_tb
       .NUM_IOQ(NumIoq),
       .NUM_CTX(NumCtx),
       .DSTRD  (DSTRD),
-      .WRR_EN (1'b1)
+      .WRR_EN (WRR_EN)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -543,7 +544,7 @@ module unv_regs_tb
     bar_read(32'h0, cap);
     check(cap[15:0] == 16'hFFFF, "CAP.MQES");
     check(cap[16] == 1'b1, "CAP.CQR");
-    check(cap[18:17] == 2'b01, "CAP.AMS");
+    check(cap[18:17] == {1'b0, WRR_EN}, "CAP.AMS");
     check(cap[31:24] != 8'd0, "CAP.TO");
     check(cap[35:32] == 4'(DSTRD), "CAP.DSTRD");
     check(cap[36] == 1'b1, "CAP.NSSRS");
@@ -1050,6 +1051,109 @@ module unv_regs_tb
     expect32(MsixTable + 12, 32'h1);
   endtask
 
+  // RESETS THAT MEET
+  task automatic count_clear_starts(input int cycles, output int starts, output int done_pulses,
+                                    output int clear_length);
+    int length = 0;
+    starts = 0;
+    done_pulses = 0;
+    clear_length = 0;
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge clk);
+      if (ctrl.clear_start) starts++;
+      if (ep_flr_done) done_pulses++;
+      length = ctrl.clear ? length + 1 : 0;
+      if (length > clear_length) clear_length = length;
+    end
+  endtask
+
+  task automatic step_resets_meet();
+    int starts;
+    int done_pulses;
+    int clear_length;
+    int rdy_low;
+    logic [31:0] csts;
+
+    // An FLR during the clear of an NSSR restarts the clear once, as a function clear
+    enable_controller();
+    write32(32'h20, NssrMagic);
+    while (!ctrl.clear) @(posedge clk);
+    repeat (40) @(posedge clk);
+    fork
+      begin
+        ep_flr_req <= 1'b1;
+        @(posedge clk);
+        ep_flr_req <= 1'b0;
+      end
+      count_clear_starts(3 * ClearCycles, starts, done_pulses, clear_length);
+    join
+    check(starts == 1, $sformatf("FLR during a clear gave %0d clear starts, expected 1", starts));
+    check(done_pulses == 1, $sformatf("%0d FLR done pulses, expected 1", done_pulses));
+    check(clear_length >= ClearCycles, "the clear did not restart for the FLR");
+    expect32(32'h1C, 32'h10, 32'h11);
+    write32(32'h1C, 32'h10);
+
+    // CC.EN written 1 again during the drain: RDY still falls, then the controller
+    // enables by itself
+    write32(32'h24, 32'h000F_0007);
+    enable_controller();
+    dma_busy <= 1'b1;
+    write32(32'h14, 32'h0046_0000);
+    repeat (20) @(posedge clk);
+    write32(32'h14, 32'h0046_0001);
+    dma_busy <= 1'b0;
+    rdy_low = 0;
+    for (int i = 0; i < 2 * ClearCycles; i++) begin
+      @(posedge clk);
+      if (!ctrl.csts[CSTS_RDY]) rdy_low++;
+      if (rdy_low != 0 && ctrl.csts[CSTS_RDY]) break;
+    end
+    check(rdy_low != 0, "RDY never fell after CC.EN was written 0 and 1 in the drain");
+    wait_csts(CSTS_RDY, 1'b1, 200);
+    expect32(32'h1C, 32'h1, 32'h3);
+
+    // rst_n for one cycle during the clear of a controller reset: every register resets, no
+    // BAR0 transfer is taken while rst_n is low, and the clear starts over
+    write32(32'h14, 32'h0046_0000);
+    while (!ctrl.clear) @(posedge clk);
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    awvalid <= 1'b1;
+    awaddr <= 32'h24;
+    arvalid <= 1'b1;
+    araddr <= 32'h24;
+    #1;
+    check(!awready && !arready, "BAR0 ready while rst_n is low");
+    @(posedge clk);
+    awvalid <= 1'b0;
+    arvalid <= 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(ctrl.clear === 1'b1, "no clear after rst_n");
+    expect32(32'h24, 32'h0);
+    expect32(32'h14, 32'h0);
+    while (ctrl.clear) @(posedge clk);
+    expect32(32'h1C, 32'h0);
+  endtask
+
+  // ARBITRATION METHOD
+  // CC.AMS 001b enables only where weighted round robin is built
+  task automatic step_ams();
+    write32(32'h24, 32'h000F_0007);
+    write32(32'h14, 32'h0046_0801);
+    repeat (20) @(posedge clk);
+    if (WRR_EN) begin
+      wait_csts(CSTS_RDY, 1'b1, 200);
+      expect32(32'h1C, 32'h1, 32'h3);
+    end else begin
+      expect32(32'h1C, 32'h2, 32'h3);
+    end
+    write32(32'h14, 32'h0046_0800);
+    wait_csts(CSTS_RDY, 1'b0, 400);
+    repeat (ClearCycles + 60) @(posedge clk);
+    expect32(32'h1C, 32'h0, 32'h3);
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1086,6 +1190,10 @@ module unv_regs_tb
         step_nssr();
         $display("%0t step flr", $time);
         step_flr();
+        $display("%0t step ams", $time);
+        step_ams();
+        $display("%0t step resets meet", $time);
+        step_resets_meet();
         repeat (10) @(posedge clk);
       end
       begin
