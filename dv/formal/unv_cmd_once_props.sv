@@ -3,7 +3,8 @@ module unv_cmd_once_props
   import unv_pkg::*;
 #(
     parameter int unsigned NQ = 5,
-    parameter int unsigned NUM_CTX = 8
+    parameter int unsigned NUM_CTX = 8,
+    parameter bit DIRECT_SQE = 1'b0  // a model of the arbiter and fetch hands on the SQEs
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +27,9 @@ module unv_cmd_once_props
     input logic [2:0] fw_ctx_in,
     input logic [STATUS_W-1:0] fw_status_in,
     input logic cqe_ready_in,
-    input logic irq_ready_in
+    input logic irq_ready_in,
+    input logic direct_go_in,  // with DIRECT_SQE: hand on the next SQE of direct_sq_in
+    input logic [1:0] direct_sq_in
 );
 
   localparam int unsigned Tags = 4;
@@ -65,35 +68,137 @@ module unv_cmd_once_props
   logic                 ftl_cpl_valid;
   logic                 ftl_cpl_ready;
 
-  unv_arb #(
-      .NQ    (NQ),
-      .WRR_EN(1'b0)
-  ) u_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (ctrl.unit),
-      .fwcfg (fwcfg.unit),
-      .qstate(qstate.reader),
-      .grant (grant.arb)
-  );
+  // Host view of the queues, written under QUEUES below
+  logic [NQ-1:0][QSZ_W-1:0] tail;
+  logic [NQ-1:0][QSZ_W-1:0] cq_head;
+  logic [NQ-1:0][QSZ_W-1:0] unreleased;
+  logic [NQ-1:0][3:0][1:0] slot_kind;
+  logic [Keys-1:0] outstanding;
 
-  unv_fetch #(
-      .NQ       (NQ),
-      .NUM_CTX  (NUM_CTX),
-      .NUM_TAGS (Tags),
-      .LAND_SQES(4)
-  ) u_fetch (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ctrl   (ctrl.fetch),
-      .fwcfg  (fwcfg.unit),
-      .qstate (qstate.fetch),
-      .grant  (grant.fetch),
-      .sq_base(sq_base.client),
-      .rd     (rd.client),
-      .sqe    (sqe.fetch),
-      .evt    (evt.src)
-  );
+  if (!DIRECT_SQE) begin : g_fetch
+    unv_arb #(
+        .NQ    (NQ),
+        .WRR_EN(1'b0)
+    ) u_arb (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .ctrl  (ctrl.unit),
+        .fwcfg (fwcfg.unit),
+        .qstate(qstate.reader),
+        .grant (grant.arb)
+    );
+
+    unv_fetch #(
+        .NQ       (NQ),
+        .NUM_CTX  (NUM_CTX),
+        .NUM_TAGS (Tags),
+        .LAND_SQES(4)
+    ) u_fetch (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ep_max_read_req(3'd5),
+        .ctrl           (ctrl.fetch),
+        .fwcfg          (fwcfg.unit),
+        .qstate         (qstate.fetch),
+        .grant          (grant.fetch),
+        .sq_base        (sq_base.client),
+        .rd             (rd.client),
+        .sqe            (sqe.fetch),
+        .evt            (evt.src)
+    );
+  end else begin : g_direct
+    // ARBITER AND FETCH CONTRACT
+    // SQEs of an SQ leave in SQ order and only up to its tail, one at a time and at most one
+    // every four cycles, only while a context is free and the SQ's CQ has credit. Every SQE
+    // is announced to unv_cpl as a grant of one, as fetch does.
+    logic [NQ-1:0][QSZ_W-1:0] fetch_head;
+    logic [NQ-1:0][QSZ_W-1:0] deliver_head;
+    logic [3:0]               ctx_left;
+    logic [1:0]               pace;
+    logic                     load;
+    logic [1:0]               pick;
+    logic [QSZ_W-1:0]         slot;
+    logic [1:0]               kind;
+    logic [7:0]               opcode;
+    logic [31:0]              nsid;
+
+    assign pick = (int'(direct_sq_in) < NQ) ? direct_sq_in : 2'd0;
+    assign slot = fetch_head[pick];
+    assign kind = slot_kind[pick][slot[1:0]];
+    assign load = rst_n && !ctrl.clear && direct_go_in && (int'(direct_sq_in) < NQ) && !sqe.valid
+        && (pace == '0) && (slot != tail[pick]) && (ctx_left != '0)
+        && (qstate.cq_credit[cq_of(int'(pick))] != '0);
+
+    always_comb begin
+      unique case (kind)
+        2'd0: begin
+          opcode = OPC_FLUSH;
+          nsid   = 32'd1;
+        end
+        2'd1: begin
+          opcode = OPC_FLUSH;
+          nsid   = 32'hFFFF_FFFF;
+        end
+        2'd2: begin
+          opcode = OPC_WRITE_ZEROES;
+          nsid   = 32'd1;
+        end
+        default: begin
+          opcode = OPC_DSM;
+          nsid   = 32'd2;
+        end
+      endcase
+    end
+
+    assign qstate.sq_fhead = fetch_head;
+    assign qstate.sq_head = deliver_head;
+    assign sq_base.req_valid = 1'b0;
+    assign sq_base.req_qid = '0;
+    assign rd.req_valid = 1'b0;
+    assign rd.req_addr = '0;
+    assign rd.req_len = '0;
+    assign rd.req_tag = '0;
+    assign evt.valid = 1'b0;
+    assign evt.kind = EVT_NONE;
+    assign evt.qid = '0;
+    assign evt.data = '0;
+    assign ctrl.fetch_cfs = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || ctrl.clear) begin
+        fetch_head <= '0;
+        deliver_head <= '0;
+        ctx_left <= 4'(NUM_CTX);
+        pace <= '0;
+        sqe.valid <= 1'b0;
+        qstate.grant_valid <= 1'b0;
+      end else begin
+        qstate.grant_valid <= load;
+        pace <= load ? 2'd3 : ((pace != '0) ? pace - 1'b1 : pace);
+        ctx_left <= ctx_left - 4'(load) + 4'(sqe.ctx_free);
+        if (load) begin
+          sqe.valid <= 1'b1;
+          fetch_head[pick] <= (slot == qstate.sq_size[pick]) ? '0 : slot + 1'b1;
+        end else if (sqe.ready) begin
+          sqe.valid <= 1'b0;
+        end
+        if (sqe.valid && sqe.ready) begin
+          deliver_head[sqe.sqid] <= (deliver_head[sqe.sqid] == qstate.sq_size[sqe.sqid]) ? '0
+              : deliver_head[sqe.sqid] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        sqe.sqid <= QID_W'(pick);
+        sqe.entry <= {rsp_data_in, 64'h0, rsp_data_in, nsid, {11'd0, 3'(pick), slot[1:0]}, 8'h00,
+                      opcode};
+        qstate.grant_sqid <= QID_W'(pick);
+        qstate.grant_count <= QSZ_W'(1);
+      end
+    end
+  end
 
   unv_cmd #(
       .NQ     (NQ),
@@ -221,11 +326,6 @@ module unv_cmd_once_props
   // QUEUES
   // SQ s has 2 to 4 entries at page s + 1, SQs 1 and 2 share CQ 1, and CQ c has 2 or 3
   // entries at page c + 9.
-  logic [NQ-1:0][QSZ_W-1:0] tail;
-  logic [NQ-1:0][QSZ_W-1:0] cq_head;
-  logic [NQ-1:0][QSZ_W-1:0] unreleased;
-  logic [NQ-1:0][3:0][1:0] slot_kind;
-  logic [Keys-1:0] outstanding;
 
   function automatic int unsigned cq_of(input int unsigned sq);
     return (sq == 2) ? 1 : sq;

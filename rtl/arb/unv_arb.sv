@@ -312,34 +312,32 @@ module unv_arb
   assign chosen_req  = chosen_wait ? '0 : class_req_q[chosen];
   assign chosen_last = last[chosen];
 
+  // Only the group flags are reset; the picks, class and position are read under them
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      any_q       <= '0;
-      low_q       <= '0;
-      above_any_q <= '0;
-      above_q     <= '0;
-      class_q     <= CLS_HIGH;
-      reload_q    <= 1'b0;
-      last_group_q <= '0;
+      any_q <= '0;
     end else begin
       for (int g = 0; g < Groups; g++) begin
-        logic [15:0] req;
-        logic [15:0] above_mask;
-        logic [ 4:0] low;
-        logic [ 4:0] above;
-        req = chosen_req[g*GroupSize+:GroupSize];
-        above_mask = ~(16'h0001 << chosen_last.index) & ~((16'h0001 << chosen_last.index) - 1'b1);
-        low = first_set(req);
-        above = first_set(req & above_mask);
-        any_q[g] <= low[4];
-        low_q[g] <= low[3:0];
-        above_any_q[g] <= above[4];
-        above_q[g] <= above[3:0];
+        any_q[g] <= |chosen_req[g*GroupSize+:GroupSize];
       end
-      class_q  <= chosen;
-      reload_q <= chosen_reload;
-      last_group_q <= chosen_last.group;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < Groups; g++) begin
+      logic [15:0] req;
+      logic [15:0] above_mask;
+      logic [ 4:0] above;
+      req = chosen_req[g*GroupSize+:GroupSize];
+      above_mask = ~(16'h0001 << chosen_last.index) & ~((16'h0001 << chosen_last.index) - 1'b1);
+      above = first_set(req & above_mask);
+      low_q[g] <= 4'(first_set(req));
+      above_any_q[g] <= above[4];
+      above_q[g] <= above[3:0];
+    end
+    class_q <= chosen;
+    reload_q <= chosen_reload;
+    last_group_q <= chosen_last.group;
   end
 
   // STAGE 4: GRANT

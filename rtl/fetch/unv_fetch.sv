@@ -442,15 +442,36 @@ module unv_fetch
 
   // LANDING BUFFER
   // Two beats an SQE. Beats of one tag arrive in address order, so a per-tag beat count
-  // gives each one its place.
-  logic [   TagW-1:0] rsp_tag;
+  // gives each one its place. Read data is registered before the tag table is looked up,
+  // because the tag comes from the DMA unit's response routing late in the cycle.
+  logic               beat_valid;
+  logic [   TagW-1:0] beat_tag;
+  logic [HDATA_W-1:0] beat_data;
+  logic               beat_last;
+  logic               beat_err;
   logic [  BeatW-1:0] land_waddr;
   logic               land_re;
   logic [  BeatW-1:0] land_raddr;
   logic [HDATA_W-1:0] land_rdata;
 
-  assign rsp_tag = rd.rsp_tag[TagW-1:0];
-  assign land_waddr = {tags[rsp_tag].land, 1'b0} + tags[rsp_tag].beats;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= rd.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd.rsp_valid) begin
+      beat_tag  <= rd.rsp_tag[TagW-1:0];
+      beat_data <= rd.rsp_data;
+      beat_last <= rd.rsp_last;
+      beat_err  <= rd.rsp_err;
+    end
+  end
+
+  assign land_waddr = {tags[beat_tag].land, 1'b0} + tags[beat_tag].beats;
 
   unv_ram_1r1w #(
       .DEPTH(2 * LAND_SQES),
@@ -460,9 +481,9 @@ module unv_fetch
       .re   (land_re),
       .raddr(land_raddr),
       .rdata(land_rdata),
-      .we   (rd.rsp_valid && !rd.rsp_err),
+      .we   (beat_valid && !beat_err),
       .waddr(land_waddr),
-      .wdata(rd.rsp_data)
+      .wdata(beat_data)
   );
 
   // DELIVERY
@@ -609,13 +630,13 @@ module unv_fetch
         land_alloc <= land_alloc + LandW'(p3_count);
       end
 
-      if (rd.rsp_valid) begin
-        tags[rsp_tag].beats <= tags[rsp_tag].beats + 1'b1;
-        if (rd.rsp_err) begin
-          tags[rsp_tag].err <= 1'b1;
+      if (beat_valid) begin
+        tags[beat_tag].beats <= tags[beat_tag].beats + 1'b1;
+        if (beat_err) begin
+          tags[beat_tag].err <= 1'b1;
         end
-        if (rd.rsp_last) begin
-          tags[rsp_tag].done <= 1'b1;
+        if (beat_last) begin
+          tags[beat_tag].done <= 1'b1;
         end
       end
 

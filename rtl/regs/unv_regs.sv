@@ -446,7 +446,6 @@ module unv_regs
   logic                  clear_end;
   logic                  reset_request;
   logic                  clear_start;
-  logic                  func_clear_start;
 
   assign cc_en = cc_q[CC_EN];
   assign cc_shn = cc_q[CC_SHN_LSB+:2];
@@ -454,7 +453,6 @@ module unv_regs
   assign clear_end = (seq_q == SEQ_CLEAR) && (int'(count_q) == ClearCycles - 1) && !func_pend;
   assign reset_request = !cc_en || func_pend;
   assign clear_start = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend);
-  assign func_clear_start = clear_start && (func_q || func_pend);
 
   always_comb begin
     cc_bad = (cc_q[CC_CSS_LSB+:3] != 3'b000) || (cc_q[CC_MPS_LSB+:4] != 4'd0);
@@ -594,6 +592,17 @@ module unv_regs
       shst_q  <= SHST_NORMAL;
       nssro_q <= 1'b0;
     end else begin
+      // A function-level reset clears the registers in the first cycle of its clear, so the
+      // host can write CC and the admin queue registers while the tables are still being
+      // cleared. The registered clear start keeps the FTL acknowledge out of these paths, and
+      // a write in the same cycle lands after the clear.
+      if (ctrl.clear_start && ctrl.clear_func) begin
+        cc_q   <= '0;
+        aqa_q  <= '0;
+        asq_q  <= '0;
+        acq_q  <= '0;
+        intm_q <= '0;
+      end
       if (wr_intms) begin
         intm_q <= intm_q | (w_high & w_high_mask);
       end
@@ -639,16 +648,6 @@ module unv_regs
       end
       if (seq_q == SEQ_SHUTDOWN && seq_d == SEQ_SHUT_DONE) begin
         shst_q <= SHST_COMPLETE;
-      end
-
-      // A function-level reset clears the registers as its clear starts, so the host can
-      // write CC and the admin queue registers while the tables are still being cleared.
-      if (func_clear_start) begin
-        cc_q   <= '0;
-        aqa_q  <= '0;
-        asq_q  <= '0;
-        acq_q  <= '0;
-        intm_q <= '0;
       end
 
       // End of a reset
