@@ -577,6 +577,7 @@ module tb_top;
   `include "unv_tb_tests.svh"
   `include "unv_tb_limit_tests.svh"
   `include "unv_tb_fused_tests.svh"
+  `include "unv_tb_arb_tests.svh"
 
   // TEST SELECTION
   initial begin

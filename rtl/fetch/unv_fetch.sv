@@ -348,65 +348,63 @@ module unv_fetch
   end
 
   // ISSUE AND BASE FIFOS
-  issue_t [IssueDepth-1:0] issue_fifo;
-  logic [$clog2(IssueDepth+1)-1:0] issue_count;
-  logic [$clog2(IssueDepth)-1:0] issue_rd;
-  logic [$clog2(IssueDepth)-1:0] issue_wr;
-  base_t [BaseDepth-1:0] base_fifo;
-  logic [$clog2(BaseDepth+1)-1:0] base_count;
-  logic [$clog2(BaseDepth)-1:0] base_rd;
-  logic [$clog2(BaseDepth)-1:0] base_wr;
-  issue_t issue_head;
-  base_t base_head;
-  logic issue_pop;
+  issue_t                           issue_in;
+  issue_t                           issue_head;
+  logic   [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic                             issue_empty;
+  base_t                            base_in;
+  base_t                            base_head;
+  logic                             base_empty;
+  logic                             issue_pop;
 
   assign issue_room = int'(issue_count) < IssueDepth;
-  assign issue_head = issue_fifo[issue_rd];
-  assign base_head  = base_fifo[base_rd];
   assign base_pop   = issue_pop;
 
-  always_ff @(posedge clk) begin
-    if (p3_advance) begin
-      issue_fifo[issue_wr].empty <= !commit;
-      issue_fifo[issue_wr].tag   <= tag_alloc[TagW-1:0];
-      issue_fifo[issue_wr].fhead <= p3_fhead;
-      issue_fifo[issue_wr].count <= p3_count;
-    end
-    if (sq_base.rsp_valid) begin
-      base_fifo[base_wr].page <= sq_base.rsp_base[HADDR_W-1:12];
-      base_fifo[base_wr].upper_inc <= sq_base.rsp_base[HADDR_W-1:22] + 1'b1;
-    end
+  always_comb begin
+    issue_in.empty = !commit;
+    issue_in.tag = tag_alloc[TagW-1:0];
+    issue_in.fhead = p3_fhead;
+    issue_in.count = p3_count;
+    base_in.page = sq_base.rsp_base[HADDR_W-1:12];
+    base_in.upper_inc = sq_base.rsp_base[HADDR_W-1:22] + 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      issue_count <= '0;
-      issue_rd <= '0;
-      issue_wr <= '0;
-      base_count <= '0;
-      base_rd <= '0;
-      base_wr <= '0;
-    end else begin
-      issue_count <= issue_count + $bits(issue_count)'(p3_advance) - $bits(issue_count)'(issue_pop);
-      if (p3_advance) begin
-        issue_wr <= issue_wr + 1'b1;
-      end
-      if (issue_pop) begin
-        issue_rd <= issue_rd + 1'b1;
-      end
-      base_count <= base_count + $bits(
-          base_count
-      )'(sq_base.rsp_valid) - $bits(
-          base_count
-      )'(base_pop);
-      if (sq_base.rsp_valid) begin
-        base_wr <= base_wr + 1'b1;
-      end
-      if (base_pop) begin
-        base_rd <= base_rd + 1'b1;
-      end
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(issue_t)),
+      .DEPTH(IssueDepth)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (p3_advance),
+      .push_data  (issue_in),
+      .pop        (issue_pop),
+      .head       (issue_head),
+      .empty      (issue_empty),
+      .full       (),
+      .count      (issue_count),
+      .entries    (),
+      .entry_valid()
+  );
+
+  // Base answers come in request order, at most BaseDepth owed, so the FIFO never overflows
+  unv_fifo #(
+      .WIDTH($bits(base_t)),
+      .DEPTH(BaseDepth)
+  ) u_base (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (sq_base.rsp_valid),
+      .push_data  (base_in),
+      .pop        (base_pop),
+      .head       (base_head),
+      .empty      (base_empty),
+      .full       (),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
 
   // READ REQUEST
   // SQ bases are 4 KiB aligned, so the page number takes the fetch head's high bits and
@@ -414,7 +412,7 @@ module unv_fetch
   logic rd_accept;
 
   assign rd_accept = rd.req_valid && rd.req_ready;
-  assign issue_pop = (issue_count != '0) && (base_count != '0)
+  assign issue_pop = !issue_empty && !base_empty
       && (issue_head.empty || ((!rd.req_valid || rd_accept) && !ctrl.quiesce));
 
   always_ff @(posedge clk) begin
@@ -444,15 +442,36 @@ module unv_fetch
 
   // LANDING BUFFER
   // Two beats an SQE. Beats of one tag arrive in address order, so a per-tag beat count
-  // gives each one its place.
-  logic [   TagW-1:0] rsp_tag;
+  // gives each one its place. Read data is registered before the tag table is looked up,
+  // because the tag comes from the DMA unit's response routing late in the cycle.
+  logic               beat_valid;
+  logic [   TagW-1:0] beat_tag;
+  logic [HDATA_W-1:0] beat_data;
+  logic               beat_last;
+  logic               beat_err;
   logic [  BeatW-1:0] land_waddr;
   logic               land_re;
   logic [  BeatW-1:0] land_raddr;
   logic [HDATA_W-1:0] land_rdata;
 
-  assign rsp_tag = rd.rsp_tag[TagW-1:0];
-  assign land_waddr = {tags[rsp_tag].land, 1'b0} + tags[rsp_tag].beats;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= rd.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd.rsp_valid) begin
+      beat_tag  <= rd.rsp_tag[TagW-1:0];
+      beat_data <= rd.rsp_data;
+      beat_last <= rd.rsp_last;
+      beat_err  <= rd.rsp_err;
+    end
+  end
+
+  assign land_waddr = {tags[beat_tag].land, 1'b0} + tags[beat_tag].beats;
 
   unv_ram_1r1w #(
       .DEPTH(2 * LAND_SQES),
@@ -462,9 +481,9 @@ module unv_fetch
       .re   (land_re),
       .raddr(land_raddr),
       .rdata(land_rdata),
-      .we   (rd.rsp_valid && !rd.rsp_err),
+      .we   (beat_valid && !beat_err),
       .waddr(land_waddr),
-      .wdata(rd.rsp_data)
+      .wdata(beat_data)
   );
 
   // DELIVERY
@@ -540,40 +559,36 @@ module unv_fetch
   assign out_push = half_valid && half_second;
 
   // OUTPUT FIFO
-  out_t [OutDepth-1:0] out_fifo;
-  logic [$clog2(OutDepth)-1:0] out_rd;
-  logic [$clog2(OutDepth)-1:0] out_wr;
-
+  out_t          out_in;
+  out_t          out_head;
+  logic          out_empty;
   logic [QW-1:0] out_qid;
 
-  assign out_pop   = sqe.valid && sqe.ready;
-  assign out_qid   = out_fifo[out_rd].qid;
-  assign sqe.valid = (out_count != '0);
-  assign sqe.sqid  = QID_W'(out_fifo[out_rd].qid);
-  assign sqe.entry = out_fifo[out_rd].entry;
+  assign out_in.qid = half_qid;
+  assign out_in.entry = {land_rdata, low_half};
+  assign out_pop = sqe.valid && sqe.ready;
+  assign out_qid = out_head.qid;
+  assign sqe.valid = !out_empty;
+  assign sqe.sqid = QID_W'(out_head.qid);
+  assign sqe.entry = out_head.entry;
 
-  always_ff @(posedge clk) begin
-    if (out_push) begin
-      out_fifo[out_wr].qid   <= half_qid;
-      out_fifo[out_wr].entry <= {land_rdata, low_half};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      out_count <= '0;
-      out_rd <= '0;
-      out_wr <= '0;
-    end else begin
-      out_count <= out_count + $bits(out_count)'(out_push) - $bits(out_count)'(out_pop);
-      if (out_push) begin
-        out_wr <= out_wr + 1'b1;
-      end
-      if (out_pop) begin
-        out_rd <= out_rd + 1'b1;
-      end
-    end
-  end
+  unv_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (soft_reset),
+      .push       (out_push),
+      .push_data  (out_in),
+      .pop        (out_pop),
+      .head       (out_head),
+      .empty      (out_empty),
+      .full       (),
+      .count      (out_count),
+      .entries    (),
+      .entry_valid()
+  );
 
   // TAG TABLE AND COUNTERS
   logic                 release_tag;
@@ -615,13 +630,13 @@ module unv_fetch
         land_alloc <= land_alloc + LandW'(p3_count);
       end
 
-      if (rd.rsp_valid) begin
-        tags[rsp_tag].beats <= tags[rsp_tag].beats + 1'b1;
-        if (rd.rsp_err) begin
-          tags[rsp_tag].err <= 1'b1;
+      if (beat_valid) begin
+        tags[beat_tag].beats <= tags[beat_tag].beats + 1'b1;
+        if (beat_err) begin
+          tags[beat_tag].err <= 1'b1;
         end
-        if (rd.rsp_last) begin
-          tags[rsp_tag].done <= 1'b1;
+        if (beat_last) begin
+          tags[beat_tag].done <= 1'b1;
         end
       end
 
@@ -686,19 +701,44 @@ module unv_fetch
     end
   end
 
-  // RESERVE STATUS
+  // ROOM FOR THE ARBITER
+  // Grants accepted but not yet committed are counted as full bursts, so a flag read in the
+  // cycle after a grant was accepted already leaves room for that grant.
+  localparam int unsigned RoomW = (CtxCntW + 1 > 11) ? CtxCntW + 1 : 11;
+
+  logic [      2:0] inflight;
+  logic [      2:0] burst_log;
+  logic [RoomW-1:0] inflight_sqes;
+  logic [RoomW-1:0] land_room;
+  logic [RoomW-1:0] ctx_room;
+  logic [RoomW-1:0] tags_room;
+
+  assign inflight = 3'(grant_accept) + 3'(p1_valid) + 3'(p2_valid) + 3'(p3_valid);
+  assign burst_log = (fwcfg.arb_burst < 3'd6) ? fwcfg.arb_burst : 3'd6;
+  assign inflight_sqes = RoomW'(inflight) << min_log(burst_log, ep_max_read_req);
+  assign land_room = RoomW'(land_free);
+  assign ctx_room = RoomW'(ctx_credit);
+  assign tags_room = RoomW'(tags_used) + RoomW'(inflight);
+
+  function automatic logic [2:0] min_log(input logic [2:0] arb_log, input logic [MPS_W-1:0] mrrs);
+    logic [2:0] mrrs_log;
+    mrrs_log = (mrrs >= MPS_W'(5)) ? 3'd6 : 3'(mrrs) + 3'd1;
+    return (arb_log < mrrs_log) ? arb_log : mrrs_log;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       grant.res_normal  <= 1'b0;
       grant.res_reserve <= 1'b0;
+      grant.res_admin   <= 1'b0;
     end else begin
-      grant.res_normal <= ((int'(tags_used) + TagReserve) < NUM_TAGS)
-          && (int'(land_free) >= LandReserve + int'(min2(
-          burst_max, count_t'(LAND_SQES - LandReserve)
-      ))) && (int'(ctx_credit) > CtxReserveAll);
-      grant.res_reserve <= (int'(tags_used) < NUM_TAGS) && (int'(land_free) >= int'(min2(
-          burst_max, count_t'(LAND_SQES - LandReserve)
-      ))) && (ctx_credit != '0);
+      grant.res_normal <= (tags_room + RoomW'(TagReserve) < RoomW'(NUM_TAGS))
+          && (land_room > RoomW'(LandReserve) + inflight_sqes)
+          && (ctx_room > RoomW'(CtxReserveAll) + inflight_sqes);
+      grant.res_reserve <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
+          && (ctx_room > RoomW'(CtxReserveAdmin) + inflight_sqes);
+      grant.res_admin <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
+          && (ctx_room > inflight_sqes);
     end
   end
 
