@@ -29,22 +29,17 @@ module unv_doorbell
     return (int'(qid) < NQ) ? QindexWidth'(qid) : '0;
   endfunction
 
-  // Lookups by queue ID that read nothing past the last queue
-  function automatic logic queue_bit(input logic [NQ-1:0] bits, input logic [QID_W-1:0] qid);
-    logic result;
-    result = 1'b0;
-    for (int q = 0; q < NQ; q++) begin
-      if (int'(qid) == q) result = bits[q];
-    end
-    return result;
+  // Lookups by a one-hot queue select, an AND-OR tree that reads zero past the last queue
+  function automatic logic queue_bit(input logic [NQ-1:0] bits, input logic [NQ-1:0] select);
+    return |(bits & select);
   endfunction
 
   function automatic logic [QSZ_W-1:0] queue_word(input logic [NQ-1:0][QSZ_W-1:0] words,
-                                                  input logic [QID_W-1:0] qid);
+                                                  input logic [NQ-1:0] select);
     logic [QSZ_W-1:0] result;
     result = '0;
     for (int q = 0; q < NQ; q++) begin
-      if (int'(qid) == q) result = words[q];
+      result = result | (words[q] & {QSZ_W{select[q]}});
     end
     return result;
   endfunction
@@ -204,6 +199,7 @@ module unv_doorbell
   logic [QID_W-1:0] cap_qid_q;
   logic             cap_is_cq_q;
   logic [QSZ_W-1:0] cap_value_q;
+  logic [   NQ-1:0] cap_select_q;  // one-hot queue, all zero past the last queue
 
   assign db.ready = db_ready_q && !ctrl.clear;
   assign db_fire  = db.valid && db.ready;
@@ -221,36 +217,37 @@ module unv_doorbell
       cap_qid_q   <= db.qid;
       cap_is_cq_q <= db.is_cq;
       cap_value_q <= db.value;
+      for (int q = 0; q < NQ; q++) begin
+        cap_select_q[q] <= (int'(db.qid) == q);
+      end
     end
   end
 
   // DOORBELL CHECKS
-  logic [QindexWidth-1:0] cap_index;
-  logic                   cap_exists;
-  logic                   cap_queue_valid;
-  logic [      QSZ_W-1:0] cap_size;
-  logic [      QSZ_W-1:0] cap_head;
-  logic [      QSZ_W-1:0] cap_tail;
-  logic                   head_in_range;
-  logic                   cap_bad_queue;
-  logic                   cap_bad_value;
-  logic                   sq_update;
-  logic                   cap_sq_valid;
-  logic                   cap_cq_valid;
-  logic [      QSZ_W-1:0] cap_sq_size;
-  logic [      QSZ_W-1:0] cap_cq_size;
-  logic                   cq_update;
+  logic             cap_exists;
+  logic             cap_queue_valid;
+  logic [QSZ_W-1:0] cap_size;
+  logic [QSZ_W-1:0] cap_head;
+  logic [QSZ_W-1:0] cap_tail;
+  logic             head_in_range;
+  logic             cap_bad_queue;
+  logic             cap_bad_value;
+  logic             sq_update;
+  logic             cq_update;
 
-  assign cap_index = qindex(cap_qid_q);
   assign cap_exists = int'(cap_qid_q) < NQ;
-  assign cap_sq_valid = queue_bit(sq_valid_q, cap_qid_q);
-  assign cap_cq_valid = queue_bit(cq_valid_q, cap_qid_q);
-  assign cap_sq_size = queue_word(sq_size_q, cap_qid_q);
-  assign cap_cq_size = queue_word(cq_size_q, cap_qid_q);
-  assign cap_queue_valid = cap_is_cq_q ? cap_cq_valid : cap_sq_valid;
-  assign cap_size = cap_is_cq_q ? cap_cq_size : cap_sq_size;
-  assign cap_head = queue_word(cq_head_q, cap_qid_q);
-  assign cap_tail = queue_word(qstate.cq_tail, cap_qid_q);
+  assign cap_queue_valid = cap_is_cq_q ? queue_bit(
+      cq_valid_q, cap_select_q
+  ) : queue_bit(
+      sq_valid_q, cap_select_q
+  );
+  assign cap_size = cap_is_cq_q ? queue_word(
+      cq_size_q, cap_select_q
+  ) : queue_word(
+      sq_size_q, cap_select_q
+  );
+  assign cap_head = queue_word(cq_head_q, cap_select_q);
+  assign cap_tail = queue_word(qstate.cq_tail, cap_select_q);
 
   // The new CQ head must lie in the circular range from the old head to the tail
   always_comb begin
@@ -281,11 +278,13 @@ module unv_doorbell
       sq_tail_q  <= '0;
       cq_head_q  <= '0;
     end else begin
-      if (sq_update) begin
-        sq_tail_q[cap_index] <= cap_value_q;
-      end
-      if (cq_update) begin
-        cq_head_q[cap_index] <= cap_value_q;
+      for (int q = 0; q < NQ; q++) begin
+        if (sq_update && cap_select_q[q]) begin
+          sq_tail_q[q] <= cap_value_q;
+        end
+        if (cq_update && cap_select_q[q]) begin
+          cq_head_q[q] <= cap_value_q;
+        end
       end
 
       if (cfg_in_range) begin
@@ -328,8 +327,10 @@ module unv_doorbell
   logic   [  EventPtrWidth:0] evt_count_q;
   logic   [  EventPtrWidth:0] evt_count_next;
   logic                       evt_push;
+  logic                       evt_push_q;
   logic                       evt_pop;
   event_t                     evt_new;
+  event_t                     evt_new_q;
 
   assign evt_push = cap_valid_q && (cap_bad_queue || cap_bad_value);
   assign evt_pop  = evt.valid && evt.ready;
@@ -346,36 +347,41 @@ module unv_doorbell
     end
   end
 
-  assign evt_count_next = evt_count_q + (EventPtrWidth + 1)'(evt_push) -
+  assign evt_count_next = evt_count_q + (EventPtrWidth + 1)'(evt_push_q) -
       (EventPtrWidth + 1)'(evt_pop);
 
-  // A doorbell accepted now reaches the FIFO a cycle later, so room is kept for two
+  // An event is written a cycle after its check, to keep the checks off the FIFO enables.
+  // A doorbell accepted now reaches the FIFO two cycles later, so room is kept for three.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt_wr_ptr_q <= '0;
       evt_rd_ptr_q <= '0;
       evt_count_q  <= '0;
       db_ready_q   <= 1'b0;
+      evt_push_q   <= 1'b0;
     end else if (ctrl.clear) begin
       evt_wr_ptr_q <= '0;
       evt_rd_ptr_q <= '0;
       evt_count_q  <= '0;
       db_ready_q   <= 1'b0;
+      evt_push_q   <= 1'b0;
     end else begin
-      if (evt_push) begin
+      evt_push_q <= evt_push;
+      if (evt_push_q) begin
         evt_wr_ptr_q <= evt_wr_ptr_q + 1'b1;
       end
       if (evt_pop) begin
         evt_rd_ptr_q <= evt_rd_ptr_q + 1'b1;
       end
       evt_count_q <= evt_count_next;
-      db_ready_q  <= (int'(evt_count_next) + int'(db_fire)) < EventDepth;
+      db_ready_q  <= (int'(evt_count_next) + int'(cap_valid_q) + int'(db_fire)) < EventDepth;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (evt_push) begin
-      evt_mem[evt_wr_ptr_q] <= evt_new;
+    evt_new_q <= evt_new;
+    if (evt_push_q) begin
+      evt_mem[evt_wr_ptr_q] <= evt_new_q;
     end
   end
 

@@ -32,25 +32,14 @@ module unv_irq
   localparam int unsigned PbaWords = (NQ + 63) / 64;
   localparam int unsigned MessageBytes = 4;
 
-  // Lookups by vector that read nothing past the last vector
+  // Lookups by vector, an AND-OR tree that reads zero past the last vector
   function automatic logic vector_bit(input logic [NQ-1:0] bits,
                                       input logic [VindexWidth-1:0] index);
-    logic result;
-    result = 1'b0;
+    logic [NQ-1:0] hit;
     for (int v = 0; v < NQ; v++) begin
-      if (int'(index) == v) result = bits[v];
+      hit[v] = bits[v] && (int'(index) == v);
     end
-    return result;
-  endfunction
-
-  function automatic logic [7:0] vector_byte(input logic [NQ-1:0][7:0] bytes,
-                                             input logic [VindexWidth-1:0] index);
-    logic [7:0] result;
-    result = '0;
-    for (int v = 0; v < NQ; v++) begin
-      if (int'(index) == v) result = bytes[v];
-    end
-    return result;
+    return |hit;
   endfunction
 
   typedef enum logic [2:0] {
@@ -80,6 +69,7 @@ module unv_irq
 
   // PER-VECTOR STATE
   logic [NQ-1:0]      mask_q;  // vector control mask bit
+  logic [NQ-1:0]      mask_now;  // with a table write of the last cycle applied
   logic [NQ-1:0]      addr_written_q;  // table words hold host data, else read as zero
   logic [NQ-1:0]      data_written_q;
   logic [NQ-1:0]      pending_q;
@@ -92,7 +82,7 @@ module unv_irq
   always_comb begin
     for (int v = 0; v < NQ; v++) begin
       if (msix_mode) begin
-        eff_mask[v] = mask_q[v] || ep_msix_fmask;
+        eff_mask[v] = mask_now[v] || ep_msix_fmask;
       end else if (msi_mode) begin
         eff_mask[v] = msix.intm[5'(v)&msi_fold_mask];
       end else begin
@@ -122,8 +112,11 @@ module unv_irq
   logic                   ev_fire;
   logic [VindexWidth-1:0] ev_vec;
   logic                   ev_use;
+  logic [         NQ-1:0] ev_select;
   logic                   ev_coal_off;
   logic [            7:0] ev_count;
+  logic                   ev_mask_bit;
+  logic                   ev_intm_bit;
   logic                   ev_masked;
   logic                   ev_now;
   logic                   ev_send;
@@ -133,12 +126,24 @@ module unv_irq
   assign ev_fire = irqev.valid && irqev.ready;
   assign ev_vec = VindexWidth'(irqev.vector);
   assign ev_use = ev_fire && irqev.ien && (msix_mode || msi_mode) && (int'(irqev.vector) < NQ);
-  assign ev_coal_off = vector_bit(fwcfg.coal_dis, ev_vec);
-  assign ev_count = vector_byte(agg_count_q, ev_vec);
-  assign ev_masked = vector_bit(eff_mask, ev_vec);
+
+  // Per-vector bits are looked up first and the interrupt mode applied last, so the
+  // mode and threshold logic stays off the path from the event to the table RAMs
+  assign ev_coal_off = |(fwcfg.coal_dis & ev_select);
+  assign ev_mask_bit = |(mask_now & ev_select);
+  assign ev_intm_bit = msix.intm[5'(ev_vec)&msi_fold_mask];
+  assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
   assign ev_now = (irqev.cqid == '0) || ev_coal_off || (ev_count >= fwcfg.coal_thr);
   assign ev_send = ev_use && ev_now && !ev_masked;
   assign ev_pend = ev_use && ev_now && ev_masked;
+
+  always_comb begin
+    ev_count = '0;
+    for (int v = 0; v < NQ; v++) begin
+      ev_select[v] = (int'(ev_vec) == v);
+      ev_count     = ev_count | (agg_count_q[v] & {8{ev_select[v]}});
+    end
+  end
 
   // PENDING SCAN, LEVEL ONE
   logic [  NumGroups-1:0]      group_any_q;
@@ -166,7 +171,8 @@ module unv_irq
   end
 
   // PENDING SCAN, LEVEL TWO
-  // Groups are taken round robin from the one after the last group served
+  // Groups are taken round robin from the one after the last group served. The pick is
+  // registered and checked against the pending bits again when it is used.
   logic                   scan_found;
   logic [GindexWidth-1:0] scan_group;
   logic [            3:0] scan_first;
@@ -192,22 +198,55 @@ module unv_irq
     scan_vec = VindexWidth'(int'(scan_group) * Group + int'(scan_first));
   end
 
+  logic                   pick_valid_q;
+  logic [GindexWidth-1:0] pick_group_q;
+  logic [VindexWidth-1:0] pick_vec_q;
+  logic [         NQ-1:0] pick_select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= scan_found && !ctrl.clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_group_q <= scan_group;
+    pick_vec_q   <= scan_vec;
+    for (int v = 0; v < NQ; v++) begin
+      pick_select_q[v] <= (int'(scan_vec) == v);
+    end
+  end
+
   // SEND STAGE ZERO: table read
+  // An offered event holds the table port in its cycle, also when it is only counted, so the
+  // table access waits on the valid alone and not on the event's lookups
   logic [  OutPtrWidth:0] out_count_q;
   logic                   s1_valid_q;
   logic [VindexWidth-1:0] s1_vec_q;
   logic                   s1_msi_q;
+  logic                   scan_claim;
   logic                   scan_send;
-  logic                   scan_still;  // the stale level-one pick is still a candidate
+  logic                   scan_pending;  // the registered pick is still pending
+  logic                   scan_unmasked;
   logic                   scan_room;
   logic                   send_valid;
+  logic                   port_busy;
   logic [VindexWidth-1:0] send_vec;
+  logic [         NQ-1:0] send_select;
 
-  assign scan_still = vector_bit(candidate, scan_vec);
-  assign scan_room  = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
-  assign scan_send  = scan_found && scan_still && scan_room && !ev_send && !ctrl.clear;
-  assign send_valid = ev_send || scan_send;
-  assign send_vec   = ev_send ? ev_vec : scan_vec;
+  // The pick claims the table port before its mask is known, which keeps the endpoint's
+  // mask inputs off the table access path. A masked pick leaves the scan within two cycles.
+  assign scan_pending  = |(pick_select_q & pending_q);
+  assign scan_unmasked = |(pick_select_q & ~eff_mask);
+  assign scan_room     = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
+  assign scan_claim    = pick_valid_q && scan_pending && scan_room && !ev_use && !ctrl.clear;
+  assign scan_send     = scan_claim && scan_unmasked;
+  assign send_valid    = ev_send || scan_send;
+  assign port_busy     = irqev.valid || scan_claim;
+  assign send_vec      = ev_use ? ev_vec : pick_vec_q;
+  assign send_select   = ev_use ? ev_select : pick_select_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,8 +254,8 @@ module unv_irq
       last_group_q <= '0;
     end else begin
       s1_valid_q <= send_valid && !ctrl.clear;
-      if (scan_send && !ev_send) begin
-        last_group_q <= scan_group;
+      if (scan_send) begin
+        last_group_q <= pick_group_q;
       end
     end
   end
@@ -247,11 +286,11 @@ module unv_irq
 
   assign mx_vec       = VindexWidth'(mx_offset_q[11:4]);
   assign mx_upper     = mx_offset_q[3];
-  assign mx_ram_read  = (mx_state_q == MX_READ) && !send_valid;
-  assign mx_ram_write = (mx_state_q == MX_WRITE) && !send_valid;
+  assign mx_ram_read  = (mx_state_q == MX_READ) && !port_busy;
+  assign mx_ram_write = (mx_state_q == MX_WRITE) && !port_busy;
   assign addr_ce      = send_valid || mx_ram_read || (mx_ram_write && !mx_upper);
   assign data_ce      = send_valid || mx_ram_read || (mx_ram_write && mx_upper);
-  assign ram_addr     = send_valid ? send_vec : mx_vec;
+  assign ram_addr     = port_busy ? send_vec : mx_vec;
 
   unv_ram_sp #(
       .DEPTH(NQ),
@@ -259,7 +298,7 @@ module unv_irq
   ) u_addr_ram (
       .clk  (clk),
       .ce   (addr_ce),
-      .we   (mx_ram_write && !send_valid),
+      .we   (mx_ram_write),
       .addr (ram_addr),
       .wdata(mx_word_q),
       .rdata(addr_rdata)
@@ -271,7 +310,7 @@ module unv_irq
   ) u_data_ram (
       .clk  (clk),
       .ce   (data_ce),
-      .we   (mx_ram_write && !send_valid),
+      .we   (mx_ram_write),
       .addr (ram_addr),
       .wdata(mx_word_q[31:0]),
       .rdata(data_rdata)
@@ -352,7 +391,7 @@ module unv_irq
       agg_ticks_q <= '0;
     end else begin
       for (int v = 0; v < NQ; v++) begin
-        if (ev_use && int'(ev_vec) == v) begin
+        if (ev_use && ev_select[v]) begin
           if (ev_now) begin
             armed_q[v]     <= 1'b0;
             agg_count_q[v] <= '0;
@@ -373,9 +412,9 @@ module unv_irq
         end
 
         // A message sent covers a pending request raised in the same cycle
-        if (send_valid && int'(send_vec) == v) begin
+        if (send_valid && send_select[v]) begin
           pending_q[v] <= 1'b0;
-        end else if ((ev_pend && int'(ev_vec) == v) || expire[v]) begin
+        end else if ((ev_pend && ev_select[v]) || expire[v]) begin
           pending_q[v] <= 1'b1;
         end
       end
@@ -383,7 +422,7 @@ module unv_irq
   end
 
   // TABLE ACCESS FROM BAR0
-  // A table write takes its RAM cycles only when no interrupt reads the table,
+  // A table access takes its RAM cycles only when no interrupt event holds the table port,
   // so an interrupt raised in the cycle of a table write uses the old entry.
   logic [BAR0_DATA_W-1:0] mx_old;
   logic [BAR0_DATA_W-1:0] mx_bytes;
@@ -402,7 +441,7 @@ module unv_irq
     end
     if (mx_upper) begin
       mx_old[63:33] = '0;
-      mx_old[32] = vector_bit(mask_q, mx_vec);
+      mx_old[32] = vector_bit(mask_now, mx_vec);
       mx_old[31:0] = vector_bit(data_written_q, mx_vec) ? data_rdata : '0;
     end else begin
       mx_old = vector_bit(addr_written_q, mx_vec) ? addr_rdata : '0;
@@ -456,7 +495,32 @@ module unv_irq
     end
   end
 
-  // Vector control and written bits; the table itself survives a controller reset
+  // Vector control and written bits; the table itself survives a controller reset.
+  // They follow a RAM write by one cycle, which keeps the table port arbitration off their
+  // enables. The mask is forwarded in that cycle, so an event sees the whole new entry.
+  logic mask_write_q;
+  logic addr_write_q;
+  logic data_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_write_q <= 1'b0;
+      addr_write_q <= 1'b0;
+      data_write_q <= 1'b0;
+    end else begin
+      mask_write_q <= mx_ram_write && mx_upper && mx_wstrb_q[4];
+      addr_write_q <= mx_ram_write && !mx_upper;
+      data_write_q <= mx_ram_write && mx_upper;
+    end
+  end
+
+  always_comb begin
+    mask_now = mask_q;
+    if (mask_write_q) begin
+      mask_now[mx_vec] = mx_word_q[32];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask_q         <= '1;
@@ -466,13 +530,12 @@ module unv_irq
       mask_q         <= '1;
       addr_written_q <= '0;
       data_written_q <= '0;
-    end else if (mx_ram_write) begin
-      if (mx_upper) begin
+    end else begin
+      mask_q <= mask_now;
+      if (data_write_q) begin
         data_written_q[mx_vec] <= 1'b1;
-        if (mx_wstrb_q[4]) begin
-          mask_q[mx_vec] <= mx_word_q[32];
-        end
-      end else begin
+      end
+      if (addr_write_q) begin
         addr_written_q[mx_vec] <= 1'b1;
       end
     end

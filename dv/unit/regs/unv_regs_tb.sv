@@ -786,6 +786,50 @@ module unv_regs_tb
     ep_msix_en <= 1'b0;
   endtask
 
+  // Each half of a table entry is rewritten alone, the data word first, and the other half and
+  // every other entry must keep their values.
+  task automatic step_msix_rewrite();
+    logic [63:0] address[NQ];
+    logic [31:0] data[NQ];
+    ep_msix_en <= 1'b1;
+    for (int v = 0; v < NQ; v++) begin
+      address[v] = 64'h0000_00C0_FEE0_0000 | 64'(v << 4);
+      data[v] = 32'h0000_0100 | 32'(v);
+      program_vector(v, address[v], data[v], 1'b0);
+    end
+
+    // Address by its low dword, then as a whole qword
+    data[3] = 32'h0000_5A03;
+    write32(MsixTable + 16 * 3 + 8, data[3]);
+    address[3][31:0] = 32'hFEE0_3330;
+    write32(MsixTable + 16 * 3, address[3][31:0]);
+    expect64(MsixTable + 16 * 3 + 8, {32'd0, data[3]});
+    address[3] = 64'h0000_00C3_FEE0_3340;
+    bar_write(MsixTable + 16 * 3, address[3], 8'hFF);
+    expect64(MsixTable + 16 * 3, address[3]);
+    expect64(MsixTable + 16 * 3 + 8, {32'd0, data[3]});
+    raise_irq(3, 3);
+    expect_message(address[3], data[3]);
+
+    // Data by a byte, then the vector control alone
+    data[5][15:8] = 8'hA5;
+    bar_write(MsixTable + 16 * 5 + 8, 64'h0000_0000_0000_A500, 8'h02);
+    expect64(MsixTable + 16 * 5, address[5]);
+    write32(MsixTable + 16 * 5 + 12, 32'h1);
+    expect64(MsixTable + 16 * 5 + 8, {32'd1, data[5]});
+    raise_irq(5, 5);
+    expect_no_message(20);
+    write32(MsixTable + 16 * 5 + 12, 32'h0);
+    expect_message(address[5], data[5]);
+    expect64(MsixTable + 16 * 5, address[5]);
+
+    for (int v = 0; v < NQ; v++) begin
+      expect64(MsixTable + 16 * v, address[v]);
+      expect64(MsixTable + 16 * v + 8, {32'd0, data[v]});
+    end
+    ep_msix_en <= 1'b0;
+  endtask
+
   // Random events against a per-vector model of aggregation, masking and pending bits.
   // Masks change only between bursts of events, so the model needs no cycle timing.
   task automatic step_irq_random();
@@ -1054,12 +1098,21 @@ module unv_regs_tb
   initial begin
     int seed;
     int max_cycles;
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     void'($urandom(seed));
 
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+
     fork
-      begin
+      if (test == "msix_rewrite") begin
+        $display("%0t step reset", $time);
+        step_reset();
+        $display("%0t step msix rewrite", $time);
+        step_msix_rewrite();
+        repeat (10) @(posedge clk);
+      end else begin
         $display("%0t step reset", $time);
         step_reset();
         $display("%0t step identity", $time);
