@@ -9,6 +9,16 @@ if {[info exists ::env(NUM_CORES)]} {
 }
 set lib_dir $platform/lib/NLDM
 
+# Units by module and instance; each is synthesized as its own module and reported alone
+set units {
+  unv_regs u_regs  unv_doorbell u_doorbell  unv_arb u_arb  unv_fetch u_fetch
+  unv_cmd u_cmd  unv_xlat u_xlat  unv_dma u_dma  unv_buf u_buf
+  unv_pi u_pi  unv_cpl u_cpl  unv_irq u_irq  unv_fw u_fw
+}
+set macros {fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32
+            fakeram7_128x64 fakeram7_2048x39 fakeram_512x8 fakeregfile_128x64
+            fakeregfile_64x64 fakeregfile_32x46}
+
 # Standard cells at the slow corner come first, because the first library sets the time unit
 foreach group {AO INVBUF OA SIMPLE} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
@@ -16,12 +26,17 @@ foreach group {AO INVBUF OA SIMPLE} {
 read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 
 # Macros, in nanoseconds
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32
-               fakeram7_128x64 fakeram7_2048x39 fakeram_512x8 fakeregfile_128x64
-               fakeregfile_64x64 fakeregfile_32x46} {
+foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Technology, cell and macro views give the wire estimate the layers of the process
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $macros {
+  read_lef $platform/lef/$macro.lef
+}
 
 # File list: sources, nested lists and top parameters
 proc read_list {path} {
@@ -50,14 +65,57 @@ foreach assignment $overrides {
   read_rtl -parameter $assignment
 }
 set_reset_inputs rst_n
+set by_unit [expr {[info exists ::env(SYNTH_BY_UNIT)] && $::env(SYNTH_BY_UNIT)}]
+if {$by_unit} {
+  set_keep_hierarchy -ports [dict keys $units]
+}
 link_design unv_top
+
+# A tenth of the period is held back for layout, so a slack of zero here leaves that margin
+set synthesis_margin 0.10
 read_sdc syn/unv_top.sdc
 
+# Checks before synthesis: units present and every register on the clock
+set separator [expr {$by_unit ? "/" : "."}]
+set checks [open $out_dir/checks.txt w]
+puts $checks "margin $synthesis_margin"
+puts $checks "registers [llength [all_registers]]"
+puts $checks "registers_clocked [llength [all_registers -clock clk]]"
+dict for {module instance} $units {
+  puts $checks "unit $module $instance [llength [get_cells -quiet $instance$separator*]]"
+}
+
 synthesize -effort medium
+
+# Checks after synthesis: every port timed, or listed with the paths behind it
+foreach port [all_inputs -no_clocks] {
+  if {[get_property $port slack_max] >= 1e29} {
+    set ends [llength [get_fanout -from $port -endpoints_only]]
+    puts $checks "untimed_port [get_full_name $port] input $ends"
+  }
+}
+foreach port [all_outputs] {
+  if {[get_property $port slack_max] >= 1e29} {
+    set starts [llength [get_fanin -to $port -startpoints_only]]
+    puts $checks "untimed_port [get_full_name $port] output $starts"
+  }
+}
+close $checks
+
+set listing [open $out_dir/macros.txt w]
+foreach cell [get_cells -filter "is_macro"] {
+  puts $listing "[get_full_name $cell] [get_property $cell ref_name]"
+}
+close $listing
+
 write_verilog $out_dir/unv_top.v
 report_results > $out_dir/results.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
-report_checks -path_delay min_max -path_count 20 > $out_dir/timing.txt
+report_estimate > $out_dir/estimate.txt
+report_checks -path_count 20 > $out_dir/timing.txt
 report_wns > $out_dir/wns.txt
+dict for {module instance} $units {
+  report_checks -to [get_cells $instance$separator*] -path_count 1 > $out_dir/timing_$instance.txt
+}

@@ -7,8 +7,11 @@ ELAB_MODELS = $(shell sed -e 's|//.*||' rtl/unv_models.f)
 ELAB = gatesyn lint --top unv_top --rules chip --no-latches -DUNV_RAM_MACROS \
        $(addprefix --ours ,$(ELAB_MODELS)) -f rtl/unv_full.f
 
-# Synthesis: file list, output folder
-SYNTH = gatesyn tools/synth.tcl
+# Synthesis: file list, output folder; by unit for the timing report, flat for layout
+SYNTH_THREADS ?= 2
+SYNTH = NUM_CORES=$(SYNTH_THREADS) gatesyn tools/synth.tcl
+SYNTH_BY_UNIT = SYNTH_BY_UNIT=1 $(SYNTH)
+SYNTH_REPORT = python3 tools/synth_report.py
 
 # SRAM macros, black boxes for the equivalence reference
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
