@@ -59,7 +59,10 @@ mutants-ci:
 
 # SYNTHESIS AND LAYOUT
 synth:
-	$(SYNTH) rtl/unv_full.f $(BUILD)/synth
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_BY_UNIT) rtl/unv_full.f $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1; \
+	  status=$$?; tail -n 12 $(BUILD)/synth/synth.log; exit $$status
+	$(SYNTH_REPORT) $(BUILD)/synth $(BUILD)/synth/synth.log
 
 pnr:
 	$(SYNTH) rtl/unv_pnr.f $(BUILD)/pnr/synth
