@@ -61,12 +61,14 @@ module unv_doorbell_chk
   assert property (qcfg_valid && qcfg_ready |=> !qcfg_ready)
   else $error("queue command accepted while the last one is applied");
 
+  // A request in a cycle with rst_n low is no transfer. The sampled rst_n is used because
+  // disable iff sees a reset released in the time step of the edge as already high.
   a_sq_base_latency :
-  assert property (sq_req_valid && sq_req_ready |-> ##2 sq_rsp_valid)
+  assert property (rst_n && sq_req_valid && sq_req_ready |-> ##2 sq_rsp_valid)
   else $error("SQ base answer not two cycles after the request");
 
   a_cq_base_latency :
-  assert property (cq_req_valid && cq_req_ready |-> ##2 cq_rsp_valid)
+  assert property (rst_n && cq_req_valid && cq_req_ready |-> ##2 cq_rsp_valid)
   else $error("CQ base answer not two cycles after the request");
 
   // A valid doorbell is visible in the pointer two cycles after its transfer
@@ -74,7 +76,7 @@ module unv_doorbell_chk
   property p_tail_capture;
     logic [QindexWidth-1:0] qid;
     logic [QSZ_W-1:0] value;
-    (db_valid && db_ready && !db_is_cq && int'(db_qid) < NQ && sq_valid[db_index] &&
+    (rst_n && db_valid && db_ready && !db_is_cq && int'(db_qid) < NQ && sq_valid[db_index] &&
      db_value <= sq_size[db_index], qid = db_index, value = db_value)
         |-> ##2 (clear || !sq_valid[qid] || sq_tail[qid] == value);
   endproperty

@@ -20,7 +20,7 @@ bind unv_irq unv_irq_chk #(
     .mx_ready(msix.req_ready),
     .mx_write(msix.req_write),
     .mx_rsp_valid(msix.rsp_valid),
-    .mask(mask_q),
+    .mask(mask_now),
     .out_count(out_count_q),
     .s1_valid(s1_valid_q),
     .ep_msix_en(ep_msix_en),

@@ -97,9 +97,9 @@ module unv_irq_chk
   // LATENCY: an admin CQE on an unmasked vector with the queue empty is sent two cycles later
   logic fast_case;
 
-  assign fast_case = ev_valid && ev_ready && ev_ien && ev_cqid == '0 && int'(ev_vector) < NQ &&
-      ep_msix_en && !ep_msix_fmask && !mask[VindexWidth'(ev_vector)] && out_count == '0 &&
-      !s1_valid;
+  assign fast_case = rst_n && ev_valid && ev_ready && ev_ien && ev_cqid == '0 &&
+      int'(ev_vector) < NQ && ep_msix_en && !ep_msix_fmask && !mask[VindexWidth'(ev_vector)] &&
+      out_count == '0 && !s1_valid;
 
   a_fast_message :
   assert property (fast_case |-> ##2 wr_valid)
