@@ -199,7 +199,8 @@ module unv_doorbell
   logic [QID_W-1:0] cap_qid_q;
   logic             cap_is_cq_q;
   logic [QSZ_W-1:0] cap_value_q;
-  logic [   NQ-1:0] cap_select_q;  // one-hot queue, all zero past the last queue
+  logic [   NQ-1:0] cap_sq_select_q;  // one-hot queue, all zero past the last queue
+  logic [   NQ-1:0] cap_cq_select_q;
 
   assign db.ready = db_ready_q && !ctrl.clear;
   assign db_fire  = db.valid && db.ready;
@@ -218,13 +219,18 @@ module unv_doorbell
       cap_is_cq_q <= db.is_cq;
       cap_value_q <= db.value;
       for (int q = 0; q < NQ; q++) begin
-        cap_select_q[q] <= (int'(db.qid) == q);
+        cap_sq_select_q[q] <= (int'(db.qid) == q) && !db.is_cq;
+        cap_cq_select_q[q] <= (int'(db.qid) == q) && db.is_cq;
       end
     end
   end
 
   // DOORBELL CHECKS
   logic             cap_exists;
+  logic             cap_sq_valid;
+  logic             cap_cq_valid;
+  logic [QSZ_W-1:0] cap_sq_size;
+  logic [QSZ_W-1:0] cap_cq_size;
   logic             cap_queue_valid;
   logic [QSZ_W-1:0] cap_size;
   logic [QSZ_W-1:0] cap_head;
@@ -236,18 +242,16 @@ module unv_doorbell
   logic             cq_update;
 
   assign cap_exists = int'(cap_qid_q) < NQ;
-  assign cap_queue_valid = cap_is_cq_q ? queue_bit(
-      cq_valid_q, cap_select_q
-  ) : queue_bit(
-      sq_valid_q, cap_select_q
-  );
-  assign cap_size = cap_is_cq_q ? queue_word(
-      cq_size_q, cap_select_q
-  ) : queue_word(
-      sq_size_q, cap_select_q
-  );
-  assign cap_head = queue_word(cq_head_q, cap_select_q);
-  assign cap_tail = queue_word(qstate.cq_tail, cap_select_q);
+
+  // Separate SQ and CQ selects take the queue type out of the lookups
+  assign cap_sq_valid = queue_bit(sq_valid_q, cap_sq_select_q);
+  assign cap_cq_valid = queue_bit(cq_valid_q, cap_cq_select_q);
+  assign cap_sq_size = queue_word(sq_size_q, cap_sq_select_q);
+  assign cap_cq_size = queue_word(cq_size_q, cap_cq_select_q);
+  assign cap_queue_valid = cap_sq_valid || cap_cq_valid;
+  assign cap_size = cap_sq_size | cap_cq_size;
+  assign cap_head = queue_word(cq_head_q, cap_cq_select_q);
+  assign cap_tail = queue_word(qstate.cq_tail, cap_cq_select_q);
 
   // The new CQ head must lie in the circular range from the old head to the tail
   always_comb begin
@@ -279,10 +283,10 @@ module unv_doorbell
       cq_head_q  <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (sq_update && cap_select_q[q]) begin
+        if (sq_update && cap_sq_select_q[q]) begin
           sq_tail_q[q] <= cap_value_q;
         end
-        if (cq_update && cap_select_q[q]) begin
+        if (cq_update && cap_cq_select_q[q]) begin
           cq_head_q[q] <= cap_value_q;
         end
       end

@@ -113,8 +113,8 @@ module unv_irq
   logic [VindexWidth-1:0] ev_vec;
   logic                   ev_use;
   logic [         NQ-1:0] ev_select;
-  logic                   ev_coal_off;
-  logic [            7:0] ev_count;
+  logic                   ev_admin;
+  logic [         NQ-1:0] now_by_vector;  // an event on the vector would fire at once
   logic                   ev_mask_bit;
   logic                   ev_intm_bit;
   logic                   ev_masked;
@@ -129,19 +129,20 @@ module unv_irq
 
   // Per-vector bits are looked up first and the interrupt mode applied last, so the
   // mode and threshold logic stays off the path from the event to the table RAMs
-  assign ev_coal_off = |(fwcfg.coal_dis & ev_select);
+  assign ev_admin = (irqev.cqid == '0);
   assign ev_mask_bit = |(mask_now & ev_select);
   assign ev_intm_bit = msix.intm[5'(ev_vec)&msi_fold_mask];
   assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
-  assign ev_now = (irqev.cqid == '0) || ev_coal_off || (ev_count >= fwcfg.coal_thr);
+  assign ev_now = |(now_by_vector & ev_select);
   assign ev_send = ev_use && ev_now && !ev_masked;
   assign ev_pend = ev_use && ev_now && ev_masked;
 
+  // The threshold is compared for every vector at once, so the per-vector updates below
+  // use their own bit and not the looked-up one
   always_comb begin
-    ev_count = '0;
     for (int v = 0; v < NQ; v++) begin
       ev_select[v] = (int'(ev_vec) == v);
-      ev_count     = ev_count | (agg_count_q[v] & {8{ev_select[v]}});
+      now_by_vector[v] = ev_admin || fwcfg.coal_dis[v] || (agg_count_q[v] >= fwcfg.coal_thr);
     end
   end
 
@@ -392,7 +393,7 @@ module unv_irq
     end else begin
       for (int v = 0; v < NQ; v++) begin
         if (ev_use && ev_select[v]) begin
-          if (ev_now) begin
+          if (now_by_vector[v]) begin
             armed_q[v]     <= 1'b0;
             agg_count_q[v] <= '0;
             agg_ticks_q[v] <= '0;
