@@ -11,6 +11,7 @@ rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/if/unv_cplreq_if.sv
+rtl/if/unv_errlog_if.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_db_if.sv
 rtl/if/unv_egr_if.sv
@@ -46,6 +47,13 @@ rtl/arb/unv_arb.sv
 rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_free.sv
+rtl/cmd/unv_cmd_fields.sv
+rtl/cmd/unv_cmd_pair.sv
+rtl/cmd/unv_cmd_abort.sv
+rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_errlog.sv
+rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
@@ -55,6 +63,8 @@ rtl/cmd/unv_cmd_wunit.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
+rtl/xlat/unv_xlat_desc.sv
+rtl/xlat/unv_xlat_sgl.sv
 rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_ar.sv
@@ -77,6 +87,10 @@ rtl/irq/unv_irq.sv
 rtl/fw/unv_fw.sv
 rtl/fw/unv_fw_evtq.sv
 rtl/fw/unv_fw_mbox.sv
+rtl/fw/unv_fw_qcfg.sv
+rtl/fw/unv_fw_bus.sv
+rtl/fw/unv_fw_events.sv
+rtl/fw/unv_fw_errlog.sv
 
 // TOP
 rtl/top/unv_top.sv

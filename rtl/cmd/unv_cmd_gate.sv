@@ -46,6 +46,7 @@ module unv_cmd_gate
     output logic                    fail_ready,
     input  logic        [CTX_W-1:0] fail_ctx,
     input  unv_status_t             fail_status,
+    input  logic        [     31:0] fail_dw0,     // Abort answers carry DW0
 
     // Chunk release from the data path, or a read unit's writes issued
     input  logic                      release_valid,
@@ -217,6 +218,7 @@ module unv_cmd_gate
       ev = EV_FAIL;
       ev_ctx = fail_ctx;
       ev_status = fail_status;
+      ev_dw0 = fail_dw0;
     end
     if (clear) begin
       ev = EV_NONE;
