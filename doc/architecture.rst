@@ -153,9 +153,10 @@ partners:
        writes a context's check settings before its FTL read command leaves.
    * - ``unv_blkchk_if``
      - pi to dma
-     - The same packet opens, and a strobe for every block that passes or fails its check
-       with the count of 512 B pieces of the chunk now landed and checked. Without a check
-       a strobe comes at the end of every 512 B piece, also inside a 4 KiB block.
+     - The same packet opens, a landing strobe at the end of every 512 B piece with the
+       count of the chunk's pieces now in the buffer (at a block's end its PI tuple too),
+       and a strobe for every block checked, a cycle or more after its last piece landed,
+       saying whether it passed.
    * - ``unv_cplreq_if``
      - cmd to cpl
      - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
@@ -240,12 +241,13 @@ unv_cmd
 
   The gate keeps its per-context flags in flops. A write, and a read that has failed, opens
   when the FTL has completed and nothing of the context is left in the data path. A read
-  opens when the FTL has completed and every unit is issued, so its CQE follows the issue
-  report of the last unit, and chunks still being read out do not hold it. A unit that
-  dropped writes counts as not issued until its chunk goes back, by which time its error is
-  in the status table. The issue report goes to the gate in the cycle it arrives when no
-  other chunk event waits. A completion leaves three cycles after the event that opens the
-  gate. At a read's FTL completion that finds data still leaving, the gate reads the
+  opens when the FTL has completed and every unit is issued and has had every block
+  checked, so its CQE follows the issue report of the last unit and the check of the last
+  block, and chunks still being read out do not hold it. A unit that dropped writes or
+  failed a check counts as pending until its chunk goes back, by which time its error is in
+  the status table. The issue report and the last block's report each go to the gate in the
+  cycle they arrive when no other chunk event waits. A completion leaves three cycles after
+  the event that opens the gate. At a read's FTL completion that finds data still leaving, the gate reads the
   context's SQ and gives cpl a hint.
 
   Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
@@ -315,12 +317,13 @@ unv_dma
   payload size. Up to 63 writes may await their B response.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
-  The head's data leaves in parts as the pieces of its chunk pass their checks, counting the
-  strobe of the same cycle, so a block's first write address is on AW two cycles after its
-  strobe. A PI segment leaves once its slot's block has passed. A segment of a chunk whose
-  block failed, or of a context with a failed block or segment, is dropped whole. Firmware,
-  bit-bucket and error segments leave at once. The splitter reports a unit issued when it
-  takes the unit's last segment and keeps CQEs out of the ordered queue while it still holds
+  The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
+  the same cycle, so a piece's first write address is on AW two cycles after its landing
+  strobe, ahead of its block's check. A PI segment leaves once its slot's tuple has landed.
+  What is left of a chunk whose block failed, or of a context with a failed block or
+  segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
+  splitter holds one segment and a second one behind it. It reports a unit issued when it
+  takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
   pieces, which is what lets the gate open before the pieces reach the AW queue.
 
   A segment is made only for a unit whose packet already holds its chunk, and that packet

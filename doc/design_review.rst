@@ -80,14 +80,15 @@ First review
        its last unit goes to the host only after the whole packet.
      - high
      - A read unit's segments are made when its packet takes its chunk. unv_dma holds them
-       and lets each block's writes go in the cycle its check passes. The gate opens a read
-       when its last unit is issued to the write splitter, which keeps CQEs behind the pieces
-       it holds, and unv_cpl reads the CQ base from a hint given at the FTL completion.
-     - ``tests/latency`` fails on any figure above 12: 11 cycles for a 4 KiB read and 7 for
-       a 4 KiB write, at the 512 B and 4 KiB formats without PI. No top-level test runs a
-       PI format yet, so the PI figures are not measured. ``dma/dma_seed1`` to
-       ``dma/dma_seed3`` check the release, the drop after a failed block and the CQE order
-       at unit level.
+       and lets each 512 B piece's writes go as it lands, ahead of its block's check. The
+       gate opens a read once its last unit is issued to the write splitter, which keeps
+       CQEs behind the pieces it holds, and its last block is checked. unv_cpl reads the CQ
+       base from a hint given at the FTL completion.
+     - ``tests/latency`` fails on any figure above 12: 10 cycles for a 4 KiB read at the
+       512 B format, 8 at the 4 KiB format, and 7 for a 4 KiB write at both, without PI.
+       No test in this suite runs a PI format at the top level, so the PI figures are not
+       measured here. ``dma/dma_seed1`` to ``dma/dma_seed3`` check the release, the drop
+       after a failed block and the CQE order at unit level.
    * - DR-10
      - Misaligned host reads need two read-modify-writes a beat and overload the banks.
      - high

@@ -578,10 +578,9 @@ without an FTL command:
 
 The first error of a command sets its status. Every error the controller finds itself
 carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
-by the FTL. Its later blocks are dropped without host writes, and so may earlier blocks
-that passed their checks but whose host writes had not started, so the host buffer of a read
-that completes with an error is undefined. No host write of a command follows its CQE. A
-write-direction command
+by the FTL. Its host buffer is undefined: blocks that landed before the error was found may
+have been written, the failing block among them, and blocks that land after it are dropped
+without host writes. No host write of a command follows its CQE. A write-direction command
 (Write, Compare) that fails after its FTL command was sent is abandoned at the FTL and gets
 one CQE with the first error.
 
@@ -803,6 +802,11 @@ and whose reference tag is FFFFFFFFh is not checked. The escapes apply in both d
 When several checks fail on one block, the guard is reported first, then the application
 tag, then the reference tag. The command's status comes from the first failing block in
 LBA order, unless an earlier error of the command has already set it.
+
+A read's data goes to the host as it lands, ahead of its block's check, and the CQE waits
+for every block's check. A read that fails a check may therefore have written the host bytes
+of its failing block and of the blocks before it, but never of a block that lands after the
+failing one. Its CQE carries the PI status and follows every host write of the command.
 
 .. list-table:: PI statuses
    :header-rows: 1

@@ -63,7 +63,9 @@ module unv_drain_issue_props
   assign blkchk.blk_valid = 1'b0;
   assign blkchk.blk_ctx = '0;
   assign blkchk.blk_chunk = '0;
-  assign blkchk.blk_count = '0;
+  assign blkchk.land_valid = 1'b0;
+  assign blkchk.land_chunk = '0;
+  assign blkchk.land_count = '0;
   assign blkchk.blk_ok = 1'b0;
   unv_bufwr_if land_wr ();
   unv_bufrd_if src_rd ();

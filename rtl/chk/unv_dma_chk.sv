@@ -45,8 +45,8 @@ module unv_dma_chk
     input logic [     XLEN_W-1:0] seg_len,
 
     // Read units
-    input logic                   blk_valid,
-    input logic [BLK_IN_UNIT_W:0] blk_count,
+    input logic                   piece_valid,
+    input logic [BLK_IN_UNIT_W:0] piece_count,
     input logic                   rel_valid,
     input logic                   rel_ready,
     input logic                   rel_drop,
@@ -220,10 +220,10 @@ module unv_dma_chk
   else $error("segment %h of %0d bytes crosses a host page", seg_haddr, seg_len);
 
   // READ UNITS
-  a_blk_count :
+  a_land_count :
   assert property (@(posedge clk) disable iff (!active)
-      blk_valid |-> blk_count != '0 && blk_count <= (BLK_IN_UNIT_W + 1)'(8))
-  else $error("block strobe with %0d pieces checked", blk_count);
+      piece_valid |-> piece_count != '0 && piece_count <= (BLK_IN_UNIT_W + 1)'(8))
+  else $error("landing strobe with %0d pieces landed", piece_count);
 
   a_rel_hold :
   assert property (@(posedge clk) disable iff (!active)

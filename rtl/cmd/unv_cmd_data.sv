@@ -391,11 +391,15 @@ module unv_cmd_data
   logic release_take;
   logic issue_take;
   logic issue_direct;
+  logic last_use;
+  logic direct_valid;
+  logic [CHUNK_W-1:0] direct_chunk;
 
   assign xdone_write = xdone_valid && (xdone_chunk != FW_CHUNK) && (xdone_dir == DIR_H2C);
   assign xdone_read = xdone_valid && (xdone_chunk != FW_CHUNK) && (xdone_dir == DIR_C2H);
   assign xdone_err = xdone_status != STATUS_OK;
   assign issued_use = issued_valid && (issued_chunk != FW_CHUNK) && !issued_drained;
+  assign last_use = blk_valid && blk_in.last;
   assign egr_done_use = egr_done_valid && (egr_done_chunk != FW_CHUNK);
   assign egr_done_err = egr_done_status != STATUS_OK;
   assign blk_err = blk_in.status != STATUS_OK;
@@ -463,6 +467,7 @@ module unv_cmd_data
         if (blk_valid && blk_in.chunk == CHUNK_W'(c)) begin
           if (blk_in.last) begin
             ch_last[c] <= 1'b1;
+            ch_issue_event[c] <= 1'b1;
           end
           if (blk_err) begin
             ch_err[c] <= 1'b1;
@@ -470,7 +475,7 @@ module unv_cmd_data
         end
         if (issued_use && issued_chunk == CHUNK_W'(c)) begin
           ch_issued[c] <= 1'b1;
-          ch_issue_event[c] <= !(issue_direct && release_take);
+          ch_issue_event[c] <= 1'b1;
         end
         if (xdone_read && xdone_chunk == CHUNK_W'(c)) begin
           ch_read_done[c] <= 1'b1;
@@ -531,8 +536,10 @@ module unv_cmd_data
   end
 
   // CHUNK RELEASE AND ISSUE EVENTS
-  // A chunk with both pending goes as a release, which the gate also evaluates. An issue
-  // report that finds no event waiting goes to the gate in the cycle it arrives.
+  // A read chunk's issue report and its packet's last block report each ask the gate to look
+  // at its read again. A chunk with both a release and such an event goes as a release,
+  // which the gate also evaluates. An event that finds none waiting goes to the gate in the
+  // cycle it arrives, the issue report first.
   logic [NumChunks-1:0] ch_event;
 
   assign ch_event = ch_release | ch_issue_event;
@@ -547,12 +554,14 @@ module unv_cmd_data
       end
     end
     if (!release_any) begin
-      release_pick = issued_chunk;
+      release_pick = direct_chunk;
     end
   end
 
-  assign issue_direct = !release_any && issued_use;
-  assign release_valid = (release_any || issued_use) && !clear;
+  assign direct_valid = issued_use || last_use;
+  assign direct_chunk = issued_use ? issued_chunk : blk_in.chunk;
+  assign issue_direct = !release_any && direct_valid;
+  assign release_valid = (release_any || direct_valid) && !clear;
   assign release_ctx = ch_ctx[release_pick];
   assign release_chunk = release_pick;
   assign release_issue = issue_direct || !ch_release[release_pick];
@@ -596,7 +605,8 @@ module unv_cmd_data
 
   // GATE QUERY
   // Busy: anything of the context left in the data path. Pending: a read unit whose host
-  // writes are not all issued yet.
+  // writes are not all issued, whose blocks are not all checked, or that has failed. Reports
+  // of the cycle count at once.
   always_comb begin
     query_busy = runit_busy;
     query_pending = runit_busy;
@@ -605,6 +615,12 @@ module unv_cmd_data
       begin
         query_busy = 1'b1;
         if (!ch_issued[c] && !(issued_use && issued_chunk == CHUNK_W'(c))) begin
+          query_pending = 1'b1;
+        end
+        if (ch_read[c] && !ch_last[c] && !(last_use && blk_in.chunk == CHUNK_W'(c))) begin
+          query_pending = 1'b1;
+        end
+        if (ch_err[c] || (blk_valid && blk_err && blk_in.chunk == CHUNK_W'(c))) begin
           query_pending = 1'b1;
         end
       end

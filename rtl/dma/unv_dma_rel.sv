@@ -1,4 +1,4 @@
-// Controller-to-host segments held per read unit until the FTL read stream has checked their blocks.
+// Controller-to-host segments held per read unit until the FTL read stream has landed their data.
 module unv_dma_rel
   import unv_pkg::*;
 #(
@@ -22,7 +22,7 @@ module unv_dma_rel
     input  logic                          in_err,
     input  unv_status_t                   in_status,
 
-    // Packets opened and blocks checked
+    // Packets opened, pieces landed and blocks checked
     unv_blkchk_if.dma blkchk,
 
     // A new command took the context
@@ -59,12 +59,12 @@ module unv_dma_rel
     logic               err;
     unv_status_t        status;
     logic               free;    // firmware chunk, bit bucket or error: no block to wait for
-    logic [CountW-1:0]  need;    // PI: pieces of the chunk checked before release
+    logic [CountW-1:0]  need;    // PI: pieces of the chunk landed before release
   } held_t;
 
   // INTAKE
   // A PI slot k belongs to block k of a 512 B format or to the one block of a 4 KiB format,
-  // and both are checked once k + 1 pieces of the chunk are.
+  // and its tuple has landed once k + 1 pieces of the chunk have.
   held_t in_rec;
   held_t head;
   logic store_full;
@@ -110,7 +110,7 @@ module unv_dma_rel
   );
 
   // CHUNK STATE
-  logic [CountW-1:0] checked[NumChunks];  // 512 B pieces checked
+  logic [CountW-1:0] landed[NumChunks];  // 512 B pieces landed
   logic [NumChunks-1:0] chunk_failed;
   logic [NUM_CTX-1:0] ctx_failed;  // a block or segment of the command failed
 
@@ -154,28 +154,29 @@ module unv_dma_rel
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChunks; c++) begin
       if (blkchk.open_valid && blkchk.open_chunk == CHUNK_W'(c)) begin
-        checked[c] <= '0;
-      end else if (blkchk.blk_valid && blkchk.blk_ok && blkchk.blk_chunk == CHUNK_W'(c)) begin
-        checked[c] <= blkchk.blk_count;
+        landed[c] <= '0;
+      end else if (blkchk.land_valid && blkchk.land_chunk == CHUNK_W'(c)) begin
+        landed[c] <= blkchk.land_count;
       end
     end
   end
 
   // RELEASE
-  // A data segment leaves in parts as its 512 B pieces pass, so a block's writes go in the
-  // cycle its check passes. The strobe of the cycle counts at once. Segments never cross a
-  // host page, so a part's address needs no carry past bit 11.
+  // A data segment leaves in parts as its 512 B pieces land, counting the strobe of the cycle,
+  // so the writes of a block's last piece go out while its check is still being made. A
+  // failed block stops what is left. Segments never cross a host page, so a part's address
+  // needs no carry past bit 11.
   logic [CountW-1:0] head_count;
   logic [11:0] head_sent;  // bytes of the head segment already out
   logic [11:0] part_boff;
-  logic [12:0] ready_end;  // chunk data offset up to which the pieces have passed
+  logic [12:0] ready_end;  // chunk data offset up to which the pieces have landed
   logic [12:0] head_end;
   logic [12:0] part_end;
   logic head_ready;
   logic part_final;
 
-  assign head_count = (blkchk.blk_valid && blkchk.blk_ok && blkchk.blk_chunk == head.chunk) ?
-      blkchk.blk_count : checked[head.chunk];
+  assign head_count = (blkchk.land_valid && blkchk.land_chunk == head.chunk) ?
+      blkchk.land_count : landed[head.chunk];
   assign part_boff = head.boff + head_sent;
   assign ready_end = {head_count, 9'd0};
   assign head_end = 13'(head.boff) + 13'(head.len);

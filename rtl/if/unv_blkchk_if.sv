@@ -1,4 +1,4 @@
-// Read packets opened and blocks checked by the FTL read stream, for the host write side.
+// Read packets opened, pieces landed and blocks checked by the FTL read stream, for the host write side.
 interface unv_blkchk_if;
   import unv_pkg::*;
 
@@ -6,15 +6,20 @@ interface unv_blkchk_if;
   logic                     open_valid;
   logic [CHUNK_W-1:0]       open_chunk;
 
-  // Block landed and checked; count is the 512 B pieces of the chunk now checked
+  // 512 B piece landed in the buffer, its PI tuple too at a block end; count is the pieces
+  // of the chunk now landed
+  logic                     land_valid;
+  logic [CHUNK_W-1:0]       land_chunk;
+  logic [BLK_IN_UNIT_W:0]   land_count;
+
+  // Block checked, a cycle or more after its last piece landed
   logic                     blk_valid;
   logic [CTX_W-1:0]         blk_ctx;
   logic [CHUNK_W-1:0]       blk_chunk;
-  logic [BLK_IN_UNIT_W:0]   blk_count;
   logic                     blk_ok;
 
-  modport pi(output open_valid, open_chunk, blk_valid, blk_ctx, blk_chunk, blk_count,
-             blk_ok);
-  modport dma(input open_valid, open_chunk, blk_valid, blk_ctx, blk_chunk, blk_count,
-              blk_ok);
+  modport pi(output open_valid, open_chunk, land_valid, land_chunk, land_count, blk_valid,
+             blk_ctx, blk_chunk, blk_ok);
+  modport dma(input open_valid, open_chunk, land_valid, land_chunk, land_count, blk_valid,
+              blk_ctx, blk_chunk, blk_ok);
 endinterface

@@ -59,8 +59,6 @@ module unv_pi_ing
     logic [CTX_W-1:0]         ctx;
     logic [CHUNK_W-1:0]       chunk;
     logic [BLK_IN_UNIT_W-1:0] blk;
-    logic [BLK_IN_UNIT_W-1:0] piece;  // 512 B piece of the chunk
-    logic                     piece_end;
     logic                     blk_first;
     logic                     blk_end;
     logic                     last;
@@ -412,8 +410,6 @@ module unv_pi_ing
           ctx: s1_beat.ctx,
           chunk: s1_beat.chunk,
           blk: s1_beat.blk,
-          piece: s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W],
-          piece_end: (s1_beat.word[WORD_OFF_W-BLK_IN_UNIT_W-1:0] == '1),
           blk_first: s1_beat.blk_first,
           blk_end: s1_beat.blk_end,
           last: s1_beat.last,
@@ -481,24 +477,31 @@ module unv_pi_ing
     if (s2_take) running <= block_crc;
   end
 
-  // Block-checked strobe: the host write side releases the block's writes on it. Without a
-  // check each 512 B piece goes at its end, so a 4 KiB block does not wait for its last beat.
-  logic strobe;
-  logic no_check;
+  // Landed and checked strobes. The host write side releases a piece's writes once it has
+  // landed, and stops a read's later writes when a block fails.
+  logic s1_piece_end;
 
-  assign no_check = !s2_beat.check_guard && !s2_beat.check_app && !s2_beat.check_ref;
-  assign strobe = report_push || (s2_take && no_check && s2_beat.piece_end);
+  assign s1_piece_end = (s1_beat.word[WORD_OFF_W-BLK_IN_UNIT_W-1:0] == '1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) blkchk.blk_valid <= 1'b0;
-    else blkchk.blk_valid <= strobe;
+    if (!rst_n || clear) begin
+      blkchk.land_valid <= 1'b0;
+      blkchk.blk_valid  <= 1'b0;
+    end else begin
+      blkchk.land_valid <= s1_valid && s1_done && s2_ready && s1_piece_end;
+      blkchk.blk_valid  <= report_push;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (strobe) begin
+    if (s1_valid && s1_done && s2_ready && s1_piece_end) begin
+      blkchk.land_chunk <= s1_beat.chunk;
+      blkchk.land_count <= {1'b0, s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W]} +
+          (BLK_IN_UNIT_W + 1)'(1);
+    end
+    if (report_push) begin
       blkchk.blk_ctx   <= s2_beat.ctx;
       blkchk.blk_chunk <= s2_beat.chunk;
-      blkchk.blk_count <= {1'b0, s2_beat.piece} + (BLK_IN_UNIT_W + 1)'(1);
       blkchk.blk_ok    <= (report_new.status == STATUS_OK);
     end
   end

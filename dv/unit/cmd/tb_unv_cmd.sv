@@ -72,9 +72,9 @@ module tb_unv_cmd #(
 
   // Queue pointers are only read by the abort slots, which this bench does not arm
   assign qstate.sq_valid = '1;
-  assign qstate.sq_tail = '0;
-  assign qstate.sq_head = '0;
-  assign qstate.sq_size = '1;
+  assign qstate.sq_tail  = '0;
+  assign qstate.sq_head  = '0;
+  assign qstate.sq_size  = '1;
 
   logic ftl_cmd_valid;
   logic ftl_cmd_ready;
@@ -216,6 +216,7 @@ module tb_unv_cmd #(
     logic [CTX_W-1:0]   ctx;
     logic [CHUNK_W-1:0] chunk;
     logic               drained;
+    unv_status_t        status;   // of the buffer reads' report that follows
   } issued_t;
   issued_t issued_q[$];
 
@@ -660,6 +661,16 @@ module tb_unv_cmd #(
         xdone.issued_ctx = issued_q[i].ctx;
         xdone.issued_chunk = issued_q[i].chunk;
         xdone.issued_drained = issued_q[i].drained;
+        // The buffer reads' report never comes before the issue report
+        begin
+          xdone_t d;
+          d.due = cycle + 1 + int'($urandom % 30);
+          d.ctx = issued_q[i].ctx;
+          d.dir = DIR_C2H;
+          d.chunk = issued_q[i].chunk;
+          d.status = issued_q[i].status;
+          xdone_q.push_back(d);
+        end
         issued_q.delete(i);
         break;
       end
@@ -763,7 +774,6 @@ module tb_unv_cmd #(
               30
           )) begin
         issued_t i;
-        xdone_t d;
         cmd_t c;
         c = cmds[ctx_cmd[chunk_owner[k]]];
         chunk_issue_due[k] = 1'b1;
@@ -771,14 +781,9 @@ module tb_unv_cmd #(
         i.ctx = CTX_W'(chunk_owner[k]);
         i.chunk = CHUNK_W'(k);
         i.drained = chunk_drained[k];
-        issued_q.push_back(i);
-        d.due = i.due + 1 + int'($urandom % 30);
-        d.ctx = i.ctx;
-        d.dir = DIR_C2H;
-        d.chunk = i.chunk;
-        d.status = (c.inj == INJ_XDONE && inj_unit(c) == chunk_unit[k]) ?
+        i.status = (c.inj == INJ_XDONE && inj_unit(c) == chunk_unit[k]) ?
             mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR) : STATUS_OK;
-        xdone_q.push_back(d);
+        issued_q.push_back(i);
       end
     end
 
@@ -839,9 +844,9 @@ module tb_unv_cmd #(
                  egr.ready, chunk.alloc_valid, chunk.alloc_ready, ing.blk_valid, ing.blk_ready,
                  cplreq.valid, cplreq.ready, ftl_cpl_valid, ftl_cpl_ready);
       $display("   pref %0d stored %0d s2 %b s3 %b issue %b out %b fail %b empty %b",
-               dut.u_decode.u_free.pref_count, dut.u_decode.u_free.free_stored, dut.u_decode.s2_valid,
-               dut.u_decode.s3_valid, dut.u_decode.issue_valid, dut.u_decode.u_issue.out_valid,
-               dut.u_decode.fail_valid, dut.u_decode.sqe_empty);
+               dut.u_decode.u_free.pref_count, dut.u_decode.u_free.free_stored,
+               dut.u_decode.s2_valid, dut.u_decode.s3_valid, dut.u_decode.issue_valid,
+               dut.u_decode.u_issue.out_valid, dut.u_decode.fail_valid, dut.u_decode.sqe_empty);
     end
     // Context credits
     if (sqe.ctx_free) begin

@@ -159,7 +159,8 @@ module tb_unv_dma;
     bit pi[$];
     bit discard[$];  // bit bucket, controller-to-host only
     int unsigned boff[$];
-    int unsigned fail_piece;  // controller to host: 512 B piece whose check fails, 0 for none
+    int unsigned fail_piece;  // controller to host: 512 B block whose check fails, 0 for none
+    bit whole;  // controller to host: one 4 KiB block, checked once at its end
   } request_t;
 
   request_t pending[$];
@@ -238,6 +239,7 @@ module tb_unv_dma;
     r.dir = perf ? unv_dir_e'(r.id % 2) : unv_dir_e'(rnd(0, 1));
     r.ctx = r.id % 1024;
     r.fail_piece = 0;
+    r.whole = !perf && rnd(0, 4) == 0;
     r.chunk = chunk;
     r.err = !perf && (rnd(0, 40) == 0);
     r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
@@ -358,7 +360,8 @@ module tb_unv_dma;
             int unsigned piece;
             piece = r.pi[s] ? (r.boff[s] + i) / 8 + 1 : (r.boff[s] + i) / 512 + 1;
             maybe_host[r.haddr[s]+i] = 1'b1;
-            if (piece >= r.fail_piece) forbid_host[r.haddr[s]+i] = 1'b1;
+            // Pieces landed before the failed check may be written, later ones never
+            if (!r.whole && piece > r.fail_piece) forbid_host[r.haddr[s]+i] = 1'b1;
           end
         end
       end
@@ -400,20 +403,26 @@ module tb_unv_dma;
   task automatic drive_checks();
     forever begin
       request_t r;
-      bit whole;
       while (check_queue.size() == 0) @(negedge clk);
       r = check_queue.pop_front();
       while (!opened.exists(r.id)) @(negedge clk);
-      // A 4 KiB block is checked once, 512 B blocks one by one
-      whole = !perf && rnd(0, 4) == 0;
-      for (int unsigned k = whole ? 8 : 1; k <= 8; k++) begin
-        repeat (perf ? 4 : rnd(0, 24)) @(negedge clk);
-        blkchk.blk_valid = 1'b1;
-        blkchk.blk_chunk = CHUNK_W'(r.chunk);
-        blkchk.blk_count = (BLK_IN_UNIT_W + 1)'(k);
-        blkchk.blk_ok = !(r.fail_piece != 0 && (whole || k == r.fail_piece));
+      // Pieces land one by one. A 512 B block is checked the cycle after it lands, a 4 KiB
+      // block the cycle after its last piece.
+      for (int unsigned k = 1; k <= 8; k++) begin
+        repeat (perf ? 3 : rnd(0, 24)) @(negedge clk);
+        blkchk.land_valid = 1'b1;
+        blkchk.land_chunk = CHUNK_W'(r.chunk);
+        blkchk.land_count = (BLK_IN_UNIT_W + 1)'(k);
         @(negedge clk);
-        blkchk.blk_valid = 1'b0;
+        blkchk.land_valid = 1'b0;
+        if (!r.whole || k == 8) begin
+          blkchk.blk_valid = 1'b1;
+          blkchk.blk_ctx = CTX_W'(r.ctx);
+          blkchk.blk_chunk = CHUNK_W'(r.chunk);
+          blkchk.blk_ok = !(r.fail_piece != 0 && (r.whole || k == r.fail_piece));
+          @(negedge clk);
+          blkchk.blk_valid = 1'b0;
+        end
       end
       checks_done[r.id] = 1'b1;
       if (landing_wait.exists(r.id)) begin
@@ -1045,9 +1054,12 @@ module tb_unv_dma;
     xdone.open_ctx = '0;
     blkchk.open_valid = 1'b0;
     blkchk.open_chunk = '0;
+    blkchk.land_valid = 1'b0;
+    blkchk.land_chunk = '0;
+    blkchk.land_count = '0;
     blkchk.blk_valid = 1'b0;
+    blkchk.blk_ctx = '0;
     blkchk.blk_chunk = '0;
-    blkchk.blk_count = '0;
     blkchk.blk_ok = 1'b0;
     fetch_rd.req_valid = 1'b0;
     list_rd.req_valid = 1'b0;
