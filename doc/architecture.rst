@@ -233,9 +233,9 @@ unv_fetch
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. The data part generates write units and keeps them in chunk order. For reads it
-  keeps a chunk table entry from the packet's open, and a read unit stage turns each open
-  into the unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
+  mailbox. The data part (``unv_cmd_data``) generates write units in ``unv_cmd_wunit`` and
+  keeps them in chunk order. For reads it keeps a chunk table entry from the packet's open,
+  and a read unit stage (``unv_cmd_runit``) turns each open into the unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
   from the context RAM), or drains the unit without one once the command has failed. A read
   chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
 
@@ -314,7 +314,9 @@ unv_dma
   so a read waiting on a slow host delays only its own report. A fetch or list read held for
   the AR channel does not count as busy for the reset drain, and the clear drops it. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
-  payload size. Up to 63 writes may await their B response.
+  payload size. Up to 63 writes may await their B response. The read address channel and the
+  client responses are in ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write
+  responses in ``unv_dma_bresp``.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
   The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
@@ -367,7 +369,9 @@ unv_pi
 
 unv_cpl
   An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base
-  FIFOs and the CQE write, each queue a ``unv_fifo``. A completion that finds the input FIFO
+  FIFOs and the CQE write, each queue a ``unv_fifo``. The wait lists are in ``unv_cpl_wait``
+  and the CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ
+  through AND-OR lookups that read zero past the last CQ. A completion that finds the input FIFO
   empty goes straight to the CQ read stage, and a slot decision whose base is known goes
   straight to the CQE register, so the CQE is requested three cycles after the completion.
   The base of the CQ last read is kept and used without a read. A hint from the gate reads

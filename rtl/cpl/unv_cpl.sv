@@ -65,6 +65,45 @@ module unv_cpl
     return (value == size) ? '0 : value + ptr_t'(1);
   endfunction
 
+  // Lookups by CQ as AND-OR trees, which read zero past the last CQ
+  function automatic logic cq_bit(input logic [NQ-1:0] bits, input logic [CqW-1:0] cq);
+    logic result;
+    result = 1'b0;
+    for (int c = 0; c < NQ; c++) begin
+      result = result | (bits[c] && (int'(cq) == c));
+    end
+    return result;
+  endfunction
+
+  function automatic ptr_t cq_ptr(input ptr_t [NQ-1:0] words, input logic [CqW-1:0] cq);
+    ptr_t result;
+    result = '0;
+    for (int c = 0; c < NQ; c++) begin
+      result = result | (words[c] & {QSZ_W{int'(cq) == c}});
+    end
+    return result;
+  endfunction
+
+  function automatic logic [CtxW-1:0] cq_ctx(input logic [NQ-1:0][CtxW-1:0] words,
+                                             input logic [CqW-1:0] cq);
+    logic [CtxW-1:0] result;
+    result = '0;
+    for (int c = 0; c < NQ; c++) begin
+      result = result | (words[c] & {CtxW{int'(cq) == c}});
+    end
+    return result;
+  endfunction
+
+  function automatic logic [VEC_W-1:0] cq_vec(input logic [NQ-1:0][VEC_W-1:0] words,
+                                              input logic [CqW-1:0] cq);
+    logic [VEC_W-1:0] result;
+    result = '0;
+    for (int c = 0; c < NQ; c++) begin
+      result = result | (words[c] & {VEC_W{int'(cq) == c}});
+    end
+    return result;
+  endfunction
+
   // CQ STATE
   ptr_t [NQ-1:0] tail;
   logic [NQ-1:0] phase;
@@ -153,9 +192,9 @@ module unv_cpl
 
   // A parked entry goes to its list's tail, a re-parked one back to its head
   assign park_ctx   = s2.req.ctx[CtxW-1:0];
-  assign link_write = s2_advance && ((s2_park && waiters[s2.cq]) || (s2_repark && waiters[s2.cq]));
-  assign link_waddr = s2_repark ? park_ctx : list_tail[s2.cq];
-  assign link_wdata = s2_repark ? list_head[s2.cq] : park_ctx;
+  assign link_write = s2_advance && (s2_park || s2_repark) && cq_bit(waiters, s2.cq);
+  assign link_waddr = s2_repark ? park_ctx : cq_ctx(list_tail, s2.cq);
+  assign link_wdata = s2_repark ? cq_ctx(list_head, s2.cq) : park_ctx;
 
   unv_cpl_wait #(
       .NQ     (NQ),
@@ -344,17 +383,21 @@ module unv_cpl
   logic  out_room;
 
   always_comb begin
-    s1_tail  = tail[s1.cq];
-    s1_phase = phase[s1.cq];
+    s1_tail  = cq_ptr(tail, s1.cq);
+    s1_phase = cq_bit(phase, s1.cq);
     if (s2_valid && s2_take && s2_advance && (s2.cq == s1.cq)) begin
       s1_tail  = s2_tail_next;
       s1_phase = (s2_tail_next == '0) ? !s2_phase : s2_phase;
     end
   end
 
-  assign s2_head = qstate.cq_head[s2.cq];
+  assign s2_head = cq_ptr(qstate.cq_head, s2.cq);
   assign s2_full = (s2_tail_next == s2_head);
-  assign s2_take = s2.resumed ? !s2_full : (!s2_full && !waiters[s2.cq] && !inflight[s2.cq]);
+  assign s2_take = s2.resumed ? !s2_full : (!s2_full && !cq_bit(
+      waiters, s2.cq
+  ) && !cq_bit(
+      inflight, s2.cq
+  ));
   assign s2_park = !s2.resumed && !s2_take;
   assign s2_repark = s2.resumed && !s2_take;
   assign park_blocked = s2_park && pop_valid && (pop_cq == s2.cq);
@@ -376,7 +419,7 @@ module unv_cpl
       s2_known <= s1_known;
       s2_base <= s1_base;
       s2_tail <= s1_tail;
-      s2_tail_next <= ring_next(s1_tail, qstate.cq_size[s1.cq]);
+      s2_tail_next <= ring_next(s1_tail, cq_ptr(qstate.cq_size, s1.cq));
       s2_phase <= s1_phase;
     end
   end
@@ -407,7 +450,7 @@ module unv_cpl
       if (s2_advance && s2_park) begin
         list_tail[s2.cq] <= park_ctx;
         waiters[s2.cq]   <= 1'b1;
-        if (!waiters[s2.cq]) begin
+        if (!cq_bit(waiters, s2.cq)) begin
           list_head[s2.cq] <= park_ctx;
         end
       end
@@ -416,7 +459,7 @@ module unv_cpl
         list_head[s2.cq] <= park_ctx;
         waiters[s2.cq]   <= 1'b1;
         inflight[s2.cq]  <= 1'b0;
-        if (!waiters[s2.cq]) begin
+        if (!cq_bit(waiters, s2.cq)) begin
           list_tail[s2.cq] <= park_ctx;
         end
       end
@@ -426,7 +469,7 @@ module unv_cpl
       end
 
       if (pop_valid) begin
-        if (pop_ctx == list_tail[pop_cq]) begin
+        if (pop_ctx == cq_ctx(list_tail, pop_cq)) begin
           waiters[pop_cq] <= 1'b0;
         end else begin
           list_head[pop_cq] <= pop_next;
@@ -552,7 +595,7 @@ module unv_cpl
       cache_valid <= 1'b0;
     end else if (cq_base.rsp_valid) begin
       cache_valid <= 1'b1;
-    end else if (qstate.cq_valid[cache_cq] != cq_valid_q[cache_cq]) begin
+    end else if (cq_bit(qstate.cq_valid, cache_cq) != cq_bit(cq_valid_q, cache_cq)) begin
       cache_valid <= 1'b0;
     end
   end
@@ -619,8 +662,8 @@ module unv_cpl
 
   assign irq_in = '{
           cqid: QID_W'(cqe_cq),
-          vector: qstate.cq_vector[cqe_cq],
-          ien: qstate.cq_ien[cqe_cq]
+          vector: cq_vec(qstate.cq_vector, cqe_cq),
+          ien: cq_bit(qstate.cq_ien, cqe_cq)
       };
   assign irq_pop = irqev.valid && irqev.ready;
   assign irqev.valid = !irq_empty;

@@ -42,6 +42,16 @@ module unv_cpl_wait
 
   localparam int unsigned RecW = $bits(unv_cplreq_t);
 
+  // The head of the picked list, read as an AND-OR tree that gives zero past the last CQ
+  logic [CtxW-1:0] pick_head;
+
+  always_comb begin
+    pick_head = '0;
+    for (int c = 0; c < NQ; c++) begin
+      pick_head = pick_head | (list_head[c] & {CtxW{int'(pick_cq) == c}});
+    end
+  end
+
   // RESUME PICK
   // The pick uses the full flags of the previous cycle, so a popped entry can still find its
   // CQ full, and then it goes back to the front of the list.
@@ -70,7 +80,7 @@ module unv_cpl_wait
     end else begin
       pop_valid <= pop_start;
       pop_cq    <= pick_cq;
-      pop_ctx   <= list_head[pick_cq];
+      pop_ctx   <= pick_head;
     end
   end
 
@@ -87,7 +97,7 @@ module unv_cpl_wait
   ) u_next (
       .clk  (clk),
       .re   (pop_start),
-      .raddr(list_head[pick_cq]),
+      .raddr(pick_head),
       .rdata(next_rdata),
       .we   (link_write),
       .waddr(link_waddr),
@@ -100,7 +110,7 @@ module unv_cpl_wait
   ) u_record (
       .clk  (clk),
       .re   (pop_start),
-      .raddr(list_head[pick_cq]),
+      .raddr(pick_head),
       .rdata(rec_rdata),
       .we   (park_write),
       .waddr(park_ctx),
