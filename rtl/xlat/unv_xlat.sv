@@ -49,6 +49,7 @@ module unv_xlat
     logic [32:0]        lin;  // host linear offset, PI bytes counted in extended LBA
     logic [12:0]        host_len;
     logic [32:0]        total_host;
+    logic [32:0]        pi_low;  // separate metadata: MPTR low word plus the block's offset
   } request_t;
 
   // PARKED REQUESTS
@@ -86,6 +87,8 @@ module unv_xlat
         (port_ext_pi ? 13'(xreq.nbytes >> port_shift) << 3 : '0);
     port_request.total_host = {1'b0, xreq.total_bytes} +
         (port_ext_pi ? 33'(xreq.total_bytes >> port_shift) << 3 : '0);
+    port_request.pi_low = {1'b0, xreq.layout.mptr[31:0]} +
+        {port_request.blk_first[28:0], 3'b000};
     if (!SGL_EN) begin
       port_request.layout.sgl  = 1'b0;
       port_request.layout.msgl = 1'b0;
@@ -377,6 +380,7 @@ module unv_xlat
         .req_lin        (req.lin),
         .req_host_len   (req.host_len),
         .req_total_host (req.total_host),
+        .req_pi_low     (req.pi_low),
         .req_nbytes     (req.nbytes),
         .req_prp1       (req.prp1),
         .req_prp2       (req.prp2),
@@ -430,10 +434,6 @@ module unv_xlat
   unv_xdesc_e walk_head_kind[NumSgl > 0 ? NumSgl : 1][2];
   logic [HADDR_W-1:0] walk_head_addr[NumSgl > 0 ? NumSgl : 1][2];
   logic [31:0] walk_head_len[NumSgl > 0 ? NumSgl : 1][2];
-  logic [1:0] walk_second_valid[NumSgl > 0 ? NumSgl : 1];
-  unv_xdesc_e walk_second_kind[NumSgl > 0 ? NumSgl : 1][2];
-  logic [HADDR_W-1:0] walk_second_addr[NumSgl > 0 ? NumSgl : 1][2];
-  logic [31:0] walk_second_len[NumSgl > 0 ? NumSgl : 1][2];
 
   for (genvar s = 0; s < NumSgl; s++) begin : g_sgl
     localparam int unsigned E = NUM_ENGINES + s;
@@ -461,6 +461,7 @@ module unv_xlat
         .req_blk_first (req.blk_first),
         .req_lin       (req.lin[31:0]),
         .req_host_len  (req.host_len),
+        .req_pi_low    (req.pi_low),
         .req_nbytes    (req.nbytes),
         .req_prp1      (req.prp1),
         .req_prp2      (req.prp2),
@@ -502,10 +503,6 @@ module unv_xlat
         .head_kind     (walk_head_kind[s]),
         .head_addr     (walk_head_addr[s]),
         .head_len      (walk_head_len[s]),
-        .second_valid  (walk_second_valid[s]),
-        .second_kind   (walk_second_kind[s]),
-        .second_addr   (walk_second_addr[s]),
-        .second_len    (walk_second_len[s]),
         .pop           (selected ? gen_pop : 2'b00),
         .wb            (selected ? gen_wb : 2'b00),
         .wb_addr       (gen_wb_addr),
@@ -523,14 +520,10 @@ module unv_xlat
     assign unused_sgl = ^{sgl_rdata, sgl_save[0], gen_pop, gen_wb, gen_wb_addr, gen_wb_len,
                           gen_done, gen_done_err, gen_done_status};
     assign walk_head_valid[0] = '0;
-    assign walk_second_valid[0] = '0;
     for (genvar k = 0; k < 2; k++) begin : g_walk
       assign walk_head_kind[0][k] = XD_DATA;
       assign walk_head_addr[0][k] = '0;
       assign walk_head_len[0][k] = '0;
-      assign walk_second_kind[0][k] = XD_DATA;
-      assign walk_second_addr[0][k] = '0;
-      assign walk_second_len[0][k] = '0;
     end
   end
 
@@ -604,10 +597,6 @@ module unv_xlat
       .head_kind    (walk_head_kind[gen_engine]),
       .head_addr    (walk_head_addr[gen_engine]),
       .head_len     (walk_head_len[gen_engine]),
-      .second_valid (walk_second_valid[gen_engine]),
-      .second_kind  (walk_second_kind[gen_engine]),
-      .second_addr  (walk_second_addr[gen_engine]),
-      .second_len   (walk_second_len[gen_engine]),
       .pop          (gen_pop),
       .wb           (gen_wb),
       .wb_addr      (gen_wb_addr),

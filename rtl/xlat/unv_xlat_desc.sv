@@ -27,15 +27,11 @@ module unv_xlat_desc
     input logic        [     31:0] start_head_len,
     input logic        [     31:0] start_pos,         // stream position of the head
 
-    // HEAD AND SECOND DESCRIPTOR
+    // HEAD DESCRIPTOR
     output logic                     head_valid,
     output unv_xdesc_e               head_kind,
     output logic       [HADDR_W-1:0] head_addr,
     output logic       [       31:0] head_len,
-    output logic                     second_valid,
-    output unv_xdesc_e               second_kind,
-    output logic       [HADDR_W-1:0] second_addr,
-    output logic       [       31:0] second_len,
     input  logic                     pop,
     input  logic                     wb,        // the head was partly used
     input  logic       [HADDR_W-1:0] wb_addr,
@@ -126,15 +122,14 @@ module unv_xlat_desc
   logic s1_read_err;
   logic mark_now;  // stage 2 queues a mark
 
-  assign pending = outstanding || s1_valid;
+  logic read_ready;  // a read of read_size fits, from the last cycle's state
+  logic [9:0] read_size;
+
+  assign pending = outstanding || s1_valid || read_ready;
   assign head_valid = (count != '0);
-  assign second_valid = (count > (EntryIdxW + 1)'(1));
   assign head_kind = entry[rd_ptr].kind;
   assign head_addr = entry[rd_ptr].addr;
   assign head_len = entry[rd_ptr].len;
-  assign second_kind = entry[rd_ptr+1'b1].kind;
-  assign second_addr = entry[rd_ptr+1'b1].addr;
-  assign second_len = entry[rd_ptr+1'b1].len;
   assign full = (count >= (EntryIdxW + 1)'(ENTRIES - 1));
 
   // SAVED POSITION
@@ -176,10 +171,21 @@ module unv_xlat_desc
     end
   end
 
-  assign list_req = !stopped && !outstanding && !s1_valid && !start && !hold &&
-      (fetch_qwords != '0) && (read_qwords != '0);
+  // The read is sized a cycle ahead. Every event that could make the size too large (a
+  // queued descriptor, a start, a grant) clears it for that cycle, and pops only add room.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_ready <= 1'b0;
+    end else begin
+      read_ready <= !stopped && !outstanding && !s1_valid && !list_rsp_valid && !start &&
+          !list_grant && (fetch_qwords != '0) && (read_qwords != '0);
+    end
+    read_size <= read_qwords;
+  end
+
+  assign list_req = read_ready && !outstanding && !s1_valid && !start && !hold;
   assign list_addr = {fetch_page, fetch_qoff, 3'b000};
-  assign list_len = XLEN_W'({read_qwords, 3'b000});
+  assign list_len = XLEN_W'({read_size, 3'b000});
 
   // BEAT ASSEMBLY
   // A beat holds four qwords. With the qword held from the last beat, up to five are in
@@ -488,13 +494,13 @@ module unv_xlat_desc
         rsp_page <= fetch_page;
         rsp_page_next <= fetch_page + 1'b1;
         rsp_qoff <= fetch_qoff;
-        rsp_left <= read_qwords;
-        fetch_qwords <= fetch_qwords - (CountW + 1)'(read_qwords);
-        if (read_qwords == page_qwords) begin
+        rsp_left <= read_size;
+        fetch_qwords <= fetch_qwords - (CountW + 1)'(read_size);
+        if (read_size == page_qwords) begin
           fetch_page <= fetch_page + 1'b1;
           fetch_qoff <= '0;
         end else begin
-          fetch_qoff <= fetch_qoff + 9'(read_qwords);
+          fetch_qoff <= fetch_qoff + 9'(read_size);
         end
       end
 

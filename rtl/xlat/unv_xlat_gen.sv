@@ -36,10 +36,6 @@ module unv_xlat_gen
     input  unv_xdesc_e                head_kind   [2],
     input  logic       [ HADDR_W-1:0] head_addr   [2],
     input  logic       [        31:0] head_len    [2],
-    input  logic       [         1:0] second_valid,
-    input  unv_xdesc_e                second_kind [2],
-    input  logic       [ HADDR_W-1:0] second_addr [2],
-    input  logic       [        31:0] second_len  [2],
     output logic       [         1:0] pop,
     output logic       [         1:0] wb,
     output logic       [ HADDR_W-1:0] wb_addr,
@@ -277,11 +273,8 @@ module unv_xlat_gen
   end
 
   // DESCRIPTOR IN USE
-  logic x_take_second;
-  logic [1:0] x_source;  // 1 head, 2 second
-
-  assign x_take_second = step && x_done && second_valid[x_meta];
-  assign x_source = x_load ? 2'd1 : (x_take_second ? 2'd2 : 2'd0);
+  // A used-up descriptor is popped and the next head is copied a cycle later, which keeps the
+  // copy off the step's length path.
 
   always_comb begin
     pop = '0;
@@ -302,7 +295,7 @@ module unv_xlat_gen
     end else if (phase == PH_SWAP) begin
       x_valid <= 1'b0;
       x_meta  <= 1'b1;
-    end else if (x_source != 2'd0) begin
+    end else if (x_load) begin
       x_valid <= 1'b1;
     end else if (step && x_done) begin
       x_valid <= 1'b0;
@@ -313,10 +306,10 @@ module unv_xlat_gen
     unv_xdesc_e kind;
     logic [HADDR_W-1:0] addr;
     logic [31:0] len;
-    kind = (x_source == 2'd1) ? head_kind[x_meta] : second_kind[x_meta];
-    addr = (x_source == 2'd1) ? head_addr[x_meta] : second_addr[x_meta];
-    len  = (x_source == 2'd1) ? head_len[x_meta] : second_len[x_meta];
-    if (x_source != 2'd0) begin
+    kind = head_kind[x_meta];
+    addr = head_addr[x_meta];
+    len  = head_len[x_meta];
+    if (x_load) begin
       x_kind <= kind;
       x_page <= addr[HADDR_W-1:12];
       x_off <= addr[11:0];

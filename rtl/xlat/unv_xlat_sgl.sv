@@ -22,6 +22,7 @@ module unv_xlat_sgl
     input  logic        [       31:0] req_blk_first,
     input  logic        [       31:0] req_lin,
     input  logic        [       12:0] req_host_len,
+    input  logic        [       32:0] req_pi_low,
     input  logic        [ XLEN_W-1:0] req_nbytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
@@ -66,10 +67,6 @@ module unv_xlat_sgl
     output unv_xdesc_e               head_kind     [2],
     output logic       [HADDR_W-1:0] head_addr     [2],
     output logic       [       31:0] head_len      [2],
-    output logic       [        1:0] second_valid,
-    output unv_xdesc_e               second_kind   [2],
-    output logic       [HADDR_W-1:0] second_addr   [2],
-    output logic       [       31:0] second_len    [2],
     input  logic       [        1:0] pop,
     input  logic       [        1:0] wb,
     input  logic       [HADDR_W-1:0] wb_addr,
@@ -158,6 +155,7 @@ module unv_xlat_sgl
       sep_pi <= req_sep_pi;
       use_meta <= req_sep_pi && req_layout.msgl;
       blk_first <= req_blk_first;
+      pi_sum_low <= req_pi_low;
       nblocks <= 4'(req_nbytes >> req_shift);
       data_start <= req_lin;
       data_len <= req_host_len;
@@ -166,7 +164,6 @@ module unv_xlat_sgl
     if (state == ST_PREP1) begin
       data_end <= data_start + 32'(data_len);
       meta_start <= {blk_first[28:0], 3'b000};
-      pi_sum_low <= {1'b0, mptr[31:0]} + {blk_first[28:0], 3'b000};
     end
 
     if (state == ST_PREP2) begin
@@ -240,7 +237,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1 || state == ST_PREP2),
+      .hold            (state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[0]),
       .start_mode      (walk_mode[0]),
       .start_dir       (dir),
@@ -258,10 +255,6 @@ module unv_xlat_sgl
       .head_kind       (head_kind[0]),
       .head_addr       (head_addr[0]),
       .head_len        (head_len[0]),
-      .second_valid    (second_valid[0]),
-      .second_kind     (second_kind[0]),
-      .second_addr     (second_addr[0]),
-      .second_len      (second_len[0]),
       .pop             (pop[0]),
       .wb              (wb[0]),
       .wb_addr         (wb_addr),
@@ -311,7 +304,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1 || state == ST_PREP2),
+      .hold            (state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[1]),
       .start_mode      (walk_mode[1]),
       .start_dir       (dir),
@@ -329,10 +322,6 @@ module unv_xlat_sgl
       .head_kind       (head_kind[1]),
       .head_addr       (head_addr[1]),
       .head_len        (head_len[1]),
-      .second_valid    (second_valid[1]),
-      .second_kind     (second_kind[1]),
-      .second_addr     (second_addr[1]),
-      .second_len      (second_len[1]),
       .pop             (pop[1]),
       .wb              (wb[1]),
       .wb_addr         (wb_addr),

@@ -23,6 +23,7 @@ module unv_xlat_walk
     input  logic        [       32:0] req_lin,          // host linear offset of the request
     input  logic        [       12:0] req_host_len,     // host bytes of the request
     input  logic        [       32:0] req_total_host,   // host bytes of the command
+    input  logic        [       32:0] req_pi_low,       // MPTR low word plus the PI offset
     input  logic        [ XLEN_W-1:0] req_nbytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
@@ -87,13 +88,13 @@ module unv_xlat_walk
   logic [HADDR_W-1:0] prp1;
   logic [HADDR_W-1:0] prp2;
   logic lba4k;
-  logic [63:0] mptr;
+  logic [31:0] mptr_high;
   logic first_req;
   logic reload_req;
 
   logic ext_pi;
   logic sep_pi;
-  logic [31:0] blk_first;
+  logic [2:0] blk_high;
   logic [32:0] start_lin;  // host linear offset of the request
   logic [12:0] host_len;
   logic [32:0] total_host;
@@ -133,12 +134,16 @@ module unv_xlat_walk
   logic sticky_err;
   unv_status_t sticky_status;
 
-  logic unused_sgl;
-  assign unused_sgl = req_layout.sgl ^ req_layout.msgl;
+  // The PI address's low word comes summed with the request
+  logic unused_fields;
+  assign unused_fields = ^{req_layout.sgl, req_layout.msgl, req_layout.mptr[31:0],
+                           req_blk_first[28:0]};
 
   assign busy = (state != ST_IDLE);
   assign bound_ctx = ctx;
-  assign read_pending = outstanding;
+  logic read_ready;  // a read of read_size fits, from the last cycle's state
+
+  assign read_pending = outstanding || read_ready;
 
   // POSITION SAVED ON EVICTION
   assign save_state = {
@@ -163,12 +168,13 @@ module unv_xlat_walk
       prp1 <= req_prp1;
       prp2 <= req_prp2;
       lba4k <= req_layout.lba4k;
-      mptr <= req_layout.mptr;
+      mptr_high <= req_layout.mptr[63:32];
       first_req <= start_first;
       reload_req <= start_reload;
       ext_pi <= req_ext_pi;
       sep_pi <= req_layout.ms8 && !req_layout.ext && req_layout.pi_xfer;
-      blk_first <= req_blk_first;
+      blk_high <= req_blk_first[31:29];
+      pi_sum_low <= req_pi_low;
       start_lin <= req_lin;
       host_len <= req_host_len;
       total_host <= req_total_host;
@@ -177,12 +183,11 @@ module unv_xlat_walk
     if (state == ST_PREP2) begin
       start_pos  <= start_lin + 33'(prp1[11:0]);
       total_last <= total_host + 33'(prp1[11:0]) - 33'd1;
-      pi_sum_low <= {1'b0, mptr[31:0]} + {blk_first[28:0], 3'b000};
     end
 
     if (state == ST_PREP3) begin
       end_pos <= start_pos + 33'(host_len) - 33'd1;
-      pi_addr <= {mptr[63:32] + 32'(pi_sum_low[32]) + {29'd0, blk_first[31:29]}, pi_sum_low[31:0]};
+      pi_addr <= {mptr_high + 32'(pi_sum_low[32]) + {29'd0, blk_high}, pi_sum_low[31:0]};
     end
   end
 
@@ -362,10 +367,28 @@ module unv_xlat_walk
     end
   end
 
-  assign list_req = cmd_valid && list_mode && !outstanding && !err_valid && !start &&
-      (pages_left != '0) && (read_slots != '0) && (state != ST_PREP1);
+  // The read is sized a cycle ahead. A start, a grant or a list beat clears it for that
+  // cycle, and pops only add room. A restart is dispatched only while no read is ready.
+  logic [9:0] read_size;
+  logic [9:0] read_size_data;
+  logic read_chain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_ready <= 1'b0;
+    end else begin
+      read_ready <= cmd_valid && list_mode && !outstanding && !err_valid && !start &&
+          !list_grant && !list_rsp_valid && (pages_left != '0) && (read_slots != '0) &&
+          (state != ST_PREP1);
+    end
+    read_size <= read_slots;
+    read_size_data <= read_data;
+    read_chain <= chain_read;
+  end
+
+  assign list_req = read_ready && !outstanding && !err_valid && (state != ST_PREP1);
   assign list_addr = {fetch_slot, 3'b000};
-  assign list_len = XLEN_W'({read_slots, 3'b000});
+  assign list_len = XLEN_W'({read_size, 3'b000});
 
   // LIST RESPONSES
   logic [2:0] lane_first;
@@ -476,12 +499,12 @@ module unv_xlat_walk
       if (list_grant) begin
         outstanding <= 1'b1;
         rsp_lane <= fetch_slot[1:0];
-        rsp_left <= read_slots;
-        rsp_chain <= chain_read;
+        rsp_left <= read_size;
+        rsp_chain <= read_chain;
         rsp_slot <= fetch_slot;
-        fetch_page <= fetch_page + PAGE_W'(read_data);
-        if (!chain_read) begin
-          fetch_slot <= fetch_slot + SlotW'(read_slots);
+        fetch_page <= fetch_page + PAGE_W'(read_size_data);
+        if (!read_chain) begin
+          fetch_slot <= fetch_slot + SlotW'(read_size);
         end
       end
 
