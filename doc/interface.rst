@@ -648,8 +648,8 @@ that holds the last byte is reached. Descriptors that are not reached are never 
 They may still be read, because segments are read ahead of use and a Segment or Last
 Segment descriptor is followed as soon as it has been read, but a read never goes past the
 end of a segment and never crosses a 4 KiB boundary. A command's descriptors are reached
-unit by unit, in each unit the data stream's and then the metadata stream's, and the first
-error reached sets the status:
+unit by unit, and the first error reached sets the status. When the data SGL and the
+metadata SGL both fail within one unit, either of the two statuses may be returned.
 
 .. list-table:: SGL errors
    :header-rows: 1
