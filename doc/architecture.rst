@@ -91,8 +91,9 @@ partners:
        queue wrap, 4 KiB, max read request, CQ credit, tags, landing space, contexts) and
        pulses ``done_valid`` with the SQ once the new fetch head is visible in
        ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ from its
-       grant to its ``done``. ``res_normal`` and ``res_reserve`` tell whether a maximal
-       burst fits outside the admin and urgent reserve, or with it.
+       grant to its ``done``. ``res_normal``, ``res_reserve`` and ``res_admin`` tell whether
+       at least one SQE fits for a weighted, urgent or admin grant after every grant in
+       flight has taken a full burst.
    * - ``unv_rd_if``
      - fetch, xlat to dma
      - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
@@ -165,10 +166,15 @@ Units as built
 
 unv_regs
   The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
-  write over two doorbells into two transfers. The sequencer walks idle, admin load, run,
-  shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through quiesce (settle
-  8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to fall), the FTL abort handshake and
-  a clear of ``NUM_CTX + 64`` cycles. ``rst_n`` starts the sequencer in clear.
+  write over two doorbells into two transfers. Its ready signals are gated by ``rst_n`` so
+  that nothing is taken in a cycle whose state the reset discards. The sequencer walks idle,
+  admin load, run, shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through
+  quiesce (settle 8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to be low together),
+  the FTL abort handshake and a clear of ``NUM_CTX + 64`` cycles. An FLR or NSSR that comes
+  during quiesce or abort joins the drain, and one that comes during the clear restarts it
+  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``rst_n`` starts the
+  sequencer in clear. The drain bound holds only while the units keep the promises that the
+  interface specification lists, and the top-level checker asserts each of them.
 
 unv_doorbell
   Doorbells are checked against the queue's flop state in two cycles and either update the
@@ -176,10 +182,24 @@ unv_doorbell
   with one reader (fetch and cpl) and firmware as the only writer.
 
 unv_arb
-  Four stages: request vector, group winners in nine groups of sixteen, the winner of the
-  nine, and the grant register. With weighted round robin the admin and urgent classes are
-  taken first and the high, medium and low classes by weight. A granted SQ stays masked
-  until one cycle after fetch reports its new head.
+  Four stages: per-SQ flags (SQ non-empty, CQ credit), requests sorted by class with the
+  class choice, the winners of the nine groups of sixteen, and the grant register. Round
+  robin puts every SQ into one class. Weighted round robin takes admin, then urgent, then
+  high, medium and low by their credit counters, which reload together once no class with a
+  request has credit left. Each class keeps its own round-robin position (group and index),
+  and the last stage picks the rest of that group first, then the next group with a
+  request, so the order is round robin by SQ ID.
+
+  - A grant is loaded at most every four cycles, and only while the last one has been taken.
+    By then the SQ mask, the CQ hold, the positions and the credits written by the previous
+    grant have reached the group winners, and the fetch unit's room flags count it. Fetch
+    takes a grant every other cycle at most, so this costs nothing at line rate.
+  - A granted SQ is masked until fetch reports its new head. Its CQ is held from the grant
+    until four cycles after fetch's done, because unv_cpl's CQ credit shows a burst only
+    then. Together with the room flags this keeps grants from coming back empty.
+  - The room of the grant's class (``res_normal``, ``res_reserve``, ``res_admin``) is read
+    in the cycle the grant is loaded. The older copy in the request stage only steers the
+    class choice.
 
 unv_fetch
   Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
@@ -188,13 +208,43 @@ unv_fetch
   a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
   credit in unv_cpl follows a grant two cycles later.
 
+  - The room flags for the arbiter count every grant between acceptance and commit as a full
+    burst, so a flag read the cycle after a grant was taken already leaves room for it. A
+    flag means room for at least one SQE, and the commit stage sizes the burst.
+  - A weighted grant may use whatever landing space, tags and contexts lie outside the admin
+    and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
+    longer needs the whole landing buffer free for a full burst. Admin grants may also use
+    the admin share of ``NUM_CTX / 64`` contexts.
+
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
-  The data part generates write units, keeps them in chunk order and schedules read blocks.
-  The gate keeps its per-context counters in flops, so a completion leaves three cycles
-  after the FTL completion when nothing else is pending.
+  mailbox. The data part generates write units, keeps them in chunk order and schedules read
+  blocks. The gate keeps its per-context counters in flops, so a completion leaves three
+  cycles after the FTL completion when nothing else is pending.
+
+  Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
+  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
+  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  it and then takes one of four entries. It flips the write epoch and waits for the
+  in-flight counter of the old epoch to reach zero, which covers every Write and Write
+  Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
+  and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
+  hold, where it waits for the Compare's completion request without blocking the stage.
+  Overlap of a command against the lock entries is compared in two stages, partial 32-bit
+  compares as it enters the issue stage and the combination there.
+
+  Abort is matched without a search. Each of the four slots records the SQ's tail minus its
+  delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
+  while the intake pauses. SQEs of that SQ taken from the intake count against that number
+  and carry a candidate bit per slot down to the issue stage, and the commands already past
+  the intake get the bit when the slot arms. A candidate whose CID matches at the intake or
+  at the issue stage is completed with 0/07h. A slot finishes when it has matched, or when
+  its count is used up and no candidate bit is left in flight.
+
+  Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
+  parameter error location of each command are written by context in a 1R1W RAM at delivery
+  and read back when the gate releases a completion with a non-zero status.
 
 unv_xlat
   Every request first waits in a list of four parked requests, where its offset sums are
@@ -238,14 +288,36 @@ unv_dma
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
-  robin. Partial words are read, merged and written back, and every access to that word
-  waits for the write-back. The chunk allocator offers one chunk a direction at a time.
+  robin among seven ports: the landing writes and source reads of unv_dma, the FTL data
+  read and write of unv_pi, the firmware window, and a PI store read and write port of
+  each FTL stream. The PI ports reach only the PI store, so the tuples never take a cycle
+  from a stream's data port. Partial words are read, merged and written back, which holds
+  the target for one extra cycle, and every access to that word waits for the write-back.
+  The chunk allocator offers one chunk a direction at a time.
 
 unv_pi
-  Egress reads a unit's PI words, then its data, checks host PI or inserts it under PRACT,
-  and sends one packet. Ingress takes a chunk at a packet's first beat, writes data and PI,
-  and reports each block once checked. The CRC-16 of a beat is a constant XOR matrix, and the
-  running CRC is combined across beats by a second matrix.
+  Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR
+  matrix computed between stage 1 and stage 2, and the running CRC is carried across beats
+  by a 16-by-16 matrix in the block-check stage. Each stage holds at most one 32-bit add.
+
+  Egress accepts a unit into a next-unit register, so data reads run from one unit into the
+  next without a gap. The unit's PI words (one, or two for more than four 512 B blocks) are
+  read on the PI port when the unit is accepted and wait in a four-word queue. A block's
+  last beat leaves stage 1 only once its PI word is there, and a word is released after its
+  last block. The expected reference tag of each block is formed at read issue and travels
+  with the beat. Stage 3 checks the host tuple (guard, then application tag, then reference
+  tag, unless the escape value is present) or inserts a tuple under PRACT. The first failing
+  block ends the packet with the abandon bit, and the rest of the unit is read and dropped.
+
+  Ingress holds one empty chunk ahead of the next packet, so a packet's first beat is taken
+  in the cycle after the previous packet's last beat. The context's check settings and its
+  running reference tag are read from two 1R1W RAMs by the first beat's tag. The settings
+  RAM is written by unv_cmd before the FTL read command leaves. The reference-tag RAM is
+  written by ingress after each packet with the tag of the block that follows it, and a flag
+  per context, cleared by the settings write, says whether it holds a tag yet. The last
+  write-back is forwarded to a packet of the same context that opens before it lands. Stage
+  1 writes the data word and the block's tuple on separate ports, and the block report
+  follows only when both are taken.
 
 unv_cpl
   An input FIFO, the CQ slot stage with forwarding, the address stage and the CQE write. A
@@ -260,4 +332,7 @@ unv_irq
 unv_fw
   The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
   one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
-  the admin queue pair through the queue configuration port.
+  the admin queue pair through the queue configuration port. Queue commands and the admin
+  load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
+  hardware acts on are plain registers on ``unv_fwcfg_if``.

@@ -8,13 +8,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/unv_pkg.sv" -match "Bits of function
 // unv_cmd: NQ is part of the fixed parameter list, and the queue ID width comes from the package
 lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'NQ'*"
 // unv_cmd_decode: the issue stage keeps the whole decode record, whose check fields are spent
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_decode.sv" -match "*'issue'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'issue'*"
+// unv_cmd_issue: the held fused Write and the FTL command source are whole decode records too
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'hold'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'out_rec'*"
 
 // Package constants serve every unit and the testbenches, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/unv_pkg.sv"
 
-// unv_fw: every firmware register is a dword, so byte lanes come from the write strobes
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw.sv" -match "*'s_fw_awaddr'[1:0]*"
+// unv_fw_bus: every firmware register is a dword, so byte lanes come from the write strobes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw_bus.sv" -match "*'s_fw_awaddr'[1:0]*"
 
 // unv_qbase_if: queue bases are 4 KiB aligned (firmware refuses others), so their low bits are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_qbase_if.sv" -match "*'rsp_base'[11:0]*"
@@ -35,3 +38,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"
+
+// unv_fifo: the arbiter's CQ hold queue holds one entry a grant in flight, far below its depth,
+// and is never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty reference: '*'"
+
+// unv_fifo: the fetch unit's issue, base and output queues are sized by their own counts and
+// are never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch.sv" -match "*empty reference: '*'"
