@@ -450,7 +450,12 @@ module unv_xlat_desc
   end
 
   // DECODED BYTES
+  // A command's stream is below 2^29 bytes (65,536 blocks of 4,104), so the sum is made on
+  // 29 bits, and bit 33 marks a walk that has passed that, which covers any request.
   logic [32:0] push_bytes_q;
+  logic [29:0] pos_sum;
+
+  assign pos_sum = {1'b0, decode_pos[28:0]} + {1'b0, push_bytes_q[28:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -463,8 +468,10 @@ module unv_xlat_desc
       decode_pos <= {2'b00, start_pos};
     end else begin
       push_bytes_q <= s1_valid ? push_bytes : '0;
-      if (!decode_pos[33]) begin
-        decode_pos <= decode_pos + 34'(push_bytes_q);
+      if (pos_sum[29] || (push_bytes_q[32:29] != '0)) begin
+        decode_pos <= {1'b1, 33'd0};
+      end else if (!decode_pos[33]) begin
+        decode_pos <= 34'(pos_sum[28:0]);
       end
     end
   end
