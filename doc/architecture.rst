@@ -253,6 +253,8 @@ unv_xlat
   requests of its own context. A request never passes an older one of its own context.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Every list or segment read is sized a cycle before it is asked for, so no dispatch decision
+  reaches a read grant, and no read starts while the controller drains for a reset.
   Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
   a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
   into a queue of eight decoded descriptors, at most seven descriptors a read, never past

@@ -39,8 +39,8 @@ module unv_xlat_desc
 
     // SKIP TO A STREAM POSITION
     input  logic        skip,
-    input  logic [31:0] skip_from,
-    input  logic [31:0] skip_to,
+    input  logic [28:0] skip_from,  // stream positions stay below 2^29
+    input  logic [28:0] skip_to,
     output logic        skip_busy,
 
     // STATUS
@@ -550,8 +550,8 @@ module unv_xlat_desc
   } skip_e;
 
   skip_e skip_state;
-  logic [31:0] skip_cur;
-  logic [31:0] skip_end;
+  logic [28:0] skip_cur;
+  logic [28:0] skip_end;
   logic [31:0] skip_gap;
 
   assign skip_busy = (skip_state != SK_IDLE);
@@ -585,13 +585,13 @@ module unv_xlat_desc
         end
         SK_GAP: begin
           if (head_valid) begin
-            skip_gap   <= skip_end - skip_cur;
+            skip_gap   <= 32'(skip_end - skip_cur);
             skip_state <= SK_ACT;
           end
         end
         SK_ACT: begin
           if (skip_pop) begin
-            skip_cur   <= skip_cur + head_len;
+            skip_cur   <= skip_cur + head_len[28:0];
             skip_state <= SK_GAP;
           end else if (skip_trim) begin
             skip_carry <= trim_low[32];
