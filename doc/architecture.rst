@@ -225,10 +225,13 @@ unv_pi
   next without a gap. The unit's PI words (one, or two for more than four 512 B blocks) are
   read on the PI port when the unit is accepted and wait in a four-word queue. A block's
   last beat leaves stage 1 only once its PI word is there, and a word is released after its
-  last block. The expected reference tag of each block is formed at read issue and travels
-  with the beat. Stage 3 checks the host tuple (guard, then application tag, then reference
-  tag, unless the escape value is present) or inserts a tuple under PRACT. The first failing
-  block ends the packet with the abandon bit, and the rest of the unit is read and dropped.
+  last block. The expected reference tag of each block is stepped at read issue and travels
+  with the beat. Stage 3 takes the unit's settings from a register loaded from the unit
+  queue, checks the host tuple (guard, then application tag, then reference tag, unless the
+  escape value is present) or inserts a tuple under PRACT. The first failing block ends the
+  packet with the abandon bit, and the rest of the unit is read and dropped. While
+  ``quiesce`` is high a unit's first beat waits in stage 3, so no packet starts during a
+  reset drain.
 
   Ingress holds one empty chunk ahead of the next packet, so a packet's first beat is taken
   in the cycle after the previous packet's last beat. The context's check settings and its
