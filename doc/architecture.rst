@@ -91,8 +91,9 @@ partners:
        queue wrap, 4 KiB, max read request, CQ credit, tags, landing space, contexts) and
        pulses ``done_valid`` with the SQ once the new fetch head is visible in
        ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ from its
-       grant to its ``done``. ``res_normal`` and ``res_reserve`` tell whether a maximal
-       burst fits outside the admin and urgent reserve, or with it.
+       grant to its ``done``. ``res_normal``, ``res_reserve`` and ``res_admin`` tell whether
+       at least one SQE fits for a weighted, urgent or admin grant after every grant in
+       flight has taken a full burst.
    * - ``unv_rd_if``
      - fetch, xlat to dma
      - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
@@ -165,10 +166,15 @@ Units as built
 
 unv_regs
   The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
-  write over two doorbells into two transfers. The sequencer walks idle, admin load, run,
-  shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through quiesce (settle
-  8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to fall), the FTL abort handshake and
-  a clear of ``NUM_CTX + 64`` cycles. ``rst_n`` starts the sequencer in clear.
+  write over two doorbells into two transfers. Its ready signals are gated by ``rst_n`` so
+  that nothing is taken in a cycle whose state the reset discards. The sequencer walks idle,
+  admin load, run, shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through
+  quiesce (settle 8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to be low together),
+  the FTL abort handshake and a clear of ``NUM_CTX + 64`` cycles. An FLR or NSSR that comes
+  during quiesce or abort joins the drain, and one that comes during the clear restarts it
+  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``rst_n`` starts the
+  sequencer in clear. The drain bound holds only while the units keep the promises that the
+  interface specification lists, and the top-level checker asserts each of them.
 
 unv_doorbell
   Doorbells are checked against the queue's flop state in two cycles and either update the
@@ -176,10 +182,24 @@ unv_doorbell
   with one reader (fetch and cpl) and firmware as the only writer.
 
 unv_arb
-  Four stages: request vector, group winners in nine groups of sixteen, the winner of the
-  nine, and the grant register. With weighted round robin the admin and urgent classes are
-  taken first and the high, medium and low classes by weight. A granted SQ stays masked
-  until one cycle after fetch reports its new head.
+  Four stages: per-SQ flags (SQ non-empty, CQ credit), requests sorted by class with the
+  class choice, the winners of the nine groups of sixteen, and the grant register. Round
+  robin puts every SQ into one class. Weighted round robin takes admin, then urgent, then
+  high, medium and low by their credit counters, which reload together once no class with a
+  request has credit left. Each class keeps its own round-robin position (group and index),
+  and the last stage picks the rest of that group first, then the next group with a
+  request, so the order is round robin by SQ ID.
+
+  - A grant is loaded at most every four cycles, and only while the last one has been taken.
+    By then the SQ mask, the CQ hold, the positions and the credits written by the previous
+    grant have reached the group winners, and the fetch unit's room flags count it. Fetch
+    takes a grant every other cycle at most, so this costs nothing at line rate.
+  - A granted SQ is masked until fetch reports its new head. Its CQ is held from the grant
+    until four cycles after fetch's done, because unv_cpl's CQ credit shows a burst only
+    then. Together with the room flags this keeps grants from coming back empty.
+  - The room of the grant's class (``res_normal``, ``res_reserve``, ``res_admin``) is read
+    in the cycle the grant is loaded. The older copy in the request stage only steers the
+    class choice.
 
 unv_fetch
   Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
@@ -188,18 +208,77 @@ unv_fetch
   a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
   credit in unv_cpl follows a grant two cycles later.
 
+  - The room flags for the arbiter count every grant between acceptance and commit as a full
+    burst, so a flag read the cycle after a grant was taken already leaves room for it. A
+    flag means room for at least one SQE, and the commit stage sizes the burst.
+  - A weighted grant may use whatever landing space, tags and contexts lie outside the admin
+    and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
+    longer needs the whole landing buffer free for a full burst. Admin grants may also use
+    the admin share of ``NUM_CTX / 64`` contexts.
+
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
-  The data part generates write units, keeps them in chunk order and schedules read blocks.
-  The gate keeps its per-context counters in flops, so a completion leaves three cycles
-  after the FTL completion when nothing else is pending.
+  mailbox. The data part generates write units, keeps them in chunk order and schedules read
+  blocks. The gate keeps its per-context counters in flops, so a completion leaves three
+  cycles after the FTL completion when nothing else is pending.
+
+  Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
+  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
+  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  it and then takes one of four entries. It flips the write epoch and waits for the
+  in-flight counter of the old epoch to reach zero, which covers every Write and Write
+  Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
+  and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
+  hold, where it waits for the Compare's completion request without blocking the stage.
+  Overlap of a command against the lock entries is compared in two stages, partial 32-bit
+  compares as it enters the issue stage and the combination there.
+
+  Abort is matched without a search. Each of the four slots records the SQ's tail minus its
+  delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
+  while the intake pauses. SQEs of that SQ taken from the intake count against that number
+  and carry a candidate bit per slot down to the issue stage, and the commands already past
+  the intake get the bit when the slot arms. A candidate whose CID matches at the intake or
+  at the issue stage is completed with 0/07h. A slot finishes when it has matched, or when
+  its count is used up and no candidate bit is left in flight.
+
+  Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
+  parameter error location of each command are written by context in a 1R1W RAM at delivery
+  and read back when the gate releases a completion with a non-zero status.
 
 unv_xlat
-  Four PRP walker engines with eight prefetched list entries each and one list tag each. The
-  walker position of every context is kept in a 1R1W RAM indexed by context. The segment
-  generator emits one segment a cycle.
+  Every request first waits in a list of four parked requests, where its offset sums are
+  made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
+  request whose walker waits on a 1 us list or segment read holds up only the later
+  requests of its own context. A request never passes an older one of its own context.
+
+  Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
+  a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
+  into a queue of eight decoded descriptors, at most seven descriptors a read, never past
+  the segment's end or a 4 KiB boundary, and follows a Segment or Last Segment descriptor
+  as soon as it is decoded. Descriptors are assembled from qwords across beats and reads,
+  since segments need only qword alignment. Every rule of the specification's SGL error
+  table is checked at decode, and a failing descriptor, a read error or the end of the SGL
+  is queued as a mark at its place in the walk, so it fails a request only when the
+  transfer reaches it. An engine offers a request to the segment generator only once its
+  queue holds all of the request's bytes, or a mark, or is full. A request that needs more
+  than about seven descriptors can then tie the generator to that walk's next segment
+  read.
+
+  The walker position of every context is kept in a 1R1W RAM indexed by context, one for
+  PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor
+  as far as it was used, the place and count of the descriptors after it, the stream
+  position and the sticky error, and a reload reads the rest of the segment again. The
+  metadata walk is not saved: after a reload it starts again at MPTR and skips to its
+  place. A request that does not start where the walk stands restarts the walk from SGL1
+  and skips forward.
+
+  The segment generator emits one segment a cycle. For an SGL request it copies the head
+  descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
+  used up, and writes the rest of a partly used descriptor back to the walk at the end of
+  the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
+  with one error segment after the segments made before it.
 
 unv_dma
   The read side joins host-contiguous segments into one read of up to the max read request
@@ -256,4 +335,7 @@ unv_irq
 unv_fw
   The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
   one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
-  the admin queue pair through the queue configuration port.
+  the admin queue pair through the queue configuration port. Queue commands and the admin
+  load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
+  hardware acts on are plain registers on ``unv_fwcfg_if``.
