@@ -289,10 +289,58 @@ module unv_cmd_decode
   logic pair_open;
   logic pair_mismatch;
 
+  // INJECTION OF A WAITING FIRST HALF
+  // A first half leaves its entry into a register one cycle before it enters decode, so the
+  // lookup by SQ stays off the decode and pop paths. The intake head waits meanwhile.
+  logic head_hit;
+  logic load_inject;
+  logic inject;  // the injection register is decoded this cycle
+  logic s1_take_hw;
+  unv_sqe_t inject_sqe;
+  logic [CTX_W-1:0] inject_ctx;
+  logic [QID_W-1:0] inject_sqid;
+  cand_t inject_cand;
+  logic inject_forms;  // the intake head is its second half
+  logic inject_differ;
+  logic inject_deleted;
+
+  assign head_hit = !sqe_empty && head_io && pair_hit;
+  assign load_inject = !inject && !clear && (head_hit || (pair_drop && !pair_open));
+  assign pair_take = load_inject;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      inject <= 1'b0;
+      inject_cand <= '0;
+    end else begin
+      if (load_inject) begin
+        inject <= 1'b1;
+      end else if (s1_take_hw) begin
+        inject <= 1'b0;
+      end
+      inject_cand <= load_inject
+          ? cand_update(pair_hit_cand, pair_hit_sqid, slot_mark, slot_finish, slot_sqid)
+          : cand_update(inject_cand, inject_sqid, slot_mark, slot_finish, slot_sqid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_inject) begin
+      inject_sqe <= pair_hit_sqe;
+      inject_ctx <= pair_hit_ctx;
+      inject_sqid <= pair_hit_sqid;
+      inject_forms <= head_hit && (head_fuse == 2'b10);
+      inject_differ <= (sqe_opc(pair_hit_sqe) != OPC_COMPARE)
+          || (sqe_opc(head_entry) != OPC_WRITE)
+          || (sqe_nsid(pair_hit_sqe) != sqe_nsid(head_entry))
+          || (sqe_slba(pair_hit_sqe) != sqe_slba(head_entry))
+          || (sqe_nlb(pair_hit_sqe) != sqe_nlb(head_entry));
+      inject_deleted <= !head_hit && pair_drop_deleted;
+    end
+  end
+
   // FIRST STAGE: FIELDS, NAMESPACE AND LIMIT CHECKS
   // The decoder sees the intake head, or a waiting first half being injected ahead of it.
-  logic inject;
-  logic inject_drop;
   unv_sqe_t entry;
   logic is_read;
   logic to_firmware;
@@ -303,9 +351,7 @@ module unv_cmd_decode
   logic [15:0] s1_errloc;  // for the error log
   cand_t s1_cand;
 
-  assign inject_drop = !(!sqe_empty && head_io && pair_hit) && pair_drop && !pair_open;
-  assign inject = (!sqe_empty && head_io && pair_hit) || inject_drop;
-  assign entry = inject ? pair_hit_sqe : head_entry;
+  assign entry = inject ? inject_sqe : head_entry;
   unv_cmd_fields #(
       .PI_EN(PI_EN)
   ) u_fields (
@@ -320,18 +366,10 @@ module unv_cmd_decode
       .own_errloc (own_errloc)
   );
 
-  // Fused pair checks: the halves must name one range and be Compare then Write
-  logic pair_forms;
-  logic halves_differ;
+  // Fused pair state of the intake head
   logic head_second;
   logic head_orphan;
 
-  assign pair_forms = inject && !inject_drop && (head_fuse == 2'b10);
-  assign halves_differ = (sqe_opc(pair_hit_sqe) != OPC_COMPARE)
-      || (sqe_opc(head_entry) != OPC_WRITE)
-      || (sqe_nsid(pair_hit_sqe) != sqe_nsid(head_entry))
-      || (sqe_slba(pair_hit_sqe) != sqe_slba(head_entry))
-      || (sqe_nlb(pair_hit_sqe) != sqe_nlb(head_entry));
   assign head_second = head_io && (head_fuse == 2'b10) && pair_open;
   assign head_orphan = head_io && (head_fuse == 2'b10) && !pair_open;
 
@@ -341,7 +379,7 @@ module unv_cmd_decode
 
   always_comb begin
     for (int k = 0; k < ABORT_SLOTS; k++) begin
-      s1_match[k] = (inject ? pair_hit_cand[k] : pop_cand[k]) && slot_armed[k]
+      s1_match[k] = (inject ? inject_cand[k] : pop_cand[k]) && slot_armed[k]
           && (sqe_cid(entry) == slot_cid[k]);
     end
   end
@@ -350,11 +388,11 @@ module unv_cmd_decode
   logic route_abort;
   logic route_park;
   logic route_fw;
-  logic s1_take_hw;
   logic s1_take_fw;
   logic s1_take_abort;
   logic s1_take_park;
   logic s1_free;
+  logic head_free;
   logic s2_valid;
   logic s2_move;
 
@@ -363,25 +401,26 @@ module unv_cmd_decode
   assign route_fw = to_firmware && !route_abort && (!head_io || head_fuse == 2'b00)
       && !(|s1_match);
 
-  assign s1_free = (!sqe_empty || inject_drop) && !clear && !abort_arming;
-  assign s1_take_abort = s1_free && !inject && pref_valid && route_abort && abort_arm_ready;
-  assign s1_take_park = s1_free && !inject && pref_valid && route_park;
-  assign s1_take_fw = s1_free && !inject && pref_valid && route_fw && (!mbox_valid || mbox_ready);
-  assign s1_take_hw = s1_free && (inject || (pref_valid && !route_abort && !route_park
-      && !route_fw)) && (!s2_valid || s2_move);
+  // The intake head moves only when no first half of its SQ waits and none is being injected
+  assign s1_free = !clear && !abort_arming;
+  assign head_free = s1_free && !sqe_empty && !inject && !head_hit && pref_valid;
+  assign s1_take_abort = head_free && route_abort && abort_arm_ready;
+  assign s1_take_park = head_free && route_park;
+  assign s1_take_fw = head_free && route_fw && (!mbox_valid || mbox_ready);
+  assign s1_take_hw = (inject ? s1_free : (head_free && !route_abort && !route_park && !route_fw))
+      && (!s2_valid || s2_move);
   assign sqe_pop = s1_take_abort || s1_take_park || s1_take_fw || (s1_take_hw && !inject);
-  assign pair_take = s1_take_hw && inject;
   assign pair_park = s1_take_park;
-  assign abort_arm_valid = s1_free && !inject && pref_valid && route_abort;
+  assign abort_arm_valid = head_free && route_abort;
   assign slot_match = (s1_take_hw ? s1_match : '0) | issue_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       pair_open <= 1'b0;
       pair_mismatch <= 1'b0;
-    end else if (pair_take) begin
-      pair_open <= pair_forms;
-      pair_mismatch <= halves_differ;
+    end else if (s1_take_hw && inject) begin
+      pair_open <= inject_forms;
+      pair_mismatch <= inject_differ;
     end else if (sqe_pop) begin
       pair_open <= 1'b0;
     end
@@ -389,22 +428,22 @@ module unv_cmd_decode
 
   always_comb begin
     s1 = fields;
-    s1.ctx = inject ? pair_hit_ctx : pref_head;
-    s1.sqid = inject ? pair_hit_sqid : head_sqid;
+    s1.ctx = inject ? inject_ctx : pref_head;
+    s1.sqid = inject ? inject_sqid : head_sqid;
     s1.cid = sqe_cid(entry);
     s1.status = own_status;
     s1_errloc = own_errloc;
 
     // Fused and abort outcomes, strongest last
     if (inject) begin
-      s1.fuse = pair_forms ? FUSE_FIRST : FUSE_NONE;
-      if (inject_drop && pair_drop_deleted) begin
+      s1.fuse = inject_forms ? FUSE_FIRST : FUSE_NONE;
+      if (inject_deleted) begin
         s1.status = mk_status(SCT_GENERIC, SC_ABORT_SQ_DELETED);
         s1_errloc = ERRLOC_NONE;
-      end else if (!pair_forms) begin
+      end else if (!inject_forms) begin
         s1.status = mk_status(SCT_GENERIC, SC_FUSED_MISSING);
         s1_errloc = ERRLOC_FUSE;
-      end else if (halves_differ) begin
+      end else if (inject_differ) begin
         s1.status = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
         s1_errloc = ERRLOC_FUSE;
       end
@@ -427,11 +466,11 @@ module unv_cmd_decode
     end
   end
 
-  assign s1_cand = (inject ? pair_hit_cand : pop_cand) & ~slot_finish;
+  assign s1_cand = (inject ? inject_cand : pop_cand) & ~slot_finish;
 
   // ERROR LOG IDENTITY
   // Written at delivery, and again when a waiting first half is injected with its outcome.
-  assign info_valid = sqe_pop || pair_take;
+  assign info_valid = sqe_pop || (s1_take_hw && inject);
   assign info_ctx = s1.ctx;
   assign info_hw = inject || !route_fw;
   assign info_nsid = (!inject && route_abort) ? '0 : fields.nsid;
@@ -493,10 +532,10 @@ module unv_cmd_decode
       end else if (s3_move) begin
         s3_valid <= 1'b0;
       end
-      s2_cand <= cand_update(s1_take_hw ? s1_cand : s2_cand, s1_take_hw ? s1.sqid : s2.sqid,
-                             slot_mark, slot_finish, slot_sqid);
-      s3_cand <= cand_update(s2_move ? s2_cand : s3_cand, s2_move ? s2.sqid : s3.sqid,
-                             slot_mark, slot_finish, slot_sqid);
+      s2_cand <= s1_take_hw ? cand_update(s1_cand, s1.sqid, slot_mark, slot_finish, slot_sqid)
+                            : cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid);
+      s3_cand <= s2_move ? cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid)
+                         : cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid);
       if (s3_move && s3.fuse == FUSE_FIRST) begin
         first_failed <= s3_fail;
       end
@@ -595,7 +634,7 @@ module unv_cmd_decode
       .abort_cpl_dw0   (abort_cpl_dw0),
       .pref_valid      (pref_valid),
       .pref_head       (pref_head),
-      .sqe_pop         (sqe_pop),
+      .intake_idle     (sqe_empty && !inject && !pair_busy),
       .flush_take      (flush_take),
       .cfg_valid       (cfg_valid),
       .cfg_ctx         (cfg_ctx),
@@ -633,9 +672,10 @@ module unv_cmd_decode
   );
 
   // ABORT CANDIDATES IN FLIGHT
-  assign cand_live = pair_cand_live | (s2_valid ? s2_cand : '0) | (s3_valid ? s3_cand : '0)
+  assign cand_live = pair_cand_live | (inject ? inject_cand : '0) | (s2_valid ? s2_cand : '0)
+      | (s3_valid ? s3_cand : '0)
       | (issue_valid ? issue_cand : '0);
 
-  assign decode_busy = !sqe_empty || s2_valid || s3_valid || issue_busy || pair_busy;
+  assign decode_busy = !sqe_empty || inject || s2_valid || s3_valid || issue_busy || pair_busy;
 
 endmodule

@@ -40,6 +40,25 @@ module unv_cmd_errlog
   logic [LBA_W-1:0] stored_slba;
   logic [15:0] stored_location;
   logic [15:0] location;
+  logic info_valid_q;
+  logic [CTX_W-1:0] info_write_ctx;
+  logic [InfoW-1:0] info_q;
+
+  // The identity is written a cycle late, which keeps decode's check logic off the RAM pins
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      info_valid_q <= 1'b0;
+    end else begin
+      info_valid_q <= info_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_valid) begin
+      info_write_ctx <= info_ctx;
+      info_q <= {info_hw, info_nsid, info_slba, info_location};
+    end
+  end
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -49,9 +68,9 @@ module unv_cmd_errlog
       .re   (cpl_valid),
       .raddr(CtxAddrW'(cpl_ctx)),
       .rdata(info_rdata),
-      .we   (info_valid),
-      .waddr(CtxAddrW'(info_ctx)),
-      .wdata({info_hw, info_nsid, info_slba, info_location})
+      .we   (info_valid_q),
+      .waddr(CtxAddrW'(info_write_ctx)),
+      .wdata(info_q)
   );
 
   // LOOKUP

@@ -40,7 +40,7 @@ module unv_cmd_issue
     // Free contexts, for the shutdown flush
     input  logic             pref_valid,
     input  logic [CTX_W-1:0] pref_head,
-    input  logic             sqe_pop,
+    input  logic             intake_idle,  // nothing can leave the intake this cycle
     output logic             flush_take,
 
     // Read check settings for the PI unit
@@ -109,7 +109,9 @@ module unv_cmd_issue
   logic issue_leave;
 
   assign s3_fail = (s3_status != STATUS_OK);
-  assign issue_accept = !issue_valid || issue_leave;
+  // A command enters only an empty stage. The stage then takes a command every other cycle,
+  // far above the command rate, and the backpressure into decode stays off the issue logic.
+  assign issue_accept = !issue_valid;
   assign s3_move = s3_valid && (s3_fail ? grant_s3 : issue_accept);
 
   // ISSUE STAGE
@@ -203,9 +205,9 @@ module unv_cmd_issue
       end else if (issue_leave) begin
         issue_valid <= 1'b0;
       end
-      issue_cand <= cand_update((s3_move && !s3_fail) ? s3_cand : issue_cand,
-                                (s3_move && !s3_fail) ? s3.sqid : issue.sqid, slot_mark,
-                                slot_finish, slot_sqid);
+      issue_cand <= (s3_move && !s3_fail)
+          ? cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid)
+          : cand_update(issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid);
       cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
 
       if (lock_take) begin
@@ -377,7 +379,7 @@ module unv_cmd_issue
   logic flush_done_seen;
 
   assign flush_take = shutdown && !cmd_busy && !flush_active && !flush_done_seen && !clear
-      && !quiesce && !issue_valid && out_free && pref_valid && !sqe_pop && !hold_issue;
+      && !quiesce && !issue_valid && out_free && pref_valid && intake_idle && !hold_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

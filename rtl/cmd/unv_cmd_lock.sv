@@ -150,8 +150,14 @@ module unv_cmd_lock
   end
 
   // WRITE EPOCHS
-  // Each counted write records its epoch by context, read back when the FTL completes it.
+  // Each counted write records its epoch by context, read back when the FTL completes it. The
+  // issue is counted a cycle late to keep the FTL ready signal off the counters, so a counted
+  // issue still in that register holds drained low.
   logic epoch;
+  logic issue_q;
+  logic [CTX_W-1:0] issued_ctx;
+  logic issue_counted_q;
+  logic issue_epoch_q;
   logic [1:0][CountW-1:0] in_flight;
   logic done_q;
   logic [1:0] done_rdata;
@@ -166,14 +172,14 @@ module unv_cmd_lock
       .re   (done_valid),
       .raddr(CtxAddrW'(done_ctx)),
       .rdata(done_rdata),
-      .we   (issue_valid),
-      .waddr(CtxAddrW'(issue_ctx)),
-      .wdata({issue_counted, epoch})
+      .we   (issue_q),
+      .waddr(CtxAddrW'(issued_ctx)),
+      .wdata({issue_counted_q, issue_epoch_q})
   );
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      inc[e] = issue_valid && issue_counted && (epoch == 1'(e));
+      inc[e] = issue_q && issue_counted_q && (issue_epoch_q == 1'(e));
       dec[e] = done_q && done_rdata[1] && (done_rdata[0] == 1'(e));
     end
   end
@@ -183,8 +189,10 @@ module unv_cmd_lock
       epoch <= 1'b0;
       in_flight <= '0;
       done_q <= 1'b0;
+      issue_q <= 1'b0;
     end else begin
       done_q <= done_valid;
+      issue_q <= issue_valid;
       if (take) begin
         epoch <= !epoch;
       end
@@ -194,6 +202,14 @@ module unv_cmd_lock
     end
   end
 
-  assign drained = (in_flight[!epoch] == '0);
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      issued_ctx <= issue_ctx;
+      issue_counted_q <= issue_counted;
+      issue_epoch_q <= epoch;
+    end
+  end
+
+  assign drained = (in_flight[!epoch] == '0) && !(issue_q && issue_counted_q);
 
 endmodule

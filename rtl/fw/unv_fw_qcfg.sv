@@ -52,6 +52,10 @@ module unv_fw_qcfg
   logic take;
   unv_qop_e new_op;
 
+  // Padded to every queue ID, so that the read of a refused ID stays in range
+  logic [(1<<QID_W)-1:0] sq_busy_pad;
+
+  assign sq_busy_pad = (1 << QID_W)'(qstate.sq_busy);
   assign admin_busy = (admin_state != ADMIN_IDLE);
   assign qid_ok = (qid != '0) && (int'(qid) < NQ);
   assign new_op = unv_qop_e'(start_op);
@@ -178,7 +182,7 @@ module unv_fw_qcfg
           end
         end
         default: begin
-          if (!qstate.sq_busy[qid]) begin
+          if (!sq_busy_pad[qid]) begin
             state <= QCFG_IDLE;
             done <= 1'b1;
             done_pulse <= 1'b1;

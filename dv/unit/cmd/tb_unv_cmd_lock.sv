@@ -114,8 +114,12 @@ module tb_unv_cmd_lock;
     return 1'b0;
   endfunction
 
-  // Writes issued at or before the last take that the counters have not yet seen complete
+  // Writes issued at or before the last take that the counters have not yet seen complete,
+  // and any counted write issued in the previous cycle, which is counted a cycle late
   function automatic bit model_drained();
+    foreach (inflight[i]) begin
+      if (inflight[i].counted && inflight[i].issued == cycle - 1) return 1'b0;
+    end
     foreach (inflight[i]) begin
       if (inflight[i].counted && inflight[i].issued <= last_take
           && (inflight[i].done < 0 || cycle - inflight[i].done < DoneDelay)) begin
@@ -246,7 +250,7 @@ module tb_unv_cmd_lock;
       // FTL completions, in any order
       if (inflight.size() != 0 && $urandom_range(0, 1) == 0) begin
         automatic int pick = $urandom_range(0, inflight.size() - 1);
-        if (inflight[pick].done < 0 && inflight[pick].issued < cycle) begin
+        if (inflight[pick].done < 0 && inflight[pick].issued < cycle - 1) begin
           done_valid = 1'b1;
           done_ctx = inflight[pick].ctx;
           inflight[pick].done = cycle;
