@@ -383,12 +383,13 @@ top-level simulation and assumed by the ``drain_bound`` proof:
      - Offers no new read or write address after its second cycle. ``dma_busy`` falls within
        ``8 + R + W`` cycles and stays low until the clear ends.
    * - unv_pi
-     - Starts no FTL write packet. ``pi_busy`` falls within ``8 + P`` cycles and stays low
-       until the clear ends.
+     - Starts no FTL write packet after the first cycle of quiesce. ``pi_busy`` falls within
+       ``8 + P`` cycles and stays low until the clear ends.
    * - unv_fetch, unv_xlat, unv_cpl, unv_irq
-     - Ask unv_dma for no new read or write. unv_dma refuses them in any case.
+     - None of their own. A request they hand to unv_dma after quiesce has begun is never
+       offered on AXI, does not count in ``dma_busy`` and is dropped by the clear.
    * - unv_cmd
-     - Sends no new FTL command and takes no new chunk.
+     - Offers no new FTL command after the first cycle of quiesce.
    * - unv_arb
      - Makes no grant from the cycle after quiesce rises until the controller runs again.
 
@@ -396,12 +397,16 @@ Shutdown
 ^^^^^^^^
 
 CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new fetches. The
-controller treats the two alike. Commands already fetched run to their CQE. When every
+controller treats the two alike. No fetch is granted from the third cycle after the BAR0 data
+beat that sets CC.SHN. A fetch granted before that still reads its SQEs. Its read address is
+offered by the 20th cycle after the beat while ARREADY stays high, and later by one cycle for
+every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to their CQE. When every
 command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
 a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
-during a shutdown runs the reset drain described above, and SHST returns to 00b at its end.
+during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
+then reads 10b again if CC.SHN is still set.
 
 Queues
 ------
@@ -490,7 +495,10 @@ SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
 High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
 bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
 in that order, that has an SQ to grant and credit left, and takes one credit from that class.
-When no class with an SQ to grant has credit left, all three credits are reloaded. With every
+A class with credit left whose SQs hold SQEs and have CQ slots, but all still have a grant in
+flight, is waited for (about ten cycles), so its weight holds even with one SQ in the class.
+When no class with SQEs to fetch and a free CQ slot has credit left, all three credits are
+reloaded. With every
 class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
 A weight written while credits are partly used applies from the next reload.
 
@@ -806,9 +814,8 @@ LBA order, unless an earlier error of the command has already set it.
    * - reference tag
      - 2/84h
 
-The error log entry of a PI error records the status, the SQ ID,
-the CID, the namespace, and the LBA of the failing block (SLBA + i) in its LBA field. Its
-parameter error location is FFFFh, as the error is not in a command field.
+A PI error is recorded in the error log like any other error the
+hardware finds (see Error log), with the command's SLBA and parameter error location FFFFh.
 
 Writes
 ^^^^^^

@@ -7,8 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/unv_pkg.sv" -match "Bits of function
 
 // unv_cmd: NQ is part of the fixed parameter list, and the queue ID width comes from the package
 lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'NQ'*"
-// unv_cmd: SGL descriptors are not decoded yet, so every PSDT other than 00b is refused
-lint_off -rule UNUSEDPARAM -file "*rtl/cmd/unv_cmd.sv" -match "*'SGL_EN'*"
 // unv_cmd_decode: the issue stage keeps the whole decode record, whose check fields are spent
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'issue'*"
 // unv_cmd_issue: the held fused Write and the FTL command source are whole decode records too
@@ -40,3 +38,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"
+
+// unv_fifo: the arbiter's CQ hold queue holds one entry a grant in flight, far below its depth,
+// and is never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty reference: '*'"
+
+// unv_fifo: the fetch unit's issue, base and output queues are sized by their own counts and
+// are never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch.sv" -match "*empty reference: '*'"

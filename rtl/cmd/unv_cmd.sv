@@ -95,6 +95,7 @@ module unv_cmd
   unv_cmd_decode #(
       .NQ      (NQ),
       .NUM_CTX (NUM_CTX),
+      .SGL_EN  (SGL_EN),
       .PI_EN   (PI_EN),
       .WQ_DEPTH(WqDepth)
   ) u_decode (

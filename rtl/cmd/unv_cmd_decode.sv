@@ -5,6 +5,7 @@ module unv_cmd_decode
 #(
     parameter int unsigned NQ = 129,
     parameter int unsigned NUM_CTX = 1024,
+    parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
     parameter int unsigned WQ_DEPTH = 2
 ) (
@@ -353,7 +354,8 @@ module unv_cmd_decode
 
   assign entry = inject ? inject_sqe : head_entry;
   unv_cmd_fields #(
-      .PI_EN(PI_EN)
+      .SGL_EN(SGL_EN),
+      .PI_EN (PI_EN)
   ) u_fields (
       .entry      (entry),
       .io         (head_io),

@@ -3,7 +3,8 @@ module unv_cmd_fields
   import unv_pkg::*;
   import unv_cmd_pkg::*;
 #(
-    parameter bit PI_EN = 1'b1
+    parameter bit SGL_EN = 1'b1,
+    parameter bit PI_EN  = 1'b1
 ) (
     input  unv_sqe_t                   entry,
     input  logic                       io,           // from an I/O SQ
@@ -62,11 +63,15 @@ module unv_cmd_fields
   assign blocks = {1'b0, nlb} + (NLB_W + 1)'(1);
   assign limit_shift = {1'b0, mdts} + (fmt.lba4k ? 5'd0 : 5'd3);
   assign mdts_fail = has_data && (mdts != 4'd0) && (32'(blocks) > (32'd1 << limit_shift));
-  assign psdt_fail = has_data && (sqe_psdt(entry) != 2'b00);
+  // PSDT 01b and 10b take SGLs where they are built, 11b is reserved
+  assign psdt_fail = has_data && ((sqe_psdt(entry) == 2'b11) ||
+      (!SGL_EN && sqe_psdt(entry) != 2'b00));
 
-  // Type 3 has no reference tag to check, and a build without PI takes no PRINFO
-  assign prinfo_fail = (fmt.pit != 2'd0) && (has_data || is_wzeroes)
-      && ((!PI_EN && prinfo != 4'd0) || (fmt.pit == 2'd3 && prinfo[0]));
+  // A PI type needs the metadata, type 3 has no reference tag to check, and a build
+  // without PI takes no metadata, PI type or PRINFO
+  assign prinfo_fail = (has_data || is_wzeroes) &&
+      (((fmt.pit != 2'd0) && !fmt.ms8) || ((fmt.pit == 2'd3) && prinfo[0]) ||
+       (!PI_EN && (fmt.ms8 || (fmt.pit != 2'd0) || (prinfo != 4'd0))));
 
   always_comb begin
     own_status = STATUS_OK;
@@ -80,7 +85,8 @@ module unv_cmd_fields
     end
   end
 
-  assign ref_base = (fmt.pit == 2'd2) ? sqe_dw(entry, 14) : sqe_slba(entry) [31:0];
+  // Type 1 tags follow the LBA, types 2 and 3 start from CDW14
+  assign ref_base = (fmt.pit == 2'd1) ? sqe_slba(entry) [31:0] : sqe_dw(entry, 14);
 
   always_comb begin
     fields = '0;
@@ -88,7 +94,7 @@ module unv_cmd_fields
     fields.slba = sqe_slba(entry);
     fields.nlb = nlb;
     fields.fua = sqe_fua(entry) && !is_flush;
-    fields.pi_en = pi_on && !is_flush;
+    fields.pi_en = PI_EN && fmt.ms8 && !is_flush;
     fields.lba4k = fmt.lba4k;
     fields.wdata = is_write || is_compare;
     if (is_read) begin
@@ -114,6 +120,8 @@ module unv_cmd_fields
     fields.data.layout.ms8 = fmt.ms8;
     fields.data.layout.ext = fmt.ext;
     fields.data.layout.pi_xfer = fmt.ms8 && !(pi_on && prinfo[3]);
+    fields.data.layout.sgl = SGL_EN && (sqe_psdt(entry) != 2'b00);
+    fields.data.layout.msgl = SGL_EN && (sqe_psdt(entry) == 2'b10);
     fields.data.layout.mptr = sqe_mptr(entry);
     fields.data.total_bytes = fmt.lba4k ? (32'(blocks) << 12) : (32'(blocks) << 9);
     fields.data.nlb = nlb;
