@@ -90,7 +90,6 @@ module unv_cmd_issue
     output logic [CTX_W-1:0] flush_ctx
 );
 
-  localparam int unsigned WqCountW = $clog2(WQ_DEPTH + 1);
   localparam logic [NSID_W-1:0] NsidAll = '1;
 
   typedef enum logic [1:0] {
@@ -140,13 +139,13 @@ module unv_cmd_issue
   logic out_flush;
   logic out_free;
   logic out_move;
-  logic [WqCountW-1:0] wq_reserved;
   logic hold_issue;
   hold_state_e hold_state;
 
+  // The FTL command register is loaded only when empty, so the FTL's ready signal reaches
+  // nothing but the register's own valid bit
   assign out_move = out_valid && ftl_cmd_ready;
-  assign out_free = !out_valid || out_move;
-  assign wq_reserved = WqCountW'(out_valid && out_wdata);
+  assign out_free = !out_valid;
 
   unv_cand_t cid_match;
 
@@ -177,7 +176,7 @@ module unv_cmd_issue
   end
 
   assign issue_load = issue_valid && !issue_abort && issue_go && !quiesce && out_free
-      && !hold_issue && (!issue.wdata || (wq_free > wq_reserved));
+      && !hold_issue && (!issue.wdata || (wq_free != '0));
   assign issue_hold = issue_valid && (issue.fuse == FUSE_SECOND) && !pair_broken
       && (hold_state == HOLD_AWAIT);
 
@@ -285,7 +284,7 @@ module unv_cmd_issue
   logic grant_hold;
 
   assign hold_issue = (hold_state == HOLD_WAIT) && hold_result_valid && hold_result_ok
-      && !quiesce && out_free && (!hold.wdata || (wq_free > wq_reserved));
+      && !quiesce && out_free && (!hold.wdata || (wq_free != '0));
   assign hold_fail = grant_hold;
 
   always_ff @(posedge clk) begin
