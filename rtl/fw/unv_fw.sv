@@ -176,9 +176,11 @@ module unv_fw
   // Word of the coalescing-disable bits, counted from FEAT_CD
   logic [2:0] cd_read_word;
   logic [2:0] cd_write_word;
+  logic [7:0][31:0] cd_words;  // padded to every word index, the spare words read zero
 
   assign cd_read_word  = ar_addr[4:2] - FW_FEAT_CD[4:2];
   assign cd_write_word = aw_addr[4:2] - FW_FEAT_CD[4:2];
+  assign cd_words = 256'(coal_dis);
 
   // REGISTER READS
   always_comb begin
@@ -198,7 +200,7 @@ module unv_fw
     end else if (ar_addr[FW_ADDR_W-1:4] == FW_LBAF[FW_ADDR_W-1:4]) begin
       reg_rdata = lbaf_word(ar_addr[3:2]);
     end else if ((ar_addr >= FW_FEAT_CD) && (ar_addr < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
-      reg_rdata = coal_dis[cd_read_word];
+      reg_rdata = cd_words[cd_read_word];
     end else begin
       case ({
         ar_addr[FW_ADDR_W-1:2], 2'b00
@@ -325,7 +327,11 @@ module unv_fw
         coal_time <= w_strb[1] ? w_data[15:8] : coal_time;
       end
       if ((write_word >= FW_FEAT_CD) && (write_word < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
-        coal_dis[cd_write_word] <= merge_bytes(coal_dis[cd_write_word], w_data, w_strb);
+        for (int word = 0; word < CD_WORDS; word++) begin
+          if (cd_write_word == 3'(word)) begin
+            coal_dis[word] <= merge_bytes(coal_dis[word], w_data, w_strb);
+          end
+        end
       end
       if (write_word == FW_FEAT_NQ) begin
         nq_sq <= 16'(merge_bytes({16'd0, nq_sq}, w_data, w_strb));
