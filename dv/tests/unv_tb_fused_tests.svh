@@ -33,6 +33,23 @@ task automatic abort_cmd(output unv_tb_cmd cmd, input int unsigned sqid, input b
   submit(cmd);
 endtask
 
+// Pops the next error log entry and compares it with a command that failed
+task automatic check_error_log(input unv_tb_cmd cmd, input bit [15:0] location);
+  bit [31:0] value;
+  fw.write(FW_ERRLOG_POP, 32'd1);
+  wait_cycles(4);
+  fw.read(FW_ERRLOG_ID, value);
+  if (value != {1'b1, 7'd0, 8'(cmd.sqid), cmd.cid})
+    tb_fail($sformatf("error log: ID %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_STATUS_LOC, value);
+  if (value != {location, 1'b0, cmd.status})
+    tb_fail($sformatf("error log: status and location %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_LBA_LO, value);
+  if (value != cmd.slba[31:0]) tb_fail($sformatf("error log: LBA %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_NSID, value);
+  if (value != cmd.nsid) tb_fail($sformatf("error log: NSID %08h for %s", value, cmd.name()));
+endtask
+
 task automatic test_fused_smoke();
   unv_tb_cmd compare;
   unv_tb_cmd write;
@@ -57,6 +74,9 @@ task automatic test_fused_smoke();
   set_fuse(write, 2'b10);
   ring_sq(1);
   wait_done(write);
+  wait_cycles(20);
+  check_error_log(compare, 16'hFFFF);
+  check_error_log(write, 16'hFFFF);
 
   // Halves that name different ranges
   io(compare, OPC_COMPARE, 2, 1, 64'd200, 1, 0, 0, 1'b0);
