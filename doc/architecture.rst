@@ -224,15 +224,21 @@ unv_cmd
   cycles after the FTL completion when nothing else is pending.
 
   Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
-  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
-  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  pairing entries. When the next SQE of its SQ reaches the intake head, the first half is
+  copied into a register and decoded from there in the following cycle, ahead of that SQE, so
+  the two halves always pass decode back to back and the lookup by SQ stays off the decode
+  path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
+  injected the same way and completed with an error. The issue stage holds the Compare until no lock entry overlaps
   it and then takes one of four entries. It flips the write epoch and waits for the
   in-flight counter of the old epoch to reach zero, which covers every Write and Write
   Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
   and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
   hold, where it waits for the Compare's completion request without blocking the stage.
   Overlap of a command against the lock entries is compared in two stages, partial 32-bit
-  compares as it enters the issue stage and the combination there.
+  compares as it enters the issue stage and the combination there. The issue stage and the
+  FTL command register are each loaded only when empty. A command then needs two cycles a
+  stage, far above the command rate, and neither the FTL's ready signal nor the lock and
+  abort checks reach the decode stages' backpressure.
 
   Abort is matched without a search. Each of the four slots records the SQ's tail minus its
   delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
