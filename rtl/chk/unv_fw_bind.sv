@@ -24,5 +24,8 @@ bind unv_fw unv_fw_chk u_fw_chk (
     .mbox_ready     (mbox.ready),
     .mbox_count     (mbox_count),
     .evt_count      (evt_count),
+    .errlog_count   (errlog_count),
+    .aen_pending    (aen_pending),
+    .aen_dw0        (aen_dw0),
     .admin_load_done(ctrl.admin_load_done)
 );

@@ -26,6 +26,9 @@ module unv_fw_chk
     input logic                 mbox_ready,
     input logic [         15:0] mbox_count,
     input logic [         15:0] evt_count,
+    input logic [          4:0] errlog_count,
+    input logic [          2:0] aen_pending,
+    input logic [         31:0] aen_dw0,
     input logic                 admin_load_done
 );
 
@@ -50,6 +53,10 @@ module unv_fw_chk
   // QUEUES
   assert property (mbox_count <= 16'd64);
   assert property (evt_count <= 16'd16);
+  assert property (errlog_count <= 5'd16);
+
+  // The asynchronous event DW0 names a pending source, and only then
+  assert property ((aen_pending == '0) == (aen_dw0 == '0));
   assert property (mbox_valid && mbox_ready |-> mbox_count < 16'd64);
 
   // The admin load ends with exactly one done pulse

@@ -67,10 +67,10 @@ module unv_fw_qcfg
     args_ok = qid_ok && (new_op != QOP_NONE) && (start_op <= 3'(QOP_DELETE_CQ));
     if (new_op == QOP_CREATE_SQ) begin
       args_ok = qid_ok && (ctrl.iosqes == 4'd6) && (base[11:0] == '0)
-          && ({8'd0, qid} <= nq_sq + 16'd1);
+          && ({9'd0, qid} <= {1'b0, nq_sq} + 17'd1);
     end else if (new_op == QOP_CREATE_CQ) begin
       args_ok = qid_ok && (ctrl.iocqes == 4'd4) && (base[11:0] == '0)
-          && ({8'd0, qid} <= nq_cq + 16'd1);
+          && ({9'd0, qid} <= {1'b0, nq_cq} + 17'd1);
     end
   end
 
