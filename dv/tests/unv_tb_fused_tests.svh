@@ -149,3 +149,74 @@ task automatic test_abort_smoke();
   traffic(2, 10, 4);
   drain();
 endtask
+
+// Two pairs on one range from two SQs: exactly one Compare matches, and the media holds the
+// winner's data. Which pair wins is free, so the outcome is read from the error log.
+task automatic test_fused_overlap();
+  unv_tb_cmd compare[2];
+  unv_tb_cmd write[2];
+  bit [31:0] value;
+  bit [31:0] id[2];
+  bit [31:0] status[2];
+  int unsigned loser;
+  int unsigned winner;
+  int unsigned size;
+  bring_up(2, 16);
+  size = model.ns[1].block_bytes();
+
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] slba;
+    slba = 64'd700 + 64'(round * 8);
+    for (int p = 0; p < 2; p++) io(compare[p], OPC_COMPARE, p + 1, 1, slba, 4, 0, 0, 1'b0);
+    for (int p = 0; p < 2; p++) io(write[p], OPC_WRITE, p + 1, 1, slba, 4, 0, 0, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      set_fuse(compare[p], 2'b01);
+      set_fuse(write[p], 2'b10);
+      compare[p].status_mask = '0;
+      write[p].status_mask = '0;
+    end
+    ring_sq(1);
+    ring_sq(2);
+    for (int p = 0; p < 2; p++) begin
+      wait_done(compare[p]);
+      wait_done(write[p]);
+    end
+    wait_cycles(20);
+
+    // Exactly two entries: the losing Compare, then its Write
+    fw.read(FW_ERRLOG_STATUS, value);
+    if (value[4:0] != 5'd2) begin
+      tb_fail($sformatf("overlapping pairs: %0d error log entries, expected 2", value[4:0]));
+      return;
+    end
+    for (int e = 0; e < 2; e++) begin
+      fw.write(FW_ERRLOG_POP, 32'd1);
+      wait_cycles(4);
+      fw.read(FW_ERRLOG_ID, id[e]);
+      fw.read(FW_ERRLOG_STATUS_LOC, status[e]);
+    end
+    loser = (id[0][23:16] == 8'd1) ? 0 : 1;
+    winner = 1 - loser;
+    if (id[0] != {1'b1, 7'd0, 8'(compare[loser].sqid), compare[loser].cid}
+        || status[0][14:0] != status_of(SCT_MEDIA, SC_COMPARE_FAIL))
+      tb_fail($sformatf("overlapping pairs: first entry %08h %08h", id[0], status[0]));
+    if (id[1] != {1'b1, 7'd0, 8'(write[loser].sqid), write[loser].cid}
+        || status[1][14:0] != status_of(SCT_GENERIC, SC_FUSED_FAILED))
+      tb_fail($sformatf("overlapping pairs: second entry %08h %08h", id[1], status[1]));
+
+    // The media holds the winner's write
+    for (int unsigned block = 0; block < 4; block++)
+      for (int unsigned offset = 0; offset < size; offset++)
+        model.expected_media.bytes.delete(unv_tb_media::key(1, slba + block, offset));
+    begin
+      int unsigned index = 0;
+      foreach (write[winner].ranges[i])
+        for (int unsigned offset = 0; offset < write[winner].ranges[i].length; offset++) begin
+          model.expected_media.write8(1, write[winner].slba + index / size, index % size,
+                                      model.host.read8(write[winner].ranges[i].addr + offset));
+          index++;
+        end
+    end
+  end
+  drain();
+endtask

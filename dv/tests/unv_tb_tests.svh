@@ -542,6 +542,7 @@ task automatic run_test(input string name);
     "fw_reset_values": test_fw_reset_values();
     "fused_smoke": test_fused_smoke();
     "abort_smoke": test_abort_smoke();
+    "fused_overlap": test_fused_overlap();
     default: run_arb_test(name);
   endcase
 endtask
