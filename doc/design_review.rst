@@ -134,7 +134,8 @@ Second review
        until no held entry overlaps its range, and then waits for every write issued before
        it (write epochs). Its own Write bypasses the lock through the fused hold.
      - unit test ``cmd/lock_random``; ``tests/fused_smoke`` (pairs against plain writes
-       before and after them); the test of two overlapping pairs on two SQs is not written
+       before and after them); ``tests/fused_overlap`` (two pairs on one range from two SQs,
+       exactly one Compare matches)
    * - R2-4
      - One full CQ takes every context and stops all other queues, admin included.
      - high
@@ -150,8 +151,9 @@ Second review
        finishes as not aborted when they have all been delivered and none is left before
        FTL issue.
      - unit test ``cmd/abort_random``; ``tests/abort_smoke`` (an Abort of a completed
-       command whose CID is then reused); the test of an Abort racing its command's CQE is
-       not written
+       command whose CID is then reused); ``tests/abort_in_sq`` (a command held in its SQ by
+       a full CQ, and more Aborts than slots); the test of an Abort racing its command's CQE
+       is not written
    * - R2-6
      - Shutdown never finishes while an Asynchronous Event Request is outstanding.
      - high

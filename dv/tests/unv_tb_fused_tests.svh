@@ -220,3 +220,35 @@ task automatic test_fused_overlap();
   end
   drain();
 endtask
+
+// An Abort of a command still in its SQ: the SQ's CQ is full, so the command is not fetched
+// until the host frees a slot, and it is then aborted where it is delivered
+task automatic test_abort_in_sq();
+  unv_tb_cmd first;
+  unv_tb_cmd held;
+  unv_tb_cmd abort;
+  unv_tb_cmd more[4];
+  bring_up(0);
+  setup_msix(4);
+  create_io_cq(1, 2, 1);
+  create_io_sq(1, 16, 1);
+  reap_hold[1] = 1'b1;
+  io(first, OPC_READ, 1, 1, 64'd10, 1);
+  wait_done(first);
+  io(held, OPC_READ, 1, 1, 64'd20, 1);
+  held.status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+  held.check_data = 1'b0;
+  wait_cycles(200);
+  abort_cmd(abort, 1, held.cid, 32'd0);
+  wait_cycles(200);
+  if (abort.done) tb_fail("abort_in_sq: the Abort completed while its command was still in the SQ");
+
+  // Three more fill the slots, and a fifth finds none free
+  for (int extra = 0; extra < 3; extra++) abort_cmd(more[extra], 1, held.cid, 32'd0);
+  abort_cmd(more[3], 1, held.cid, 32'd0, status_of(SCT_CMD_SPECIFIC, 8'h03));
+  wait_done(more[3]);
+  reap_hold[1] = 1'b0;
+  wait_done(held);
+  wait_done(abort);
+  drain();
+endtask

@@ -543,6 +543,7 @@ task automatic run_test(input string name);
     "fused_smoke": test_fused_smoke();
     "abort_smoke": test_abort_smoke();
     "fused_overlap": test_fused_overlap();
+    "abort_in_sq": test_abort_in_sq();
     default: run_arb_test(name);
   endcase
 endtask
