@@ -1389,7 +1389,8 @@ while the host leaves them unfetched (a full CQ, for example).
 
 The Write of a fused pair is matched only when it is delivered. A Compare aborted at the
 issue stage makes its Write complete with 0/09h. Firmware reports an Abort Command Limit of
-3 (0's based) in Identify Controller.
+3 (0's based) in Identify Controller. A reset empties the slots, and the Aborts in them are
+cleared with every other command and get no CQE.
 
 Where requests meet
 -------------------
