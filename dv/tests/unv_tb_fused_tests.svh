@@ -33,6 +33,23 @@ task automatic abort_cmd(output unv_tb_cmd cmd, input int unsigned sqid, input b
   submit(cmd);
 endtask
 
+// Pops the next error log entry and compares it with a command that failed
+task automatic check_error_log(input unv_tb_cmd cmd, input bit [15:0] location);
+  bit [31:0] value;
+  fw.write(FW_ERRLOG_POP, 32'd1);
+  wait_cycles(4);
+  fw.read(FW_ERRLOG_ID, value);
+  if (value != {1'b1, 7'd0, 8'(cmd.sqid), cmd.cid})
+    tb_fail($sformatf("error log: ID %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_STATUS_LOC, value);
+  if (value != {location, 1'b0, cmd.status})
+    tb_fail($sformatf("error log: status and location %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_LBA_LO, value);
+  if (value != cmd.slba[31:0]) tb_fail($sformatf("error log: LBA %08h for %s", value, cmd.name()));
+  fw.read(FW_ERRLOG_NSID, value);
+  if (value != cmd.nsid) tb_fail($sformatf("error log: NSID %08h for %s", value, cmd.name()));
+endtask
+
 task automatic test_fused_smoke();
   unv_tb_cmd compare;
   unv_tb_cmd write;
@@ -57,6 +74,9 @@ task automatic test_fused_smoke();
   set_fuse(write, 2'b10);
   ring_sq(1);
   wait_done(write);
+  wait_cycles(20);
+  check_error_log(compare, 16'hFFFF);
+  check_error_log(write, 16'hFFFF);
 
   // Halves that name different ranges
   io(compare, OPC_COMPARE, 2, 1, 64'd200, 1, 0, 0, 1'b0);
@@ -127,5 +147,108 @@ task automatic test_abort_smoke();
 
   // The reused CID after an Abort that found nothing runs normally
   traffic(2, 10, 4);
+  drain();
+endtask
+
+// Two pairs on one range from two SQs: exactly one Compare matches, and the media holds the
+// winner's data. Which pair wins is free, so the outcome is read from the error log.
+task automatic test_fused_overlap();
+  unv_tb_cmd compare[2];
+  unv_tb_cmd write[2];
+  bit [31:0] value;
+  bit [31:0] id[2];
+  bit [31:0] status[2];
+  int unsigned loser;
+  int unsigned winner;
+  int unsigned size;
+  bring_up(2, 16);
+  size = model.ns[1].block_bytes();
+
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] slba;
+    slba = 64'd700 + 64'(round * 8);
+    for (int p = 0; p < 2; p++) io(compare[p], OPC_COMPARE, p + 1, 1, slba, 4, 0, 0, 1'b0);
+    for (int p = 0; p < 2; p++) io(write[p], OPC_WRITE, p + 1, 1, slba, 4, 0, 0, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      set_fuse(compare[p], 2'b01);
+      set_fuse(write[p], 2'b10);
+      compare[p].status_mask = '0;
+      write[p].status_mask = '0;
+    end
+    ring_sq(1);
+    ring_sq(2);
+    for (int p = 0; p < 2; p++) begin
+      wait_done(compare[p]);
+      wait_done(write[p]);
+    end
+    wait_cycles(20);
+
+    // Exactly two entries: the losing Compare, then its Write
+    fw.read(FW_ERRLOG_STATUS, value);
+    if (value[4:0] != 5'd2) begin
+      tb_fail($sformatf("overlapping pairs: %0d error log entries, expected 2", value[4:0]));
+      return;
+    end
+    for (int e = 0; e < 2; e++) begin
+      fw.write(FW_ERRLOG_POP, 32'd1);
+      wait_cycles(4);
+      fw.read(FW_ERRLOG_ID, id[e]);
+      fw.read(FW_ERRLOG_STATUS_LOC, status[e]);
+    end
+    loser = (id[0][23:16] == 8'd1) ? 0 : 1;
+    winner = 1 - loser;
+    if (id[0] != {1'b1, 7'd0, 8'(compare[loser].sqid), compare[loser].cid}
+        || status[0][14:0] != status_of(SCT_MEDIA, SC_COMPARE_FAIL))
+      tb_fail($sformatf("overlapping pairs: first entry %08h %08h", id[0], status[0]));
+    if (id[1] != {1'b1, 7'd0, 8'(write[loser].sqid), write[loser].cid}
+        || status[1][14:0] != status_of(SCT_GENERIC, SC_FUSED_FAILED))
+      tb_fail($sformatf("overlapping pairs: second entry %08h %08h", id[1], status[1]));
+
+    // The media holds the winner's write
+    for (int unsigned block = 0; block < 4; block++)
+      for (int unsigned offset = 0; offset < size; offset++)
+        model.expected_media.bytes.delete(unv_tb_media::key(1, slba + block, offset));
+    begin
+      int unsigned index = 0;
+      foreach (write[winner].ranges[i])
+        for (int unsigned offset = 0; offset < write[winner].ranges[i].length; offset++) begin
+          model.expected_media.write8(1, write[winner].slba + index / size, index % size,
+                                      model.host.read8(write[winner].ranges[i].addr + offset));
+          index++;
+        end
+    end
+  end
+  drain();
+endtask
+
+// An Abort of a command still in its SQ: the SQ's CQ is full, so the command is not fetched
+// until the host frees a slot, and it is then aborted where it is delivered
+task automatic test_abort_in_sq();
+  unv_tb_cmd first;
+  unv_tb_cmd held;
+  unv_tb_cmd abort;
+  unv_tb_cmd more[4];
+  bring_up(0);
+  setup_msix(4);
+  create_io_cq(1, 2, 1);
+  create_io_sq(1, 16, 1);
+  reap_hold[1] = 1'b1;
+  io(first, OPC_READ, 1, 1, 64'd10, 1);
+  wait_done(first);
+  io(held, OPC_READ, 1, 1, 64'd20, 1);
+  held.status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+  held.check_data = 1'b0;
+  wait_cycles(200);
+  abort_cmd(abort, 1, held.cid, 32'd0);
+  wait_cycles(200);
+  if (abort.done) tb_fail("abort_in_sq: the Abort completed while its command was still in the SQ");
+
+  // Three more fill the slots, and a fifth finds none free
+  for (int extra = 0; extra < 3; extra++) abort_cmd(more[extra], 1, held.cid, 32'd0);
+  abort_cmd(more[3], 1, held.cid, 32'd0, status_of(SCT_CMD_SPECIFIC, 8'h03));
+  wait_done(more[3]);
+  reap_hold[1] = 1'b0;
+  wait_done(held);
+  wait_done(abort);
   drain();
 endtask

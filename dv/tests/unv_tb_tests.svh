@@ -569,6 +569,8 @@ task automatic run_test(input string name);
     "fw_reset_values": test_fw_reset_values();
     "fused_smoke": test_fused_smoke();
     "abort_smoke": test_abort_smoke();
+    "fused_overlap": test_fused_overlap();
+    "abort_in_sq": test_abort_in_sq();
     default: run_arb_test(name);
   endcase
 endtask
