@@ -215,6 +215,9 @@ unv_fetch
     and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
     longer needs the whole landing buffer free for a full burst. Admin grants may also use
     the admin share of ``NUM_CTX / 64`` contexts.
+  - Read responses are registered before the tag table gives the landing slot, because the
+    tag arrives late from the DMA unit's routing. The issue, base and output queues are the
+    shared FIFO.
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA

@@ -126,7 +126,7 @@ module unv_arb
   logic                hold_empty;
 
   assign hold_push = load_q;
-  assign hold_cq   = qstate.sq_cqid[grant.qid];
+  assign hold_cq   = (int'(grant.qid) < NQ) ? qstate.sq_cqid[grant.qid] : QID_W'(NQ);
   assign hold_pop  = release_q && !hold_empty;
 
   unv_fifo #(
@@ -190,14 +190,15 @@ module unv_arb
 
   assign cq_open = credit_ok_q & ~hold;
 
-  function automatic logic class_room(input class_e cls, input logic admin);
+  function automatic logic class_room(input class_e cls, input logic admin, input logic room_admin,
+                                      input logic room_urgent, input logic room_normal);
     if (cls == CLS_ADMIN || admin) begin
-      return grant.res_admin;
+      return room_admin;
     end
     if (cls == CLS_URGENT) begin
-      return grant.res_reserve;
+      return room_urgent;
     end
-    return grant.res_normal;
+    return room_normal;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -213,11 +214,13 @@ module unv_arb
       for (int s = 0; s < NQ; s++) begin
         class_e cls;
         logic   cq_ok;
+        logic   cq_free;
         cls = sq_class(s, qstate.sq_prio[s], wrr_mode);
-        cq_ok = (int'(qstate.sq_cqid[s]) < NQ) && credit_ok_q[qstate.sq_cqid[s]];
+        cq_ok = (int'(qstate.sq_cqid[s]) < NQ) ? credit_ok_q[qstate.sq_cqid[s]] : 1'b0;
+        cq_free = (int'(qstate.sq_cqid[s]) < NQ) ? cq_open[qstate.sq_cqid[s]] : 1'b0;
         pending[cls][s] = nonempty_q[s] && cq_ok;
-        req[cls][s] = nonempty_q[s] && (int'(qstate.sq_cqid[s]) < NQ)
-            && cq_open[qstate.sq_cqid[s]] && !mask_next[s] && class_room(cls, s == 0);
+        req[cls][s] = nonempty_q[s] && cq_free && !mask_next[s]
+            && class_room(cls, s == 0, grant.res_admin, grant.res_reserve, grant.res_normal);
       end
       class_req_q <= req;
       for (int k = 0; k < Classes; k++) begin
@@ -238,11 +241,12 @@ module unv_arb
   logic         chosen_reload;
   logic         chosen_wait;
 
-  function automatic logic [8:0] class_weight(input class_e cls);
+  function automatic logic [8:0] class_weight(input class_e cls, input logic [7:0] hpw,
+                                              input logic [7:0] mpw, input logic [7:0] lpw);
     case (cls)
-      CLS_HIGH: return {1'b0, fwcfg.arb_hpw} + 9'd1;
-      CLS_MEDIUM: return {1'b0, fwcfg.arb_mpw} + 9'd1;
-      default: return {1'b0, fwcfg.arb_lpw} + 9'd1;
+      CLS_HIGH: return {1'b0, hpw} + 9'd1;
+      CLS_MEDIUM: return {1'b0, mpw} + 9'd1;
+      default: return {1'b0, lpw} + 9'd1;
     endcase
   endfunction
 
@@ -309,8 +313,16 @@ module unv_arb
     return pick;
   endfunction
 
-  assign chosen_req  = chosen_wait ? '0 : class_req_q[chosen];
-  assign chosen_last = last[chosen];
+  always_comb begin
+    chosen_req  = '0;
+    chosen_last = '0;
+    for (int k = 0; k < Classes; k++) begin
+      if (int'(chosen) == k) begin
+        chosen_req  = chosen_wait ? '0 : class_req_q[k];
+        chosen_last = last[k];
+      end
+    end
+  end
 
   // Only the group flags are reset; the picks, class and position are read under them
   always_ff @(posedge clk) begin
@@ -367,11 +379,25 @@ module unv_arb
     end
   end
 
-  assign stay = above_any_q[last_group_q];
+  always_comb begin
+    stay = 1'b0;
+    win_index = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (int'(last_group_q) == g && above_any_q[g]) begin
+        stay = 1'b1;
+      end
+    end
+    for (int g = 0; g < Groups; g++) begin
+      if (stay ? (int'(last_group_q) == g) : (int'(next_group) == g)) begin
+        win_index = stay ? above_q[g] : low_q[g];
+      end
+    end
+  end
+
   assign win_group = stay ? last_group_q : next_group;
-  assign win_index = stay ? above_q[last_group_q] : low_q[next_group];
   assign win_qid = QID_W'(int'(win_group) * GroupSize + int'(win_index));
-  assign win_room = class_room(class_q, win_qid == '0);
+  assign win_room = class_room(class_q, win_qid == '0, grant.res_admin, grant.res_reserve,
+                              grant.res_normal);
 
   assign load_grant = allowed && next_found && win_room && !grant.valid && (gap_q == '0)
       && (int'(win_qid) < NQ);
@@ -402,7 +428,8 @@ module unv_arb
       if (wrr_mode && (class_q != CLS_ADMIN) && (class_q != CLS_URGENT)) begin
         for (int k = int'(CLS_HIGH); k <= int'(CLS_LOW); k++) begin
           if (reload_q) begin
-            credit[k] <= class_weight(class_e'(k)) - ((k == int'(class_q)) ? 9'd1 : 9'd0);
+            credit[k] <= class_weight(class_e'(k), fwcfg.arb_hpw, fwcfg.arb_mpw, fwcfg.arb_lpw)
+                - ((k == int'(class_q)) ? 9'd1 : 9'd0);
           end else if (k == int'(class_q)) begin
             credit[k] <= credit[k] - 9'd1;
           end

@@ -192,6 +192,11 @@ module unv_fetch
 
   assign p2_advance = p2_valid && !p2_hazard && (!p3_valid || p3_advance);
 
+  // Queue IDs are range-checked before every read of a per-queue array
+  logic [QID_W-1:0] p1_cqid;
+
+  assign p1_cqid = (int'(p1_qid) < NQ) ? qstate.sq_cqid[p1_qid] : QID_W'(NQ);
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       p2_valid <= 1'b0;
@@ -206,11 +211,11 @@ module unv_fetch
     if (p1_advance) begin
       p2_qid     <= p1_qid;
       p2_reserve <= p1_reserve;
-      p2_tail    <= qstate.sq_tail[p1_qid];
-      p2_fhead   <= fhead[p1_qid];
-      p2_size    <= qstate.sq_size[p1_qid];
-      p2_cqid    <= (int'(qstate.sq_cqid[p1_qid]) < NQ) ? QW'(qstate.sq_cqid[p1_qid]) : '0;
-      p2_stopped <= stopped[p1_qid] || !qstate.sq_valid[p1_qid];
+      p2_tail    <= (int'(p1_qid) < NQ) ? qstate.sq_tail[p1_qid] : '0;
+      p2_fhead   <= (int'(p1_qid) < NQ) ? fhead[p1_qid] : '0;
+      p2_size    <= (int'(p1_qid) < NQ) ? qstate.sq_size[p1_qid] : '0;
+      p2_cqid    <= (int'(p1_cqid) < NQ) ? QW'(p1_cqid) : '0;
+      p2_stopped <= (int'(p1_qid) < NQ) ? (stopped[p1_qid] || !qstate.sq_valid[p1_qid]) : 1'b1;
     end
   end
 
@@ -263,7 +268,7 @@ module unv_fetch
       p3_avail   <= p2_stopped ? '0 : cap(avail);
       p3_wrap    <= cap({1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead});
       p3_page    <= count_t'(MaxBurst) - count_t'(p2_fhead[5:0]);
-      p3_credit  <= cap({1'b0, qstate.cq_credit[p2_cqid]});
+      p3_credit  <= (int'(p2_cqid) < NQ) ? cap({1'b0, qstate.cq_credit[p2_cqid]}) : '0;
     end
   end
 
@@ -512,7 +517,7 @@ module unv_fetch
 
   assign head_tag = tags[tag_free[TagW-1:0]];
   assign head_ready = (tags_used != '0) && head_tag.done;
-  assign head_drop = head_tag.err || stopped[head_tag.qid];
+  assign head_drop = head_tag.err || ((int'(head_tag.qid) < NQ) ? stopped[head_tag.qid] : 1'b1);
   assign drop_step = head_ready && head_drop && !(head_tag.err && evt_busy);
   assign deliver_step = head_ready && !head_drop
       && (deliver_half || ((int'(out_count) + int'(sqe_building)) < OutDepth));
@@ -648,6 +653,12 @@ module unv_fetch
   end
 
   // SQ POINTER UPDATES
+  ptr_t out_head_slot;
+  ptr_t out_size;
+
+  assign out_head_slot = (int'(out_qid) < NQ) ? head[out_qid] : '0;
+  assign out_size = (int'(out_qid) < NQ) ? qstate.sq_size[out_qid] : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       fhead <= '0;
@@ -662,8 +673,8 @@ module unv_fetch
         fhead[p3_qid] <= (advanced > {1'b0, p3_size}) ? ptr_t'(advanced - {1'b0, p3_size} - 1'b1)
                                                       : ptr_t'(advanced);
       end
-      if (out_pop) begin
-        head[out_qid] <= (head[out_qid] == qstate.sq_size[out_qid]) ? '0 : head[out_qid] + 1'b1;
+      if (out_pop && (int'(out_qid) < NQ)) begin
+        head[out_qid] <= (out_head_slot == out_size) ? '0 : out_head_slot + 1'b1;
       end
       if (drop_step && head_tag.err) begin
         stopped[head_tag.qid] <= 1'b1;
