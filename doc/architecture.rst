@@ -222,15 +222,66 @@ unv_fetch
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. A holding stage before FTL issue is where the fused lock and abort slots will go.
-  The data part generates write units, keeps them in chunk order and schedules read blocks.
-  The gate keeps its per-context counters in flops, so a completion leaves three cycles
-  after the FTL completion when nothing else is pending.
+  mailbox. The data part generates write units, keeps them in chunk order and schedules read
+  blocks. The gate keeps its per-context counters in flops, so a completion leaves three
+  cycles after the FTL completion when nothing else is pending.
+
+  Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
+  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
+  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  it and then takes one of four entries. It flips the write epoch and waits for the
+  in-flight counter of the old epoch to reach zero, which covers every Write and Write
+  Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
+  and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
+  hold, where it waits for the Compare's completion request without blocking the stage.
+  Overlap of a command against the lock entries is compared in two stages, partial 32-bit
+  compares as it enters the issue stage and the combination there.
+
+  Abort is matched without a search. Each of the four slots records the SQ's tail minus its
+  delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
+  while the intake pauses. SQEs of that SQ taken from the intake count against that number
+  and carry a candidate bit per slot down to the issue stage, and the commands already past
+  the intake get the bit when the slot arms. A candidate whose CID matches at the intake or
+  at the issue stage is completed with 0/07h. A slot finishes when it has matched, or when
+  its count is used up and no candidate bit is left in flight.
+
+  Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
+  parameter error location of each command are written by context in a 1R1W RAM at delivery
+  and read back when the gate releases a completion with a non-zero status.
 
 unv_xlat
-  Four PRP walker engines with eight prefetched list entries each and one list tag each. The
-  walker position of every context is kept in a 1R1W RAM indexed by context. The segment
-  generator emits one segment a cycle.
+  Every request first waits in a list of four parked requests, where its offset sums are
+  made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
+  request whose walker waits on a 1 us list or segment read holds up only the later
+  requests of its own context. A request never passes an older one of its own context.
+
+  Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
+  a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
+  into a queue of eight decoded descriptors, at most seven descriptors a read, never past
+  the segment's end or a 4 KiB boundary, and follows a Segment or Last Segment descriptor
+  as soon as it is decoded. Descriptors are assembled from qwords across beats and reads,
+  since segments need only qword alignment. Every rule of the specification's SGL error
+  table is checked at decode, and a failing descriptor, a read error or the end of the SGL
+  is queued as a mark at its place in the walk, so it fails a request only when the
+  transfer reaches it. An engine offers a request to the segment generator only once its
+  queue holds all of the request's bytes, or a mark, or is full. A request that needs more
+  than about seven descriptors can then tie the generator to that walk's next segment
+  read.
+
+  The walker position of every context is kept in a 1R1W RAM indexed by context, one for
+  PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor
+  as far as it was used, the place and count of the descriptors after it, the stream
+  position and the sticky error, and a reload reads the rest of the segment again. The
+  metadata walk is not saved: after a reload it starts again at MPTR and skips to its
+  place. A request that does not start where the walk stands restarts the walk from SGL1
+  and skips forward.
+
+  The segment generator emits one segment a cycle. For an SGL request it copies the head
+  descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
+  used up, and writes the rest of a partly used descriptor back to the walk at the end of
+  the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
+  with one error segment after the segments made before it.
 
 unv_dma
   The read side joins host-contiguous segments into one read of up to the max read request
@@ -240,14 +291,36 @@ unv_dma
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
-  robin. Partial words are read, merged and written back, and every access to that word
-  waits for the write-back. The chunk allocator offers one chunk a direction at a time.
+  robin among seven ports: the landing writes and source reads of unv_dma, the FTL data
+  read and write of unv_pi, the firmware window, and a PI store read and write port of
+  each FTL stream. The PI ports reach only the PI store, so the tuples never take a cycle
+  from a stream's data port. Partial words are read, merged and written back, which holds
+  the target for one extra cycle, and every access to that word waits for the write-back.
+  The chunk allocator offers one chunk a direction at a time.
 
 unv_pi
-  Egress reads a unit's PI words, then its data, checks host PI or inserts it under PRACT,
-  and sends one packet. Ingress takes a chunk at a packet's first beat, writes data and PI,
-  and reports each block once checked. The CRC-16 of a beat is a constant XOR matrix, and the
-  running CRC is combined across beats by a second matrix.
+  Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR
+  matrix computed between stage 1 and stage 2, and the running CRC is carried across beats
+  by a 16-by-16 matrix in the block-check stage. Each stage holds at most one 32-bit add.
+
+  Egress accepts a unit into a next-unit register, so data reads run from one unit into the
+  next without a gap. The unit's PI words (one, or two for more than four 512 B blocks) are
+  read on the PI port when the unit is accepted and wait in a four-word queue. A block's
+  last beat leaves stage 1 only once its PI word is there, and a word is released after its
+  last block. The expected reference tag of each block is formed at read issue and travels
+  with the beat. Stage 3 checks the host tuple (guard, then application tag, then reference
+  tag, unless the escape value is present) or inserts a tuple under PRACT. The first failing
+  block ends the packet with the abandon bit, and the rest of the unit is read and dropped.
+
+  Ingress holds one empty chunk ahead of the next packet, so a packet's first beat is taken
+  in the cycle after the previous packet's last beat. The context's check settings and its
+  running reference tag are read from two 1R1W RAMs by the first beat's tag. The settings
+  RAM is written by unv_cmd before the FTL read command leaves. The reference-tag RAM is
+  written by ingress after each packet with the tag of the block that follows it, and a flag
+  per context, cleared by the settings write, says whether it holds a tag yet. The last
+  write-back is forwarded to a packet of the same context that opens before it lands. Stage
+  1 writes the data word and the block's tuple on separate ports, and the block report
+  follows only when both are taken.
 
 unv_cpl
   An input FIFO, the CQ slot stage with forwarding, the address stage and the CQE write. A
@@ -262,4 +335,7 @@ unv_irq
 unv_fw
   The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
   one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
-  the admin queue pair through the queue configuration port.
+  the admin queue pair through the queue configuration port. Queue commands and the admin
+  load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
+  hardware acts on are plain registers on ``unv_fwcfg_if``.

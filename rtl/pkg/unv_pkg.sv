@@ -159,15 +159,40 @@ package unv_pkg;
   localparam logic [FW_ADDR_W-1:0] FW_ERR_ADDR_LO = 16'h0138;
   localparam logic [FW_ADDR_W-1:0] FW_ERR_ADDR_HI = 16'h013C;
   localparam logic [FW_ADDR_W-1:0] FW_BUILD = 16'h0140;
+  localparam logic [FW_ADDR_W-1:0] FW_FEAT_NQ = 16'h0144;
+  localparam logic [FW_ADDR_W-1:0] FW_FEAT_AEC = 16'h0148;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_STATUS = 16'h0150;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_POP = 16'h0154;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_ID = 16'h0158;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_STATUS_LOC = 16'h015C;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_LBA_LO = 16'h0160;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_LBA_HI = 16'h0164;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_NSID = 16'h0168;
+  localparam logic [FW_ADDR_W-1:0] FW_ERRLOG_TOTAL = 16'h016C;
+  localparam logic [FW_ADDR_W-1:0] FW_AEN_PENDING = 16'h0170;
+  localparam logic [FW_ADDR_W-1:0] FW_AEN_DW0 = 16'h0174;
+  localparam logic [FW_ADDR_W-1:0] FW_LBAF = 16'h0180;  // four read-only formats
   localparam logic [FW_ADDR_W-1:0] FW_NS_TABLE = 16'h0400;  // 16 bytes a namespace
   localparam logic [FW_ADDR_W-1:0] FW_WINDOW = 16'h1000;  // the firmware chunk, 4 KiB
   localparam logic [31:0] FW_VERSION_VALUE = 32'h0001_0000;
+
+  // Register write with byte strobes
+  function automatic logic [31:0] merge_bytes(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+    end
+    return merged;
+  endfunction
 
   // Firmware interrupt causes
   localparam int unsigned FW_IRQ_MBOX = 0;
   localparam int unsigned FW_IRQ_EVENT = 1;
   localparam int unsigned FW_IRQ_XFER = 2;
   localparam int unsigned FW_IRQ_QCFG = 3;
+  localparam int unsigned FW_IRQ_ERRLOG = 4;
+  localparam int unsigned FW_IRQ_AEN = 5;
 
   // Queue configuration commands
   typedef enum logic [2:0] {
@@ -239,7 +264,9 @@ package unv_pkg;
   localparam logic [7:0] SC_FUSED_MISSING = 8'h0A;
   localparam logic [7:0] SC_INVALID_NS = 8'h0B;
   localparam logic [7:0] SC_SGL_SEG_DESC = 8'h0D;
+  localparam logic [7:0] SC_SGL_DESC_COUNT = 8'h0E;
   localparam logic [7:0] SC_SGL_DATA_LEN = 8'h0F;
+  localparam logic [7:0] SC_SGL_META_LEN = 8'h10;
   localparam logic [7:0] SC_SGL_DESC_TYPE = 8'h11;
   localparam logic [7:0] SC_PRP_OFFSET = 8'h13;
   localparam logic [7:0] SC_LBA_RANGE = 8'h80;
@@ -367,8 +394,17 @@ package unv_pkg;
     logic        ms8;
     logic        ext;
     logic        pi_xfer;  // PI bytes cross the host link
-    logic [63:0] mptr;  // separate metadata, contiguous
+    logic        sgl;  // DPTR holds the first descriptor of an SGL
+    logic        msgl;  // MPTR points to a metadata SGL segment
+    logic [63:0] mptr;  // separate metadata, contiguous unless msgl
   } unv_layout_t;
+
+  // Kinds of a walked SGL descriptor
+  typedef enum logic [1:0] {
+    XD_DATA   = 2'd0,
+    XD_BUCKET = 2'd1,
+    XD_MARK   = 2'd2  // the walk fails here, status in the address field
+  } unv_xdesc_e;
 
   // Segment targets
   typedef enum logic [1:0] {

@@ -175,12 +175,15 @@ module unv_top
   unv_bufrd_if src_rd ();
   unv_bufrd_if egr_rd ();
   unv_bufwr_if ing_wr ();
+  unv_bufrd_if egr_pi_rd ();
+  unv_bufwr_if ing_pi_wr ();
   unv_bufwin_if bufwin ();
   unv_chunk_if cmd_chunk ();
   unv_chunk_if pi_chunk ();
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_cplreq_if cplreq ();
+  unv_errlog_if errlog ();
   unv_hwr_if cqe_wr ();
   unv_hwr_if irq_wr ();
   unv_irqev_if irqev ();
@@ -294,6 +297,7 @@ module unv_top
       .clk           (clk),
       .rst_n         (rst_n),
       .ctrl          (ctrl.cmd),
+      .qstate        (qstate.reader),
       .fwcfg         (fwcfg.unit),
       .sqe           (sqe.cmd),
       .mbox          (mbox.cmd),
@@ -305,6 +309,7 @@ module unv_top
       .egr           (egr.cmd),
       .ing           (ing.cmd),
       .cplreq        (cplreq.cmd),
+      .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
       .ftl_cmd_ready (ftl_cmd_ready),
       .ftl_cmd_tag   (ftl_cmd_tag),
@@ -395,6 +400,8 @@ module unv_top
       .src_rd   (src_rd.buf_),
       .egr_rd   (egr_rd.buf_),
       .ing_wr   (ing_wr.buf_),
+      .egr_pi_rd(egr_pi_rd.buf_),
+      .ing_pi_wr(ing_pi_wr.buf_),
       .win      (bufwin.buf_),
       .cmd_chunk(cmd_chunk.buf_),
       .pi_chunk (pi_chunk.buf_)
@@ -411,7 +418,9 @@ module unv_top
       .egr          (egr.pi),
       .ing          (ing.pi),
       .egr_rd       (egr_rd.src),
+      .egr_pi_rd    (egr_pi_rd.src),
       .ing_wr       (ing_wr.src),
+      .ing_pi_wr    (ing_pi_wr.src),
       .chunk        (pi_chunk.client),
       .ftl_wr_tvalid(ftl_wr_tvalid),
       .ftl_wr_tready(ftl_wr_tready),
@@ -504,7 +513,8 @@ module unv_top
       .win         (bufwin.fw),
       .db_evt      (db_evt.fw),
       .fetch_evt   (fetch_evt.fw),
-      .dma_evt     (dma_evt.fw)
+      .dma_evt     (dma_evt.fw),
+      .errlog      (errlog.fw)
   );
 
 endmodule
