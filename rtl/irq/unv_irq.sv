@@ -120,7 +120,6 @@ module unv_irq
   logic                   ev_masked;
   logic                   ev_now;
   logic                   ev_send;
-  logic                   ev_pend;
 
   assign irqev.ready = irqev_ready_q && !ctrl.clear;
   assign ev_fire = irqev.valid && irqev.ready;
@@ -135,7 +134,6 @@ module unv_irq
   assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
   assign ev_now = |(now_by_vector & ev_select);
   assign ev_send = ev_use && ev_now && !ev_masked;
-  assign ev_pend = ev_use && ev_now && ev_masked;
 
   // The threshold is compared for every vector at once, so the per-vector updates below
   // use their own bit and not the looked-up one
@@ -235,7 +233,6 @@ module unv_irq
   logic                   send_valid;
   logic                   port_busy;
   logic [VindexWidth-1:0] send_vec;
-  logic [         NQ-1:0] send_select;
 
   // The pick claims the table port before its mask is known, which keeps the endpoint's
   // mask inputs off the table access path. A masked pick leaves the scan within two cycles.
@@ -247,7 +244,6 @@ module unv_irq
   assign send_valid    = ev_send || scan_send;
   assign port_busy     = irqev.valid || scan_claim;
   assign send_vec      = ev_use ? ev_vec : pick_vec_q;
-  assign send_select   = ev_use ? ev_select : pick_select_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,10 +408,12 @@ module unv_irq
           agg_ticks_q[v] <= agg_ticks_q[v] + 1'b1;
         end
 
-        // A message sent covers a pending request raised in the same cycle
-        if (send_valid && send_select[v]) begin
+        // A message sent covers a pending request raised in the same cycle. The event terms
+        // use the vector's own bits, which equal the looked-up ones for the selected vector.
+        if ((ev_use && ev_select[v] && now_by_vector[v] && !eff_mask[v]) ||
+            (scan_send && pick_select_q[v])) begin
           pending_q[v] <= 1'b0;
-        end else if ((ev_pend && ev_select[v]) || expire[v]) begin
+        end else if ((ev_use && ev_select[v] && now_by_vector[v] && eff_mask[v]) || expire[v]) begin
           pending_q[v] <= 1'b1;
         end
       end
