@@ -124,9 +124,12 @@ module unv_cmd_wunit
       gen_left <= wq_head.data.total_bytes;
       gen_reftag <= wq_head.picfg.reftag;
     end else if (gen_take) begin
-      gen_unit   <= gen_unit + NLB_W'(1);
-      gen_left   <= gen_left - 32'(CHUNK_BYTES);
-      gen_reftag <= gen_reftag + (gen_cmd.data.layout.lba4k ? 32'd1 : 32'd8);
+      gen_unit <= gen_unit + NLB_W'(1);
+      gen_left <= gen_left - 32'(CHUNK_BYTES);
+      // Type 3 inserts the same tag on every block
+      if (gen_cmd.picfg.pit != 2'd3) begin
+        gen_reftag <= gen_reftag + (gen_cmd.data.layout.lba4k ? 32'd1 : 32'd8);
+      end
     end
   end
 
