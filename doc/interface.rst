@@ -866,9 +866,10 @@ of its bytes are written to the host.
    * - 1
      - data only. The tuple is checked and then dropped.
 
-When a check fails, no byte of the failing block or of any later block of the command is
-written to the host. The blocks before it are written. The FTL still sends all of the
-command's packets, which are taken and dropped, and the CQE carries the PI status.
+When a check fails, no byte of a block that lands after the failing block is written to the
+host. The failing block and the blocks before it may have been written, as described under
+Checks. The FTL still sends all of the command's packets, which are taken and dropped, and
+the CQE carries the PI status.
 
 Refused commands
 ^^^^^^^^^^^^^^^^
