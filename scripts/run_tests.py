@@ -25,13 +25,14 @@ VERILATOR_BUILD = [
 
 
 class Test:
-    def __init__(self, suite, name, top, plusargs, files, random_start=None):
+    def __init__(self, suite, name, top, plusargs, files, random_start=None, params=()):
         self.suite = suite
         self.name = name
         self.top = top
         self.plusargs = plusargs
         self.files = files
         self.random_start = random_start
+        self.params = tuple(params)
 
     @property
     def ident(self):
@@ -39,7 +40,26 @@ class Test:
 
     @property
     def build_key(self):
-        return (self.files, self.top)
+        return (self.files, self.top, self.params)
+
+    # Folder name of a build with parameter overrides, for example "SGL_EN-0"
+    @property
+    def build_tag(self):
+        return "_".join(f"{name}-{value}" for name, value in self.params)
+
+
+def build_name(top, params):
+    return top + (f"[{','.join(f'{name}={value}' for name, value in params)}]" if params else "")
+
+
+def read_params(text):
+    params = []
+    for item in text.split(","):
+        name, _, value = item.partition("=")
+        if not re.fullmatch(r"[A-Za-z_]\w*", name) or not re.fullmatch(r"[\w']+", value):
+            return None
+        params.append((name, value))
+    return sorted(params)
 
 
 def read_list(path):
@@ -75,11 +95,15 @@ def discover(root, problems):
             plusargs = [word for word in words[2:] if word.startswith("+")]
             starts = [word.partition("=")[2] for word in words[2:]
                       if word.startswith("random_start=")]
-            if len(words) < 2 or len(plusargs) + len(starts) != len(words) - 2 or len(starts) > 1:
+            overrides = [read_params(word.partition("=")[2]) for word in words[2:]
+                         if word.startswith("params=")]
+            if (len(words) < 2 or len(starts) > 1 or len(overrides) > 1 or None in overrides
+                    or len(plusargs) + len(starts) + len(overrides) != len(words) - 2):
                 problems.append(f"{listing.relative_to(root)}: cannot read '{entry}'")
                 continue
             tests.append(Test(suite, words[0], words[1], plusargs,
-                              str(files.relative_to(root)), starts[0] if starts else None))
+                              str(files.relative_to(root)), starts[0] if starts else None,
+                              overrides[0] if overrides else ()))
     return tests
 
 
@@ -135,13 +159,14 @@ class Runner:
             lock = self.locks.setdefault(key, threading.Lock())
         with lock:
             if key not in self.built:
-                out = self.build / "verilator" / test.suite / test.top
+                out = self.verilator_folder(test)
                 out.mkdir(parents=True, exist_ok=True)
                 log = out / "build.log"
                 log.write_text("")
                 command = VERILATOR_BUILD + ["-f", test.files, "--top-module", test.top,
                                              "-Mdir", str(out / "obj"),
                                              "-j", str(self.build_jobs())]
+                command += [f"-G{name}={value}" for name, value in test.params]
                 self.built[key] = None
                 code, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
                 binary = out / "obj" / f"V{test.top}"
@@ -149,6 +174,10 @@ class Runner:
                     self.built[key] = binary
                 self.build_times[key] = elapsed
             return self.built[key]
+
+    def verilator_folder(self, test):
+        folder = test.top + (f"-{test.build_tag}" if test.params else "")
+        return self.build / "verilator" / test.suite / folder
 
     def build_jobs(self):
         jobs = getattr(self.args, "build_jobs", 0)
@@ -167,14 +196,19 @@ class Runner:
             if not getattr(self.args, "random_start", ""):
                 raise RuntimeError("random_start asked for, but no --random-start given")
             template += " " + self.args.random_start.format(module=test.random_start, seed=seed)
+        # A build with overrides keeps its own cache, so it never shares an image with the default
+        cache = self.build / sim / ("cache-" + test.build_tag if test.params else "cache")
+        overrides = [self.args.sim_param.format(name=name, value=value)
+                     for name, value in test.params]
         words = []
         for word in shlex.split(template):
             if word == "{plusargs}":
-                words.extend(plusargs)
+                words.extend(overrides + plusargs)
+                overrides = []
             else:
                 words.append(word.format(files=test.files, top=test.top, seed=seed,
-                                         cache=self.build / sim / "cache"))
-        return words, plusargs
+                                         cache=cache))
+        return words + overrides, plusargs
 
     def execute(self, sim, test):
         out = self.build / sim / test.suite / test.name
@@ -186,7 +220,7 @@ class Runner:
         if command is None:
             binary = self.verilator_binary(test)
             if binary is None:
-                build_log = self.build / "verilator" / test.suite / test.top / "build.log"
+                build_log = self.verilator_folder(test) / "build.log"
                 return False, f"build failed, see {build_log}", log, 0.0
             command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
             command += plusargs
@@ -212,6 +246,9 @@ def main():
                              "{files}, {top}, {seed}, {plusargs} and optionally {cache} in it")
     parser.add_argument("--random-start", default="", metavar="OPTIONS",
                         help="simulator options for a random two-state start of {module}")
+    parser.add_argument("--sim-param", default="-G{name}={value}", metavar="FORMAT",
+                        help="simulator option that overrides a parameter of the top, "
+                             "with {name} and {value} in it")
     parser.add_argument("--no-verilator", action="store_true")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=0,
@@ -296,9 +333,9 @@ def main():
         runs = sum(1 for ident, _, _ in results if ident.endswith(f":{sim}"))
         line = f"time {sim}: {runs} runs {run_times[sim]:.0f}s"
         if sim == "verilator":
-            builds = " ".join(f"{top} {seconds:.0f}s"
-                              for (_, top), seconds in sorted(runner.build_times.items(),
-                                                              key=lambda item: -item[1]))
+            timed = sorted(runner.build_times.items(), key=lambda item: -item[1])
+            builds = " ".join(f"{build_name(top, params)} {seconds:.0f}s"
+                              for (_, top, params), seconds in timed)
             line += f", {len(runner.build_times)} builds {sum(runner.build_times.values()):.0f}s"
             line += f" ({builds})" if builds else ""
         print(line)

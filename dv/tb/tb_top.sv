@@ -1,7 +1,12 @@
 // Top-level testbench: the controller between its endpoint, host memory, FTL and firmware models.
-module tb_top;
+module tb_top
   import unv_pkg::*;
   import unv_tb_pkg::*;
+#(
+    parameter bit SGL_EN = 1'b1,
+    parameter bit PI_EN = 1'b1,
+    parameter bit WRR_EN = 1'b1
+);
 
   // CLOCK, RESET AND WATCHDOG
   logic clk = 1'b0;
@@ -155,7 +160,11 @@ module tb_top;
   logic                  fw_irq;
 
   // DEVICE UNDER TEST
-  unv_top dut (
+  unv_top #(
+      .SGL_EN (SGL_EN),
+      .PI_EN  (PI_EN),
+      .WRR_EN (WRR_EN)
+  ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_bar0_awid      (bar0_awid),
