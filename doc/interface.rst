@@ -258,14 +258,15 @@ Enabling
 ^^^^^^^^
 
 When CC.EN is written from 0 to 1, the controller checks CC and AQA. CC.MPS must be 0,
-CC.CSS must select the NVM command set, CC.AMS must be round robin or, where ``WRR_EN`` is
-set, weighted round robin with urgent, and both AQA sizes must be at least 1 (two
-entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0 until CC.EN is
-written 0, which runs the drain and clears CFS. CSTS.CFS set by a fetch error or by firmware
-stays set until the end of the next reset. Otherwise it
-loads the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware
-does not take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are
-64 and 16 bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
+CC.CSS must select the NVM command set, CC.AMS must be round robin (000b) or, where
+``WRR_EN`` is set, weighted round robin with urgent (001b), and both AQA sizes must be at
+least 1 (two entries). With a bad value the controller sets CSTS.CFS and CSTS.RDY stays 0
+until CC.EN is written 0, which runs the drain and clears CFS. A build without ``WRR_EN``
+reads CAP.AMS as 0 and refuses CC.AMS 001b this way. CSTS.CFS set by a fetch error or by
+firmware stays set until the end of the next reset. With good values the controller loads
+the admin queue pair from AQA, ASQ and ACQ by itself and sets CSTS.RDY. Firmware does not
+take part, but it is told by an event (``EVT_CC_ENABLE``). Admin SQEs and CQEs are 64 and 16
+bytes, and CC.IOSQES and CC.IOCQES must be 6 and 4 when I/O queues are created.
 
 Resets
 ^^^^^^
@@ -293,37 +294,114 @@ Resets
      - everything
      - nothing
 
-Every reset but ``rst_n`` runs the same drain: fetch and arbitration stop, no new host read
-or write request is started (a write burst whose address has left finishes its beats), the
-controller waits for every outstanding read response and write response, finishes any FTL
-write packet already started, and runs the FTL abort handshake. From ``ftl_abort_req`` to
-``ftl_abort_ack`` the FTL read stream and completion port take every beat (ready held high)
-and drop it. The acknowledge means that the FTL will send nothing more for any tag.
-Clearing (``NUM_CTX + 64`` cycles) starts after it, then the reset generation advances and
-CSTS.RDY falls (CC.EN) or ``ep_flr_done`` pulses (function-level reset). No new command is
-started before that. Firmware handles quoted from before the reset are rejected.
+Every reset but ``rst_n`` runs the same sequence of three phases:
 
-``ep_flr_req`` is taken on its rising edge. A function-level reset or NSSR that arrives during
-another reset's drain joins it, and one that arrives during its clear restarts the clear.
+- Quiesce. Arbitration and fetch stop, and no unit starts a host read or write request, an
+  FTL command or an FTL write packet. A write burst whose address has left finishes its
+  beats, and an FTL write packet already started finishes too. The controller waits at
+  least 8 cycles and then until every outstanding host read has returned its last beat and
+  every host write has its response.
+- Abort. ``ftl_abort_req`` rises. Until ``ftl_abort_ack`` the FTL read stream and
+  completion port take every beat (ready held high) and drop it. The acknowledge means
+  that the FTL will send nothing more for any tag.
+- Clear. The soft state is cleared for ``NUM_CTX + 64`` cycles (1,088 at the default
+  size). At its end the reset generation advances, and CSTS.RDY falls (CC.EN, NSSR) or
+  ``ep_flr_done`` pulses (function-level reset). No command is started before that, and
+  firmware handles quoted from before the reset are rejected.
+
+From the third cycle after the BAR0 write that clears CC.EN (or writes NSSR, or the cycle
+``ep_flr_req`` rises) until the clear ends, no host read or write address is offered that
+had not been offered before. While a unit is being cleared none of its ports accepts
+a transfer: the FTL ports take nothing but the beats dropped during the abort, and BAR0
+follows the rules given under BAR0. A function-level reset clears CC, AQA, ASQ and ACQ in
+the first cycle of its clear, so the host may write them again while the tables are still
+being cleared.
+
+``rst_n`` clears every register at once and then runs the clear phase alone. In the first
+cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers.
+
+Resets that meet
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - ``ep_flr_req`` or NSSR during another reset's quiesce or abort
+     - It joins that reset. The sequence runs once, and ends as a function-level reset
+       (CC, AQA, ASQ, ACQ and features cleared, ``ep_flr_done`` pulsed if an FLR took
+       part).
+   * - ``ep_flr_req`` or NSSR during a clear
+     - The clear restarts from its first cycle as a function-level clear, so the bound
+       grows by up to one more clear.
+   * - CC.EN written 0 during a function-level reset
+     - Nothing more happens. The reset in progress clears CC anyway.
+   * - CC.EN written 1 again before CSTS.RDY falls
+     - The reset runs to its end and CSTS.RDY falls for at least one cycle. The controller
+       then sees CC.EN set and enables again as if the write had come after RDY fell.
+   * - ``rst_n`` during any reset
+     - Everything is cleared at once and the clear phase starts again from its first
+       cycle. No port accepts a transfer during ``rst_n``.
+   * - CC.SHN written during a reset
+     - It is kept in CC and takes effect when the controller runs again. With CC.EN 0,
+       SHST reads 10b once the reset has ended.
+
+``ep_flr_req`` is taken on its rising edge and must stay high until ``ep_flr_done``.
 CC.SHN written while CC.EN is 0 gives SHST 10b at once.
 
+Drain bound
+^^^^^^^^^^^
+
 The drain bound, in cycles from the CC.EN write to CSTS.RDY falling, is
-``16 + R + W + P + A + NUM_CTX + 64``, where ``R`` is the longest time the host takes to
-return the last beat of a read, ``W`` the longest time from a write's last beat to its
-response, ``P`` the longest time the FTL takes to accept the remaining beats of one packet
-(at most 128 beats), and ``A`` the time the FTL takes to acknowledge the abort. CAP.TO must
-cover it (the controller's own share is 8 cycles plus the clear). The bound with these terms unlimited is not finite, so a host or FTL that never
-answers holds the controller in reset.
+``16 + R + W + P + A + NUM_CTX + 64``, where:
+
+- ``R`` is the longest time the host takes from a read address to that read's last beat,
+- ``W`` the longest time from a write address to its response, the write's data beats
+  included,
+- ``P`` the longest time the FTL takes to accept the rest of one write packet (at most 128
+  beats), and
+- ``A`` the time the FTL takes to acknowledge the abort.
+
+The same bound applies from ``ep_flr_req`` rising to ``ep_flr_done`` and from the NSSR write
+to CSTS.RDY falling, plus one clear for each reset that restarts a clear. CAP.TO must cover
+it (the controller's own share is 16 cycles plus the clear). With any of these terms
+unlimited the bound is not finite, so a host or FTL that never answers holds the controller
+in reset.
+
+The bound rests on these promises of the units, each held by an assertion in every
+top-level simulation and assumed by the ``drain_bound`` proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - promise from the first cycle of quiesce
+   * - unv_dma
+     - Offers no new read or write address after its second cycle. ``dma_busy`` falls within
+       ``8 + R + W`` cycles and stays low until the clear ends.
+   * - unv_pi
+     - Starts no FTL write packet. ``pi_busy`` falls within ``8 + P`` cycles and stays low
+       until the clear ends.
+   * - unv_fetch, unv_xlat, unv_cpl, unv_irq
+     - Ask unv_dma for no new read or write. unv_dma refuses them in any case.
+   * - unv_cmd
+     - Sends no new FTL command and takes no new chunk.
+   * - unv_arb
+     - Makes no grant from the cycle after quiesce rises until the controller runs again.
 
 Shutdown
 ^^^^^^^^
 
-CC.SHN set to 01b or 10b sets CSTS.SHST to 01b and stops new fetches. Commands already
-fetched run to their CQE. When every command has finished, the controller sends one FTL
-flush (NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL
-completes it. Commands that the shutdown does not wait for: Asynchronous Event Requests held
-by firmware, and completions waiting only for a slot in a full CQ, because the host may
-have stopped serving that CQ.
+CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new fetches. The
+controller treats the two alike. Commands already fetched run to their CQE. When every
+command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
+own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
+not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
+a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
+during a shutdown runs the reset drain described above, and SHST returns to 00b at its end.
 
 Queues
 ------
@@ -359,10 +437,6 @@ SQ are executed and reported in SQ order, and the SQ head in a CQE is the index 
 next SQE the controller has not yet taken from its landing buffer: it is at least one past
 the completed command's slot and never beyond the tail.
 
-Arbitration is round robin (CC.AMS 000b) or, with ``WRR_EN``, admin first, then urgent in
-strict priority, then weighted round robin over high, medium and low (CC.AMS 001b) with
-the weights and burst set by firmware from Set Features Arbitration.
-
 A fetch is granted to an SQ only while the commands already fetched for its CQ, counting
 grants still inside the arbiter, leave a free slot in that CQ. A fetched command therefore
 rarely waits for a CQ slot. When one does (the CQ was shrunk by a head doorbell race or a
@@ -373,11 +447,86 @@ Deleting an SQ stops its fetches at once. Firmware completes the delete only whe
 SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
 host memory or posts a CQE after the delete completes.
 
+Arbitration
+-----------
+
+The arbiter picks an SQ and grants it one fetch of up to one arbitration burst of SQEs.
+The burst is 2^AB SQEs, with AB in FEAT_ARB bits 2:0 (Set Features Arbitration), and AB
+111b means no limit. A fetch also ends at the SQEs the host has published, at the end of the
+queue, at a 4 KiB boundary, at the max read request size (2 << ``ep_max_read_req`` SQEs),
+at the free slots of the SQ's CQ and at the fetch resources its class may use, so one fetch
+reads at most 64 SQEs. Both arbitration methods grant an SQ only when all of these hold:
+
+- the SQ exists and its fetch head is not at its tail,
+- no grant to the SQ, or to another SQ of its CQ, is still in flight (a grant is in flight
+  until its new fetch head and CQ credit are visible to the arbiter, about ten cycles),
+- its CQ exists and has a free slot not promised to a command already fetched, and
+- the fetch tags, landing space and contexts its class may use leave room for at least one
+  SQE after every grant in flight has taken a full burst.
+
+Round robin (CC.AMS 000b) takes every SQ, admin included, in turn by SQ ID, regardless of
+the priority field.
+
+Weighted round robin with urgent priority (CC.AMS 001b, built with ``WRR_EN``) sorts the
+SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - class
+     - SQs
+     - rule
+   * - admin
+     - SQ 0
+     - granted before every other class
+   * - urgent
+     - priority 00b
+     - granted before high, medium and low, in turn by SQ ID among the urgent SQs
+   * - high, medium, low
+     - priority 01b, 10b, 11b
+     - weighted round robin, in turn by SQ ID within each class
+
+High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
+bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
+in that order, that has an SQ to grant and credit left, and takes one credit from that class.
+When no class with an SQ to grant has credit left, all three credits are reloaded. With every
+class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
+A weight written while credits are partly used applies from the next reload.
+
+Each class keeps its own round-robin position and its credit. An SQ that empties, is
+deleted, or waits for room in its CQ is passed over without moving either, and a class with
+nothing to grant keeps its credit, so no SQ starves while its class is granted.
+
+Admin and urgent fetches have a reserve that weighted grants always leave free: one maximal
+burst of landing space (64 SQEs), two fetch tags and ``NUM_CTX / 16`` contexts. The admin SQ
+has a further ``NUM_CTX / 64`` contexts of its own. A weighted grant takes whatever is left
+outside the reserve, up to one burst.
+
+Urgent bound
+^^^^^^^^^^^^
+
+With the admin SQ empty, an urgent SQ that the host has made non-empty gets its fetch read
+address (ARVALID) after at most one burst of each other non-empty urgent SQ, besides the
+grants of other classes that had already left the arbiter. In cycles, from
+the doorbell's BAR0 data beat to the fetch read address, the bound is::
+
+   T = 40 + k * (R + 2 * 128 + 16)
+
+where ``k`` is the number of other non-empty urgent SQs and ``R`` the longest time the host
+takes from a read address to that read's last beat (``R`` as in the drain bound). Each
+burst ahead of it may hold the reserve's landing space until its SQEs, and the at most 128
+SQEs landed before them, have been handed on at two cycles an SQE. The bound in cycles
+assumes that the urgent SQ's CQ has a free slot, that ARREADY is not held low, and that
+fewer than ``NUM_CTX / 16`` admin and urgent commands (64 at the default size) are in
+flight, since contexts come back only when commands complete.
+
 Commands
 --------
 
-Read, Write, Write Zeroes, Flush and Compare on I/O queues run in hardware. Admin commands,
-fused commands and every other I/O opcode are handed to firmware with their context. The
+Read, Write, Write Zeroes, Flush and Compare on I/O queues run in hardware, and so do fused
+Compare and Write pairs and the admin Abort command (see "Fused commands and abort"). Other
+admin commands and every other I/O opcode are handed to firmware with their context. The
 hardware checks each I/O command in this order, and the first failing check completes it
 without an FTL command:
 
@@ -391,8 +540,8 @@ without an FTL command:
    * - NSID not active (Flush with FFFFFFFFh is allowed)
      - 0/0Bh
      - decode
-   * - PSDT not 00b while SGL is not built, PRINFO not valid for the namespace format,
-       transfer above MDTS
+   * - PSDT 11b, PSDT not 00b while SGL is not built, PRINFO not valid for the namespace
+       format, transfer above MDTS
      - 0/02h
      - decode
    * - SLBA + NLB beyond the namespace size
@@ -403,6 +552,13 @@ without an FTL command:
      - 0/13h
      - data transfer
    * - host read error on data or a PRP list
+     - 0/04h
+     - data transfer
+   * - SGL descriptor type, segment, descriptor count and length faults (see Scatter gather
+       lists)
+     - 0/11h, 0/0Dh, 0/0Eh, 0/0Fh, 0/10h
+     - data transfer
+   * - host read error on an SGL segment
      - 0/04h
      - data transfer
    * - guard, application tag, reference tag
@@ -432,6 +588,287 @@ Metadata is either inline after each block (extended LBA) or a contiguous buffer
 (8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
 stripped by the controller and does not cross the host link.
 
+Scatter gather lists
+^^^^^^^^^^^^^^^^^^^^
+
+Where ``SGL_EN`` is set, Read, Write and Compare take PSDT 01b and 10b, and DPTR holds the
+first descriptor of the data SGL (SGL1). The build reports SGL in bit 0 of the firmware
+BUILD register, and firmware then returns SGLS 000F0001h in Identify Controller: SGLs with
+byte alignment and granularity, Bit Bucket descriptors, a byte-aligned contiguous metadata
+buffer, SGLs longer than the data, and MPTR holding an SGL. Where ``SGL_EN`` is clear, BUILD
+bit 0 reads 0, SGLS is 0 and PSDT 01b and 10b end with Invalid Field in Command. PSDT 11b
+always ends that way. Admin commands use PRP.
+
+A descriptor is 16 bytes: the address in bytes 7:0, the length in bytes 11:8 and the
+identifier in byte 15 (type in bits 7:4, subtype in bits 3:0). These descriptors are
+supported, each with subtype 0h:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - descriptor
+     - type
+     - use
+   * - Data Block
+     - 0h
+     - the next ``length`` bytes of the stream are at ``address`` in host memory
+   * - Bit Bucket
+     - 1h
+     - on a read, the next ``length`` bytes of the stream are dropped and nothing is written
+       to the host. On a write or compare the descriptor is ignored and stands for no bytes.
+   * - Segment
+     - 2h
+     - the next segment is ``length / 16`` descriptors at ``address``
+   * - Last Segment
+     - 3h
+     - as Segment, and the segment it points to is the last one
+
+The stream of a command is the data the host sees, in data order. It is the blocks' data
+with each block's 8 bytes of metadata after it in extended-LBA layout when the metadata
+crosses the link, and the blocks' data alone otherwise. Descriptors are used in order, and
+a descriptor of length 0 stands for no bytes. SGL1 counts as a segment of one descriptor. A
+Segment or Last Segment descriptor must be the last descriptor of its segment, and the walk
+goes on in the segment it points to. The SGL ends with the last descriptor of a segment
+whose last descriptor is a Data Block or a Bit Bucket. Data Block addresses and lengths may
+have any byte alignment, and a Data Block may cross host pages. A segment must be qword
+aligned and may cross host pages.
+
+In separate-metadata layout, when the metadata crosses the link (8 bytes a block, PRACT
+clear), the metadata stream of 8 bytes a block is placed by MPTR. With PSDT 01b MPTR is the
+address of a contiguous buffer at any byte alignment, as with PRP. With PSDT 10b MPTR is the
+qword-aligned address of a segment of exactly one descriptor, the first of the metadata SGL,
+which is walked by the same rules over the metadata stream. MPTR is not read in the other
+layouts.
+
+An SGL that describes more bytes than the transfer is accepted. The walk reaches, in order,
+the descriptors that hold the transfer's bytes, the zero-length descriptors among them and
+the Segment and Last Segment descriptors that lead to them. Nothing after the descriptor
+that holds the last byte is reached. Descriptors that are not reached are never checked.
+They may still be read, because segments are read ahead of use and a Segment or Last
+Segment descriptor is followed as soon as it has been read, but a read never goes past the
+end of a segment and never crosses a 4 KiB boundary. A command's descriptors are reached
+unit by unit, in each unit the data stream's and then the metadata stream's, and the first
+error reached sets the status:
+
+.. list-table:: SGL errors
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - error reached
+     - status (SCT/SC)
+     - name
+   * - a type other than 0h to 3h, or a subtype other than 0h
+     - 0/11h
+     - SGL Descriptor Type Invalid
+   * - a Segment or Last Segment descriptor in a last segment (a segment that a Last
+       Segment descriptor points to)
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - a Segment or Last Segment descriptor that is not the last descriptor of its segment
+     - 0/0Eh
+     - Invalid Number of SGL Descriptors
+   * - a Segment or Last Segment descriptor whose length is 0 or not a multiple of 16, or
+       whose address is not qword aligned, and MPTR not qword aligned with PSDT 10b
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - the data SGL ends before the transfer does
+     - 0/0Fh
+     - Data SGL Length Invalid
+   * - the metadata SGL ends before the metadata transfer does
+     - 0/10h
+     - Metadata SGL Length Invalid
+   * - an error response on the read of a descriptor that is reached, or of any byte of the
+       segment before it
+     - 0/04h
+     - Data Transfer Error
+
+A descriptor that meets several rows takes the first of them. SGL Offset Invalid (0/16h) is
+never returned, because the offset subtype belongs to the fabrics transports and takes
+0/11h here. Errors on data reads are reported as for PRP. SGL errors are found during the
+data transfer, so a read that fails may already have written the host bytes of its failing
+unit that come before the failing descriptor. No later byte is written. A write or compare
+that fails after its FTL command was sent is abandoned at the FTL as described under
+Commands.
+
+Protection information
+----------------------
+
+The block checks, inserts and strips end-to-end protection information (PI) with a 16-bit
+guard, as the NVM Command Set Specification section 5.2 defines it. The PI of a block is
+an 8-byte tuple: the guard in bytes 0 and 1, the application tag in bytes 2 and 3 and the
+reference tag in bytes 4 to 7, each field big-endian in host memory.
+
+Formats
+^^^^^^^
+
+A namespace format (``NS_TABLE``) has 512 B or 4 KiB blocks, with no metadata or with
+8 bytes of metadata a block, and a PI type of 0 (none), 1, 2 or 3. With a PI type the
+tuple is the whole of the metadata. The metadata sits after each block in host memory
+(extended LBA) or in a contiguous buffer at MPTR, 8 bytes a block in block order (separate
+metadata). A PI type on a format without metadata is not valid.
+
+On a format with metadata, the FTL streams carry each block's 8 metadata bytes in TUSER on
+the block's last beat and ``ftl_cmd_pi`` is set. Without a PI type the metadata bytes are
+carried unchecked in both directions and PRINFO is ignored. The buffer and the FTL always
+see the same layout, whatever the host layout and PRACT.
+
+Command fields
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - use
+   * - CDW12 bit 29, PRACT
+     - 1: the controller inserts the PI on a write and strips it on a read, so no
+       metadata crosses the host link. 0: the PI crosses the host link.
+   * - CDW12 bit 28, PRCHK guard
+     - check the guard
+   * - CDW12 bit 27, PRCHK application tag
+     - check the application tag under its mask
+   * - CDW12 bit 26, PRCHK reference tag
+     - check the reference tag
+   * - CDW14
+     - initial reference tag, used by types 2 and 3
+   * - CDW15 bits 15:0
+     - application tag: the expected value, and the value inserted under PRACT
+   * - CDW15 bits 31:16
+     - application tag mask: a 1 bit is compared
+
+These fields apply to Read, Write and Compare on a namespace with a PI type. Write Zeroes
+and Flush move no data and are never checked.
+
+Reference tags
+^^^^^^^^^^^^^^
+
+Block i of a command (i = 0 for the block at SLBA) has an expected reference tag that
+depends on the type. All sums are modulo 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - type
+     - expected and inserted reference tag
+     - reference tag check
+   * - 1
+     - SLBA bits 31:0 plus i
+     - as PRCHK says. CDW14 is not used.
+   * - 2
+     - CDW14 plus i
+     - as PRCHK says
+   * - 3
+     - CDW14 for every block, when inserted
+     - never made. PRCHK bit 26 set ends the command with 0/02h.
+
+Guard
+^^^^^
+
+The guard is the CRC-16 of the block's data bytes (512 or 4,096, not the metadata) with
+the T10-DIF polynomial 8BB7h, initial value 0000h, no reflection and no final XOR. Bytes
+enter in address order, each most significant bit first. The CRC of the nine ASCII bytes
+"123456789" is D0DBh.
+
+Checks
+^^^^^^
+
+A block is checked when its namespace has a PI type, in both directions, against the
+tuple it carries: the host's tuple on a write without PRACT, and the FTL's tuple on every
+read. A write with PRACT has no host tuple, so nothing is checked and PRCHK is ignored.
+For each PRCHK bit that is set:
+
+- guard: the tuple's guard must equal the CRC-16 of the block.
+- application tag: (tuple application tag AND mask) must equal (CDW15 application tag AND
+  mask).
+- reference tag: the tuple's reference tag must equal the expected reference tag.
+
+Escape values turn every check of one block off. For types 1 and 2 a tuple whose
+application tag is FFFFh is not checked. For type 3 a tuple whose application tag is FFFFh
+and whose reference tag is FFFFFFFFh is not checked. The escapes apply in both directions.
+
+When several checks fail on one block, the guard is reported first, then the application
+tag, then the reference tag. The command's status comes from the first failing block in
+LBA order, unless an earlier error of the command has already set it.
+
+.. list-table:: PI statuses
+   :header-rows: 1
+   :widths: 40 20
+
+   * - check
+     - status (SCT/SC)
+   * - guard
+     - 2/82h
+   * - application tag
+     - 2/83h
+   * - reference tag
+     - 2/84h
+
+The error log entry of a PI error records the status, the SQ ID,
+the CID, the namespace, and the LBA of the failing block (SLBA + i) in its LBA field. Its
+parameter error location is FFFFh, as the error is not in a command field.
+
+Writes
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - PRACT
+     - from the host
+     - to the FTL, TUSER[63:0] of each block
+   * - 0
+     - data and PI, inline (extended LBA) or at MPTR
+     - the host's tuple, unchanged
+   * - 1
+     - data only
+     - the inserted tuple: the guard computed over the block, the CDW15 application tag
+       (unmasked) and the expected reference tag
+
+Compare is handled exactly as a Write. When a check fails, the packet that holds the
+failing block ends at that block's last beat, which carries ``tlast`` and the abandon bit.
+The blocks before it in the packet are sent whole. Nothing more of the command is sent,
+its later units are dropped, and the command completes with the PI status after the FTL
+completion. The FTL must not store the block that carries the abandon bit, and the media
+contents of the command's blocks are then undefined.
+
+Reads
+^^^^^
+
+The FTL sends every block's stored tuple on its last beat. The block is checked before any
+of its bytes are written to the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - PRACT
+     - to the host
+   * - 0
+     - data and the FTL's tuple, unchanged, inline (extended LBA) or at MPTR
+   * - 1
+     - data only. The tuple is checked and then dropped.
+
+When a check fails, no byte of the failing block or of any later block of the command is
+written to the host. The blocks before it are written. The FTL still sends all of the
+command's packets, which are taken and dropped, and the CQE carries the PI status.
+
+Refused commands
+^^^^^^^^^^^^^^^^
+
+Read, Write, Compare and Write Zeroes end with Invalid Field in Command (0/02h), without
+an FTL command, when PRINFO is not valid for the namespace format:
+
+- the format has a PI type but no metadata
+- the type is 3 and PRCHK bit 26 (reference tag) is set
+- in a build without ``PI_EN``, the format has metadata or a PI type, or PRINFO is not
+  zero.
+
+A build without ``PI_EN`` reports so in ``BUILD`` bit 1.
+
 Host memory master
 ------------------
 
@@ -448,7 +885,7 @@ Host memory master
    * - ARID 80h to 9Fh
      - SQE fetches
    * - ARID A0h to AFh
-     - PRP list reads
+     - PRP list and SGL segment reads
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
@@ -549,7 +986,9 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 00010000h
    * - 004h
      - IRQ_STATUS
-     - write 1 to clear: 0 mailbox, 1 event, 2 transfer done, 3 queue command done
+     - write 1 to clear: 0 mailbox, 1 event, 2 transfer done, 3 queue command done, 4 error
+       log entries waiting, 5 asynchronous event pending (bits 0, 1, 4 and 5 follow their
+       source and are not cleared by the write)
    * - 008h
      - IRQ_ENABLE
      - same bits; ``fw_irq`` is the OR of status and enable
@@ -644,10 +1083,50 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
    * - 140h
      - BUILD
      - 0 SGL, 1 PI, 2 WRR built; 15:8 I/O queue pairs; 31:16 contexts
+   * - 144h
+     - FEAT_NQ
+     - 15:0 I/O SQs allocated, 31:16 I/O CQs allocated, both 0's based
+   * - 148h
+     - FEAT_AEC
+     - asynchronous event configuration as the host set it, 31:0
+   * - 150h
+     - ERRLOG_STATUS
+     - 4:0 entries waiting, 31 overflow (write 1 to clear)
+   * - 154h
+     - ERRLOG_POP
+     - write 1: latch the next entry into the ERRLOG registers
+   * - 158h
+     - ERRLOG_ID
+     - 15:0 CID, 23:16 SQ ID, 31 valid
+   * - 15Ch
+     - ERRLOG_STATUS_LOC
+     - 14:0 status field, 31:16 parameter error location
+   * - 160h, 164h
+     - ERRLOG_LBA_LO, ERRLOG_LBA_HI
+     - the command's SLBA
+   * - 168h
+     - ERRLOG_NSID
+     - the command's NSID
+   * - 16Ch
+     - ERRLOG_TOTAL
+     - errors recorded since ``rst_n``, counting overflowed ones
+   * - 170h
+     - AEN_PENDING
+     - write 1 to clear: 0 invalid doorbell register, 1 invalid doorbell write value, 2
+       persistent internal error
+   * - 174h
+     - AEN_DW0
+     - read-only, the completion DW0 of the lowest pending event (2:0 type 0, 15:8
+       information 00h, 01h or 03h, 23:16 log page 01h), zero when none is pending
+   * - 180h to 18Ch
+     - LBAF
+     - read-only LBA format table, formats 0 to 3: 15:0 metadata size, 23:16 LBA data size
+       (log2), 25:24 relative performance 0
    * - 400h to 5FCh
      - NS_TABLE
      - 16 bytes for namespace n at 400h + 16 (n - 1): size in blocks low, high, format (0
-       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type)
+       active, 1 4 KiB blocks, 2 8 bytes of metadata, 3 extended LBA, 5:4 PI type, 9:8
+       read-only LBAF index of bits 2:1)
    * - 1000h to 1FFCh
      - WINDOW
      - the firmware chunk, 4 KiB
@@ -661,14 +1140,123 @@ Events
 which are reported in the command's status (0/04h) and raise no event. The event FIFO holds
 16 events. When it is full, new events are counted in the overflow bit and dropped.
 
+Features
+^^^^^^^^
+
+The hardware keeps the features it acts on, and firmware answers Set Features and Get
+Features from these registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - feature (FID)
+     - register
+     - used by the hardware for
+   * - Arbitration (01h)
+     - FEAT_ARB
+     - arbitration burst and the three weights
+   * - Number of Queues (07h)
+     - FEAT_NQ
+     - QCFG_CMD creates of an SQ above FEAT_NQ bits 15:0 plus one, or of a CQ above bits 31:16
+       plus one, end with QCFG_STATUS error
+   * - Interrupt Coalescing (08h)
+     - FEAT_COAL
+     - aggregation threshold and time
+   * - Interrupt Vector Configuration (09h)
+     - FEAT_CD
+     - coalescing disable of each vector
+   * - Asynchronous Event Configuration (0Bh)
+     - FEAT_AEC
+     - nothing; the hardware events below are of the error type, which the host cannot mask
+
+LBA formats
+^^^^^^^^^^^
+
+The hardware supports four LBA formats, which LBAF lists for Identify Namespace: format 0
+is 512 B blocks with no metadata (00090000h), 1 is 512 B with 8 bytes (00090008h), 2 is
+4 KiB with none (000C0000h) and 3 is 4 KiB with 8 bytes (000C0008h). Each of the 32
+namespaces selects one through NS_TABLE format bits 1 and 2, and bits 9:8 read back its
+index. Extended LBA, the PI type and the size are set for each namespace on their own.
+
+Error log
+^^^^^^^^^
+
+Every CQE with a non-zero status that the hardware completes itself is recorded in a
+16-entry error log, in the order the completions are released. Completions posted by
+firmware are not recorded. An entry holds the SQ ID, CID, status field, parameter error
+location, and the NSID and SLBA of the command (both zero for an Abort). Firmware pops
+entries through ERRLOG_POP, with the same latch timing as MBOX_POP, and builds the Error
+Information log page from them. When the log is full a new error is dropped, sets the
+overflow bit and is still counted in ERRLOG_TOTAL.
+
+.. list-table:: Parameter error location
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - status and cause
+     - location
+     - field
+   * - 0/0Bh, NSID not active
+     - 0004h
+     - NSID
+   * - 0/02h, PSDT
+     - 0601h
+     - CDW0 bit 14
+   * - 0/02h, PRINFO
+     - 0233h
+     - CDW12 bit 26
+   * - 0/02h, transfer above MDTS
+     - 0030h
+     - NLB
+   * - 0/02h, fused halves that differ, 0/0Ah
+     - 0001h
+     - FUSE
+   * - 0/80h
+     - 0028h
+     - SLBA
+   * - every other status
+     - FFFFh
+     - none
+
+Asynchronous events
+^^^^^^^^^^^^^^^^^^^
+
+Firmware holds the host's Asynchronous Event Requests and completes them. The hardware
+sets an AEN_PENDING bit for each event source, and AEN_DW0 gives the completion DW0 of the
+lowest pending bit. A bit stays set until firmware writes 1 to it, so an event repeats
+only after firmware has cleared it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - bit
+     - source
+     - information (log page 01h)
+   * - 0
+     - ``EVT_DB_NO_QUEUE``
+     - 00h, write to an invalid doorbell register
+   * - 1
+     - ``EVT_DB_SQ_TAIL``, ``EVT_DB_CQ_HEAD``
+     - 01h, invalid doorbell write value
+   * - 2
+     - CSTS.CFS rising, for any reason
+     - 03h, persistent internal error
+
+Protection information errors are reported in the command's status and the error log, and
+raise no asynchronous event.
+
 Reset values
 ^^^^^^^^^^^^
 
-Every firmware register resets to zero except VERSION, BUILD and BUF_QUOTA, which gives the
-write direction half of the chunks other than the firmware chunk (rounded down) and the read
-direction the rest. A function-level reset or NSSR returns FEAT_ARB, FEAT_MDTS, FEAT_COAL,
-FEAT_CD and BUF_QUOTA to these values. The namespace table and IRQ_ENABLE see only
-``rst_n``, and the event FIFO is kept across every other reset, so firmware learns of it.
+Every firmware register resets to zero except VERSION, BUILD, LBAF, BUF_QUOTA, which gives
+the write direction half of the chunks other than the firmware chunk (rounded down) and the
+read direction the rest, and FEAT_NQ, which resets to NUM_IOQ - 1 in both halves. A
+function-level reset or NSSR returns FEAT_ARB, FEAT_MDTS, FEAT_COAL, FEAT_CD, FEAT_NQ,
+FEAT_AEC and BUF_QUOTA to these values. The namespace table, IRQ_ENABLE, the error log,
+ERRLOG_TOTAL and AEN_PENDING see only ``rst_n``, and the event FIFO is kept across every
+other reset, so firmware learns of it.
 
 Firmware commands
 ^^^^^^^^^^^^^^^^^
@@ -685,16 +1273,110 @@ one is rejected, counted and raised as ``EVT_STALE``.
 Fused commands and abort
 ------------------------
 
-In this build fused commands and Abort are handled by firmware, and the hardware lock and
-abort slots are not built yet. They will follow these rules:
+Fused Compare and Write
+^^^^^^^^^^^^^^^^^^^^^^^
 
-- A fused Compare and Write pair waits, before it takes a lock entry or issues its Compare,
-  until no held entry overlaps its range. The pair's own entry never blocks its Write. A
-  write that overlaps a held entry waits before FTL issue.
-- Arming an abort slot records the SQ's tail at that moment. Only commands before that tail
-  can match. When every one of them has been issued to the FTL or completed, the slot
-  disarms and the Abort reports that nothing was aborted. A command that reuses the CID
-  after its CQE never matches.
+A fused pair is a Compare with FUSE 01b followed by a Write with FUSE 10b, the next SQE of
+the same I/O SQ. SQEs of other SQs may be delivered between the two halves. The pair runs
+in hardware with the usual checks on each half, and each half gets its own CQE.
+
+We hold the pair's LBA range in a lock table of 4 entries from before the Compare is
+issued to the FTL until the Write's completion is released. The pair runs as follows:
+
+- The first half waits in one of 4 pairing entries until the next SQE of its SQ arrives.
+- Both halves pass the decode checks. The Compare then waits at the FTL issue stage until
+  no held entry of the same namespace overlaps its range and an entry is free, and takes
+  the entry.
+- It then waits until every Write and Write Zeroes issued to the FTL before it has been
+  completed by the FTL, whatever its range, and is issued.
+- The Write waits for the Compare's completion. When the Compare completes with success,
+  the Write is issued to the FTL. Its own entry never holds it back.
+- The entry is released when the Write's completion is released to the CQ.
+
+While an entry is held, a Write or Write Zeroes of the same namespace whose range overlaps
+it waits at the issue stage until the entry is released. Reads, Compares and Flushes are
+never held. The issue stage is in order, so every hardware command behind a waiting command
+waits with it. A wait therefore lasts at most as long as the FTL takes to complete the
+writes issued before the pair, plus its Compare and Write. Only one pair at a time can
+have its Compare issued and its Write not yet issued, and a second pair waits at the issue
+stage meanwhile.
+
+.. list-table:: Fused outcomes
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - case
+     - first half
+     - second half
+   * - both halves pass, Compare matches
+     - success
+     - the Write's own result
+   * - Compare fails (2/85h from the FTL, or any error of its own)
+     - its own status
+     - 0/09h, not issued
+   * - either half fails a decode check
+     - its own status, or 0/09h when only the Write failed
+     - its own status, or 0/09h when only the Compare failed
+   * - halves with different NSID, SLBA or NLB, or opcodes other than Compare then Write
+     - 0/02h
+     - 0/02h
+   * - the next SQE of the SQ is not FUSE 10b
+     - 0/0Ah
+     - that SQE runs on its own
+   * - FUSE 10b without a waiting first half
+     - (none)
+     - 0/0Ah
+   * - FUSE 01b when all 4 pairing entries are busy
+     - 0/0Ah
+     - 0/0Ah, as a second half without a first
+   * - FUSE 11b
+     - 0/02h
+     -
+
+A pair that is waiting when a reset starts is cleared with every other command and gets no
+CQE, and the lock table and pairing entries are empty after the reset.
+
+Abort
+^^^^^
+
+The admin Abort command (08h) runs in hardware. CDW10 bits 15:0 give the SQ ID and bits
+31:16 the CID of the command to abort. Abort is best effort. A command is aborted only
+while it has not been issued to the FTL, and the aborted command completes with Command
+Abort Requested (0/07h). The Abort completes with success, and its DW0 bit 0 is 0 when a
+command was aborted and 1 when none was. The other DW0 bits are zero.
+
+The Abort takes one of 4 abort slots. Arming a slot records the tail of the named SQ at
+that moment. Only commands before that tail can match. A command of that SQ with that CID
+is matched in two places, when it is delivered from the SQ and when it reaches the FTL
+issue stage. A slot stays armed until one of these happens:
+
+- a command matches, which is aborted, and the Abort reports 0;
+- every command before the recorded tail has been delivered and has then been issued to the
+  FTL, handed to firmware or completed, and the Abort reports 1;
+- the SQ is deleted, and the Abort reports 1.
+
+A command that reuses the CID after the recorded tail is never matched. An Abort can
+therefore wait for the commands ahead of it in its SQ to be fetched, and it never completes
+while the host leaves them unfetched (a full CQ, for example).
+
+.. list-table:: Abort outcomes
+   :header-rows: 1
+   :widths: 60 40
+
+   * - case
+     - Abort CQE
+   * - command still in the SQ, or delivered and waiting for FTL issue
+     - success, DW0 0; the command gets 0/07h
+   * - command already issued to the FTL, handed to firmware, or completed
+     - success, DW0 1 once the slot disarms
+   * - SQ ID 0, or an SQ that is not created
+     - success, DW0 1 at once
+   * - all 4 slots busy
+     - Abort Command Limit Exceeded (1/03h) at once
+
+The Write of a fused pair is matched only when it is delivered. A Compare aborted at the
+issue stage makes its Write complete with 0/09h. Firmware reports an Abort Command Limit of
+3 (0's based) in Identify Controller.
 
 Where requests meet
 -------------------
@@ -726,6 +1408,17 @@ Where requests meet
    * - firmware completion and a reset
      - A completion posted before the drain finishes is dropped with its context. One
        posted after it carries an old generation and is rejected.
+   * - two fused pairs with overlapping ranges, on any SQs
+     - The pair that reaches the FTL issue stage first runs. The other's Compare is issued
+       only after the first pair's Write completion has been released, so it compares
+       against the data the first Write left.
+   * - fused pair and an overlapping Write
+     - A Write that reaches the issue stage before the pair's Compare runs first, and the
+       Compare waits for its FTL completion. One that arrives while the entry is held waits
+       until the pair's Write completion is released.
+   * - Abort arming and FTL issue of the named command in one cycle
+     - The order is free. Either the command gets 0/07h and the Abort reports 0, or the
+       command runs and the Abort reports 1.
    * - CQE and its data
      - The CQE address is issued after the last data address of the command.
    * - interrupt and its CQE
@@ -750,7 +1443,8 @@ Targets
    * - CQE last beat to MSI-X write, idle, coalescing off
      - 4 cycles
    * - urgent doorbell's fetch, all 128 I/O queues 64 deep
-     - one arbitration burst per other non-empty urgent SQ
+     - one arbitration burst per other non-empty urgent SQ, in cycles as given under
+       Urgent bound
    * - 128 KiB sequential reads and writes mixed evenly, 512 B payloads, 1 us host latency,
        protection on
      - 13.5 GB/s each way
