@@ -585,6 +585,7 @@ module tb_top
   `include "unv_tb_host.svh"
   `include "unv_tb_tests.svh"
   `include "unv_tb_limit_tests.svh"
+  `include "unv_tb_data_tests.svh"
 
   // TEST SELECTION
   initial begin

@@ -350,6 +350,9 @@ task automatic measure(input string name, input longint unsigned start[$],
     return;
   end
   $display("MEASURE %s %0d target %0d", name, stop[0] - start[0], target);
+  if (stop[0] - start[0] > target)
+    tb_fail($sformatf("MEASURE %s: %0d cycles, above the target of %0d", name, stop[0] - start[0],
+                      target));
 endtask
 
 task automatic test_latency();
@@ -540,6 +543,6 @@ task automatic run_test(input string name);
     "cc_disable_one_write": test_cc_disable_one_write();
     "fw_irq_clears": test_fw_irq_clears();
     "fw_reset_values": test_fw_reset_values();
-    default: $fatal(1, "unknown test '%s'", name);
+    default: run_data_test(name);
   endcase
 endtask

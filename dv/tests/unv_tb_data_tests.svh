@@ -1,0 +1,835 @@
+// DATA-SIDE TESTS
+// Included in tb_top after the other tests: SGL, protection information, throughput and the
+// read completion path. run_data_test picks one by +test=NAME.
+
+import unv_tb_data_pkg::*;
+
+unv_tb_data_model data_model;
+
+// NAMESPACES
+// Namespace 3 + 4 (type - 1) + 2 lba4k + ext carries PI type 1 to 3 on 512 B or 4 KiB blocks,
+// in separate (ext 0) or extended-LBA (ext 1) layout, with 8 bytes of metadata.
+function automatic int unsigned pi_nsid(input int unsigned pi_type, input bit lba4k, input bit ext);
+  return 3 + 4 * (pi_type - 1) + 2 * lba4k + ext;
+endfunction
+
+task automatic setup_pi_namespaces();
+  for (int unsigned pi_type = 1; pi_type <= 3; pi_type++)
+    for (int lba4k = 0; lba4k < 2; lba4k++)
+      for (int ext = 0; ext < 2; ext++) begin
+        int unsigned nsid;
+        nsid = pi_nsid(pi_type, lba4k, ext);
+        model.set_ns(nsid, lba4k ? 64'h0000_2000 : 64'h0001_0000, lba4k, 1'b1, ext, 2'(pi_type));
+        fw.set_namespace(nsid);
+      end
+endtask
+
+// Bring-up for data tests. MDTS is raised to 256 KiB, so a 128 KiB transfer with extended-LBA
+// metadata stays inside it whether or not the metadata counts.
+task automatic data_bring_up(input int unsigned pairs, input int unsigned entries = 64);
+  if (data_model == null) data_model = new(model);
+  bring_up(pairs, entries);
+  setup_pi_namespaces();
+  fw.write(FW_FEAT_MDTS, 32'd6);
+  model.mdts_bytes = 256 * 1024;
+endtask
+
+// COMMAND BUILDING
+function automatic unv_tb_xfer new_xfer(input bit [7:0] opcode, input int unsigned nsid,
+                                        input bit [63:0] slba, input int unsigned blocks);
+  unv_tb_xfer xfer;
+  xfer = new();
+  xfer.opcode = opcode;
+  xfer.nsid = nsid;
+  xfer.slba = slba;
+  xfer.blocks = blocks;
+  xfer.ilbrt = slba[31:0];
+  xfer.lbat = 16'h5A00 + 16'(nsid);
+  xfer.lbatm = 16'hFFFF;
+  return xfer;
+endfunction
+
+// Every check the format has, with PRACT as given
+function automatic void protect(input unv_tb_xfer xfer, input bit pract, input bit [2:0] prchk = 3'b111);
+  xfer.pract = pract;
+  xfer.prchk = prchk;
+  if (model.ns[xfer.nsid].pit == 2'd3) xfer.prchk[PRCHK_REF] = 1'b0;
+endfunction
+
+// Splits the host stream into data descriptors at random dword cuts and at the cuts given,
+// and the descriptors into segments
+function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pieces,
+                                   input int unsigned segments, input int unsigned forced[$] = {});
+  int unsigned total;
+  int unsigned cuts[$];
+  int unsigned previous;
+  int unsigned left;
+  if (data_model == null) data_model = new(model);
+  total = xfer.blocks * data_model.host_block_bytes(xfer);
+  xfer.use_sgl = 1'b1;
+  xfer.elems.delete();
+  xfer.segment_elems.delete();
+  foreach (forced[i]) if (forced[i] > 0 && forced[i] < total) cuts.push_back(forced[i]);
+  while (cuts.size() + 1 < pieces) cuts.push_back(4 * $urandom_range(1, total / 4 - 1));
+  cuts.sort();
+  cuts = cuts.unique();
+  previous = 0;
+  foreach (cuts[i]) begin
+    unv_tb_sgl_elem elem;
+    elem = new(SGL_DATA, cuts[i] - previous);
+    xfer.elems.push_back(elem);
+    previous = cuts[i];
+  end
+  begin
+    unv_tb_sgl_elem elem;
+    elem = new(SGL_DATA, total - previous);
+    xfer.elems.push_back(elem);
+  end
+  if (segments > xfer.elems.size()) segments = xfer.elems.size();
+  left = xfer.elems.size();
+  for (int unsigned k = 0; k < segments; k++) begin
+    int unsigned take;
+    take = (k + 1 == segments) ? left : $urandom_range(1, left - (segments - k - 1));
+    xfer.segment_elems.push_back(take);
+    left -= take;
+  end
+endfunction
+
+// Builds host memory for a command; a test may spoil it before data_submit predicts it
+function automatic unv_tb_cmd data_build(input unv_tb_xfer xfer, input int unsigned sqid);
+  unv_tb_cmd cmd;
+  if (data_model == null) data_model = new(model);
+  cmd = new_cmd(sqid);
+  data_model.build(xfer, cmd);
+  return cmd;
+endfunction
+
+task automatic data_submit(input unv_tb_xfer xfer, input unv_tb_cmd cmd, input bit ring = 1'b1);
+  data_model.predict(xfer, cmd);
+  submit(cmd, ring);
+endtask
+
+task automatic data_io(output unv_tb_cmd cmd, input unv_tb_xfer xfer, input int unsigned sqid,
+                       input bit ring = 1'b1);
+  cmd = data_build(xfer, sqid);
+  data_submit(xfer, cmd, ring);
+endtask
+
+task automatic expect_status(input unv_tb_cmd cmd, input string what);
+  wait_done(cmd);
+  $display("[%0d] %s: %s", cycle, what, status_text(cmd.status));
+endtask
+
+// SGL
+// The 13 KB read of "Understanding NVMe over PCIe", section 4.3: host regions of 3 KiB, 4 KiB
+// and 4 KiB. We assume, as in the base specification's own SGL example, that the remaining
+// 2 KiB of the 13 KiB is discarded through a Bit Bucket between the second and third region.
+// The SQE points to a segment of one data descriptor and a Segment descriptor, the next
+// segment holds 4 KiB and the bit bucket and a Last Segment descriptor, and the last holds
+// the final 4 KiB.
+task automatic test_sgl_13k();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned lengths[4] = '{3072, 4096, 2048, 4096};
+  data_bring_up(1);
+  for (int pass = 0; pass < 2; pass++) begin
+    xfer = new_xfer(OPC_READ, 1, 64'd2000 + 100 * pass, 26);
+    xfer.use_sgl = 1'b1;
+    foreach (lengths[i]) begin
+      unv_tb_sgl_elem elem;
+      elem = new(i == 2 ? SGL_BUCKET : SGL_DATA, lengths[i]);
+      xfer.elems.push_back(elem);
+    end
+    xfer.segment_elems = '{1, 2, 1};
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+    if (cmd.length() != 11 * 1024) tb_fail($sformatf("sgl_13k: %0d host bytes, expected 11 KiB", cmd.length()));
+  end
+  drain();
+endtask
+
+// SGL reads and writes of 4 KiB and 128 KiB: descriptors ending mid-page, mid-block and in
+// the middle of a PI piece, chains of several segments, and a bit bucket inside a read
+task automatic test_sgl_transfers(input bit long_transfers);
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned nsids[3];
+  bit [63:0] lba;
+  data_bring_up(1);
+  nsids = '{1, 2, pi_nsid(1, 1'b0, 1'b1)};
+  lba = 64'd4000;
+  foreach (nsids[n]) begin
+    int unsigned nsid;
+    int unsigned blocks;
+    int unsigned size;
+    int unsigned forced[$];
+    nsid = nsids[n];
+    size = model.ns[nsid].block_bytes();
+    blocks = (long_transfers ? 128 * 1024 : 4096) / size;
+    if (nsid == 2) lba = 64'd200;
+
+    for (int pass = 0; pass < 3; pass++) begin
+      // write with cuts mid-block and, on the PI format, four bytes into a PI piece
+      xfer = new_xfer(OPC_WRITE, nsid, lba, blocks);
+      protect(xfer, 1'b0);
+      forced.delete();
+      forced.push_back(size / 2 + 4 * pass);
+      if (model.ns[nsid].ms8) forced.push_back(data_model.host_block_bytes(xfer) - 4);
+      sgl_layout(xfer, long_transfers ? 12 + 4 * pass : 3 + pass, 1 + 2 * pass, forced);
+      data_io(cmd, xfer, 1);
+      wait_done(cmd);
+
+      // read it back through a different list
+      xfer = new_xfer(OPC_READ, nsid, lba, blocks);
+      protect(xfer, 1'b0);
+      sgl_layout(xfer, long_transfers ? 9 + 3 * pass : 2 + pass, 1 + pass, forced);
+      data_io(cmd, xfer, 1);
+      wait_done(cmd);
+      lba += blocks;
+    end
+
+    // a read with a bit bucket over the middle of the transfer
+    xfer = new_xfer(OPC_READ, nsid, lba - blocks, blocks);
+    protect(xfer, 1'b0);
+    sgl_layout(xfer, 5, 2);
+    xfer.elems[2].kind = SGL_BUCKET;
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+  end
+  drain();
+endtask
+
+// Several SGL reads in flight with reads returning out of order and interleaved, and one
+// command's later segments held back so its segment reads return after data of later reads
+task automatic test_sgl_segment_order();
+  unv_tb_cmd cmds[$];
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  data_bring_up(2);
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  host.read_latency_min = 10;
+  host.read_latency_max = 80;
+  host.slow_read_cycles = 600;
+  for (int i = 0; i < 8; i++) begin
+    xfer = new_xfer(i % 2 ? OPC_WRITE : OPC_READ, 1, 64'd8000 + 64 * i, 64);
+    sgl_layout(xfer, 10, 4);
+    cmd = data_build(xfer, 1 + i % 2);
+    if (i == 2)
+      for (int k = 1; k < xfer.segment_addr.size(); k++) begin
+        host.slow_read_first.push_back(xfer.segment_addr[k]);
+        host.slow_read_last.push_back(xfer.segment_addr[k] + 15);
+      end
+    data_submit(xfer, cmd);
+    cmds.push_back(cmd);
+  end
+  drain();
+endtask
+
+// Each SGL error on a read and a write, then normal traffic
+task automatic test_sgl_errors();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  unv_tb_sgl_fault_e faults[7] = '{SGL_BAD_TYPE, SGL_BAD_SUBTYPE, SGL_SEGMENT_IN_LAST,
+                                   SGL_SEGMENT_NOT_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT,
+                                   SGL_SHORT};
+  bit [63:0] lba;
+  data_bring_up(1);
+  lba = 64'd12000;
+  foreach (faults[f])
+    for (int write = 0; write < 2; write++) begin
+      xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, lba, 16);
+      sgl_layout(xfer, 4, 3);
+      xfer.sgl_fault = faults[f];
+      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 512;
+      data_io(cmd, xfer, 1);
+      expect_status(cmd, $sformatf("SGL fault %s on a %s", faults[f].name(), write ? "write" : "read"));
+      lba += 16;
+    end
+
+  // a segment read error ends with Data Transfer Error
+  for (int write = 0; write < 2; write++) begin
+    xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, lba, 16);
+    sgl_layout(xfer, 4, 3);
+    cmd = data_build(xfer, 1);
+    host.read_error_first.push_back(xfer.segment_addr[1]);
+    host.read_error_last.push_back(xfer.segment_addr[1] + 15);
+    data_model.predict(xfer, cmd);
+    model.controller_error(cmd, SCT_GENERIC, SC_DATA_XFER_ERROR);
+    if (write) data_model.forget(xfer);
+    submit(cmd);
+    expect_status(cmd, $sformatf("segment read error on a %s", write ? "write" : "read"));
+    lba += 16;
+  end
+  host.read_error_first.delete();
+  host.read_error_last.delete();
+
+  // PSDT 10b (metadata through an SGL) is not supported
+  xfer = new_xfer(OPC_READ, 1, lba, 8);
+  sgl_layout(xfer, 2, 1);
+  cmd = data_build(xfer, 1);
+  cmd.sqe[15:14] = 2'b10;
+  data_model.predict(xfer, cmd);
+  model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
+  submit(cmd);
+  expect_status(cmd, "PSDT 10b");
+
+  traffic(1, 16, 8, 64'd20000);
+  drain();
+endtask
+
+// SGL left out of the build: PSDT 01b ends with Invalid Field, and PRP still works
+task automatic test_sgl_off();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [31:0] build;
+  data_bring_up(1);
+  fw.read(FW_BUILD, build);
+  if (build[0] != SGL_EN) tb_fail($sformatf("BUILD bit 0 reads %0d, the build has SGL_EN %0d", build[0], SGL_EN));
+  if (SGL_EN) tb_fail("sgl_off runs only in the build without SGL");
+  for (int write = 0; write < 2; write++) begin
+    xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, 64'd300 + 8 * write, 8);
+    sgl_layout(xfer, 3, 2);
+    cmd = data_build(xfer, 1);
+    data_model.predict(xfer, cmd);
+    model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
+    if (write) data_model.forget(xfer);
+    submit(cmd);
+    expect_status(cmd, "SGL in a build without SGL");
+  end
+  traffic(1, 16, 8, 64'd1000);
+  drain();
+endtask
+
+// PROTECTION INFORMATION
+// One PI type on both formats and both layouts, PRACT off and on: writes with every check,
+// read back with every check, and reads of preloaded blocks
+task automatic test_pi_type(input int unsigned pi_type);
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  data_bring_up(1);
+  for (int lba4k = 0; lba4k < 2; lba4k++)
+    for (int ext = 0; ext < 2; ext++)
+      for (int pract = 0; pract < 2; pract++) begin
+        int unsigned nsid;
+        int unsigned blocks;
+        bit [63:0] lba;
+        nsid = pi_nsid(pi_type, lba4k, ext);
+        blocks = lba4k ? 3 : 17;
+        lba = 64'd100 + 64 * pract;
+
+        xfer = new_xfer(OPC_WRITE, nsid, lba, blocks);
+        protect(xfer, pract);
+        xfer.first_offset = 12'h200;
+        data_io(cmd, xfer, 1);
+        wait_done(cmd);
+
+        xfer = new_xfer(OPC_READ, nsid, lba, blocks);
+        protect(xfer, pract);
+        xfer.first_offset = 12'h040;
+        data_io(cmd, xfer, 1);
+        wait_done(cmd);
+
+        // type 3 refuses a reference tag check
+        if (pi_type == 3 && pract == 0) begin
+          xfer = new_xfer(OPC_READ, nsid, lba, blocks);
+          xfer.prchk = 3'b111;
+          data_io(cmd, xfer, 1);
+          expect_status(cmd, "type 3 read with the reference tag check");
+        end
+
+        // preloaded blocks, with an application tag mask that hides the low byte
+        data_model.preload_pi(nsid, lba + 32, blocks, 16'h5A00 + 16'(nsid) ^ 16'h0033,
+                              pi_type == 3 ? 32'h1234_5678 : 32'(lba + 32), pi_type != 3);
+        xfer = new_xfer(OPC_READ, nsid, lba + 32, blocks);
+        protect(xfer, !pract);
+        xfer.lbatm = 16'hFF00;
+        data_io(cmd, xfer, 1);
+        wait_done(cmd);
+      end
+  drain();
+endtask
+
+// A guard, an application tag and a reference tag error each in a read and in a write, on
+// PI type 1 in both layouts, then the escape values that turn the checks off
+task automatic test_pi_errors();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [63:0] flips[3] = '{64'h0001_0000_0000_0000, 64'h0000_0100_0000_0000, 64'h0000_0000_0000_0010};
+  string names[3] = '{"guard", "application tag", "reference tag"};
+  bit [63:0] lba;
+  data_bring_up(1);
+  lba = 64'd1000;
+  for (int ext = 0; ext < 2; ext++)
+    foreach (flips[e]) begin
+      int unsigned nsid;
+      nsid = pi_nsid(1, 1'b0, ext);
+
+      // write: the host tuple of block 5 is spoilt
+      xfer = new_xfer(OPC_WRITE, nsid, lba, 16);
+      protect(xfer, 1'b0);
+      cmd = data_build(xfer, 1);
+      for (int i = 0; i < PI_BYTES; i++)
+        if (tuple_host_byte(flips[e], i) != 0) begin
+          bit [63:0] addr;
+          addr = data_model.tuple_address(xfer, cmd, 5, i);
+          model.host.write8(addr, model.host.read8(addr) ^ tuple_host_byte(flips[e], i));
+        end
+      data_submit(xfer, cmd);
+      expect_status(cmd, $sformatf("%s error in a write, %s", names[e], ext ? "extended" : "separate"));
+
+      // read: the stored tuple of block 11 is spoilt
+      data_model.preload_pi(nsid, lba + 16, 16, 16'h5A00 + 16'(nsid), 32'(lba + 16));
+      data_model.corrupt_media_tuple(nsid, lba + 16 + 11, flips[e]);
+      xfer = new_xfer(OPC_READ, nsid, lba + 16, 16);
+      protect(xfer, 1'b0);
+      data_io(cmd, xfer, 1);
+      expect_status(cmd, $sformatf("%s error in a read, %s", names[e], ext ? "extended" : "separate"));
+      lba += 32;
+    end
+
+  // escape values: application tag FFFFh turns type 1 checks off, and type 3 needs the
+  // reference tag FFFFFFFFh as well
+  for (int pi_type = 1; pi_type <= 3; pi_type += 2) begin
+    int unsigned nsid;
+    nsid = pi_nsid(pi_type, 1'b0, 1'b1);
+    data_model.preload_pi(nsid, lba, 8, 16'hFFFF, pi_type == 3 ? 32'hFFFF_FFFF : 32'(lba),
+                          pi_type != 3);
+    data_model.corrupt_media_tuple(nsid, lba + 3, 64'h00FF_0000_0000_0000);
+    xfer = new_xfer(OPC_READ, nsid, lba, 8);
+    protect(xfer, 1'b0);
+    data_io(cmd, xfer, 1);
+    expect_status(cmd, $sformatf("escape values on type %0d", pi_type));
+
+    // type 3 never checks the reference tag
+    if (pi_type != 3) begin
+      lba += 16;
+      continue;
+    end
+    data_model.preload_pi(nsid, lba + 8, 8, 16'h5A00 + 16'(nsid), 32'hCAFE_0000, 1'b0);
+    data_model.corrupt_media_tuple(nsid, lba + 9, 64'h0000_0000_0000_0F00);
+    xfer = new_xfer(OPC_READ, nsid, lba + 8, 8);
+    protect(xfer, 1'b0);
+    xfer.ilbrt = 32'hCAFE_0000;
+    data_io(cmd, xfer, 1);
+    expect_status(cmd, $sformatf("reference tag change on type %0d", pi_type));
+    lba += 16;
+  end
+
+  traffic(1, 16, 8, 64'd30000);
+  drain();
+endtask
+
+// PI left out of the build: a command asking for PI checks ends with Invalid Field
+task automatic test_pi_off();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [31:0] build;
+  data_bring_up(1);
+  fw.read(FW_BUILD, build);
+  if (build[1] != PI_EN) tb_fail($sformatf("BUILD bit 1 reads %0d, the build has PI_EN %0d", build[1], PI_EN));
+  if (PI_EN) tb_fail("pi_off runs only in the build without PI");
+  for (int write = 0; write < 2; write++)
+    for (int pract = 0; pract < 2; pract++) begin
+      xfer = new_xfer(write ? OPC_WRITE : OPC_READ, pi_nsid(1, 1'b0, 1'b1), 64'd64 + 16 * pract, 8);
+      protect(xfer, pract);
+      cmd = data_build(xfer, 1);
+      data_model.predict(xfer, cmd);
+      model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
+      if (write) data_model.forget(xfer);
+      submit(cmd);
+      expect_status(cmd, "PRINFO in a build without PI");
+    end
+  traffic(1, 16, 8, 64'd1000);
+  drain();
+endtask
+
+// RANDOM DATA TRAFFIC
+// PRP and SGL, every PI format, PRACT on and off, and now and then an SGL or PI fault, with
+// backpressure on every port
+task automatic random_data_command(input int unsigned sqid, input int unsigned index,
+                                   input int unsigned max_bytes, input bit faults,
+                                   input bit pi_only);
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned nsid;
+  int unsigned size;
+  int unsigned blocks;
+  bit [63:0] lba;
+  bit write;
+  if (pi_only || $urandom_range(0, 3) != 0)
+    nsid = pi_nsid($urandom_range(1, 3), $urandom_range(0, 1), $urandom_range(0, 1));
+  else nsid = $urandom_range(1, 2);
+  size = model.ns[nsid].block_bytes();
+  blocks = $urandom_range(1, max_bytes / size);
+
+  // every command in flight has LBAs of its own: 128 KiB of them by queue and index
+  lba = 64'(index) * (128 * 1024 / size) + 64'(sqid) * 64'd4096 * 1024 / size;
+  write = $urandom_range(0, 1);
+  xfer = new_xfer(write ? OPC_WRITE : OPC_READ, nsid, lba, blocks);
+  if (model.ns[nsid].ms8) begin
+    protect(xfer, $urandom_range(0, 1));
+    xfer.prchk = 3'($urandom_range(0, 7));
+  end
+  xfer.first_offset = 4 * $urandom_range(0, 1023);
+  xfer.list_offset = 8 * $urandom_range(0, 511);
+  if (!pi_only && $urandom_range(0, 1))
+    sgl_layout(xfer, $urandom_range(1, 8), $urandom_range(0, 3));
+  if (model.ns[nsid].ms8 && !write)
+    data_model.preload_pi(nsid, lba, blocks, xfer.lbat, xfer.ilbrt, model.ns[nsid].pit != 3);
+  cmd = data_build(xfer, sqid);
+  if (faults && $urandom_range(0, 9) == 0) begin
+    int unsigned block;
+    block = $urandom_range(0, blocks - 1);
+    if (write && data_model.pi_on_link(xfer)) begin
+      bit [63:0] addr;
+      addr = data_model.tuple_address(xfer, cmd, block, $urandom_range(0, 7));
+      model.host.write8(addr, ~model.host.read8(addr));
+    end else if (!write && model.ns[nsid].ms8)
+      data_model.corrupt_media_tuple(nsid, lba + block, 64'd1 << $urandom_range(0, 63));
+  end
+  data_submit(xfer, cmd);
+endtask
+
+task automatic data_traffic(input int unsigned sqid, input int unsigned count,
+                            input int unsigned max_bytes, input bit faults, input bit pi_only);
+  for (int unsigned i = 0; i < count; i++) random_data_command(sqid, i, max_bytes, faults, pi_only);
+endtask
+
+task automatic test_data_random(input int unsigned pairs, input int unsigned commands,
+                                input int unsigned max_bytes, input bit faults,
+                                input bit pi_only, input int unsigned percent);
+  data_bring_up(pairs, 32);
+  if (percent < 100) set_backpressure(percent);
+  ep_max_payload <= 3'($urandom_range(0, 2));
+  ep_max_read_req <= 3'($urandom_range(0, 3));
+  for (int unsigned qid = 1; qid <= pairs; qid++) begin
+    automatic int unsigned queue = qid;
+    fork
+      data_traffic(queue, commands, max_bytes, faults, pi_only);
+    join_none
+  end
+  wait fork;
+  drain(2_000_000);
+endtask
+
+// THROUGHPUT
+// Data bytes moved each way over a window, PI not counted. A page map says, for every host
+// page a data buffer uses, where its bytes sit in their command's host stream.
+typedef struct {
+  bit [63:0] first;
+  bit [63:0] last;
+  longint unsigned stream;
+  bit metadata;
+  int unsigned period;  // host block with inline PI, 0 without
+  int unsigned data_bytes;  // data bytes at the start of each period
+} tput_page_t;
+
+tput_page_t tput_pages[bit [51:0]];
+bit tput_counting = 1'b0;
+longint unsigned tput_read_bytes = 0;
+longint unsigned tput_write_bytes = 0;
+bit [63:0] tput_ar_addr[bit [7:0]][$];
+int unsigned tput_r_beat[bit [7:0]];
+bit [63:0] tput_aw_addr[$];
+int unsigned tput_w_beat = 0;
+
+function automatic void tput_register(input unv_tb_xfer xfer, input unv_tb_cmd cmd);
+  longint unsigned stream;
+  int unsigned meta_range;
+  stream = 0;
+  meta_range = data_model.separate_metadata(xfer) ? cmd.ranges.size() - 1 : cmd.ranges.size();
+  foreach (cmd.ranges[i]) begin
+    bit [63:0] addr;
+    int unsigned left;
+    addr = cmd.ranges[i].addr;
+    left = cmd.ranges[i].length;
+    while (left != 0) begin
+      tput_page_t page;
+      int unsigned piece;
+      piece = PAGE_BYTES - addr[11:0];
+      if (piece > left) piece = left;
+      page.first = addr;
+      page.last = addr + piece - 1;
+      page.stream = stream;
+      page.metadata = (i >= meta_range);
+      page.period = (model.ns[xfer.nsid].ext && data_model.pi_on_link(xfer)) ?
+          data_model.host_block_bytes(xfer) : 0;
+      page.data_bytes = model.ns[xfer.nsid].block_bytes();
+      tput_pages[addr[63:12]] = page;
+      addr += piece;
+      left -= piece;
+      if (!page.metadata) stream += piece;
+    end
+  end
+endfunction
+
+function automatic int unsigned tput_data_bytes(input bit [63:0] aligned, input bit [31:0] lanes);
+  int unsigned count;
+  tput_page_t page;
+  count = 0;
+  if (!tput_pages.exists(aligned[63:12])) return 0;
+  page = tput_pages[aligned[63:12]];
+  if (page.metadata) return 0;
+  for (int lane = 0; lane < 32; lane++) begin
+    bit [63:0] addr;
+    addr = aligned + lane;
+    if (!lanes[lane] || addr < page.first || addr > page.last) continue;
+    if (page.period == 0 || (page.stream + (addr - page.first)) % page.period < page.data_bytes)
+      count++;
+  end
+  return count;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && tput_pages.num() != 0) begin
+    if (host_arvalid && host_arready && host_arid < ARID_FETCH_BASE)
+      tput_ar_addr[host_arid].push_back(host_araddr);
+    if (host_rvalid && host_rready && host_rid < ARID_FETCH_BASE &&
+        tput_ar_addr.exists(host_rid) && tput_ar_addr[host_rid].size() != 0) begin
+      bit [63:0] start;
+      bit [63:0] aligned;
+      bit [31:0] lanes;
+      int unsigned beat;
+      start = tput_ar_addr[host_rid][0];
+      beat = tput_r_beat.exists(host_rid) ? tput_r_beat[host_rid] : 0;
+      aligned = {start[63:5], 5'd0} + 32 * beat;
+      lanes = (beat == 0) ? ~32'd0 << start[4:0] : ~32'd0;
+      if (tput_counting) tput_read_bytes += tput_data_bytes(aligned, lanes);
+      tput_r_beat[host_rid] = beat + 1;
+      if (host_rlast) begin
+        void'(tput_ar_addr[host_rid].pop_front());
+        tput_r_beat[host_rid] = 0;
+      end
+    end
+    if (host_awvalid && host_awready) tput_aw_addr.push_back(host_awaddr);
+    if (host_wvalid && host_wready && tput_aw_addr.size() != 0) begin
+      bit [63:0] aligned;
+      aligned = {tput_aw_addr[0][63:5], 5'd0} + 32 * tput_w_beat;
+      if (tput_counting) tput_write_bytes += tput_data_bytes(aligned, host_wstrb);
+      tput_w_beat++;
+      if (host_wlast) begin
+        void'(tput_aw_addr.pop_front());
+        tput_w_beat = 0;
+      end
+    end
+  end
+end
+
+// 128 KiB sequential reads and writes, evenly mixed on four SQs, 512 B payloads and read
+// requests, 600 cycles of host latency with data out of order between IDs, the FTL at full
+// rate. layout: 0 no PI, 1 type 1 separate metadata, 2 type 1 extended LBA.
+localparam longint unsigned TPUT_WARMUP = 6000;
+localparam longint unsigned TPUT_WINDOW = 40000;
+localparam real TPUT_TARGET_GBPS = 13.5;
+
+task automatic test_throughput(input int unsigned layout);
+  unv_tb_cmd cmds[$];
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned nsid;
+  int unsigned blocks;
+  longint unsigned start;
+  longint unsigned reads_done_before;
+  longint unsigned writes_done_before;
+  real read_gbps;
+  real write_gbps;
+  data_bring_up(4, 32);
+  ep_max_payload <= 3'd2;
+  ep_max_read_req <= 3'd2;
+  host.read_latency_min = 600;
+  host.read_latency_max = 600;
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  nsid = (layout == 0) ? 1 : pi_nsid(1, 1'b0, layout == 2);
+  blocks = 256;
+  wait_cycles(100);
+
+  // four SQs, each alternating reads and writes on its own LBAs
+  for (int i = 0; i < 24; i++) begin
+    int unsigned sqid;
+    bit [63:0] lba;
+    sqid = 1 + i % 4;
+    lba = 64'd512 * i;
+    xfer = new_xfer((i / 4) % 2 ? OPC_WRITE : OPC_READ, nsid, lba, blocks);
+    if (layout != 0) protect(xfer, 1'b0);
+    if (layout != 0 && xfer.opcode == OPC_READ)
+      data_model.preload_pi(nsid, lba, blocks, xfer.lbat, xfer.ilbrt);
+    cmd = data_build(xfer, sqid);
+    tput_register(xfer, cmd);
+    data_model.predict(xfer, cmd);
+    cmds.push_back(cmd);
+  end
+  start = cycle;
+  foreach (cmds[i]) submit(cmds[i], 1'b0);
+  for (int sqid = 1; sqid <= 4; sqid++) ring_sq(sqid);
+
+  while (cycle < start + TPUT_WARMUP) @(posedge clk);
+  tput_counting = 1'b1;
+  while (cycle < start + TPUT_WARMUP + TPUT_WINDOW) @(posedge clk);
+  tput_counting = 1'b0;
+
+  // the window only means something while both directions still had work
+  reads_done_before = 0;
+  writes_done_before = 0;
+  foreach (cmds[i]) begin
+    if (cmds[i].done && cmds[i].to_host) reads_done_before++;
+    if (cmds[i].done && !cmds[i].to_host) writes_done_before++;
+  end
+  read_gbps = 0.6 * real'(tput_write_bytes) / real'(TPUT_WINDOW);
+  write_gbps = 0.6 * real'(tput_read_bytes) / real'(TPUT_WINDOW);
+  $display("MEASURE throughput_%s controller_to_host %.2f GB/s host_to_controller %.2f GB/s target %.1f",
+           layout == 0 ? "nopi" : layout == 1 ? "pi_separate" : "pi_extended", read_gbps,
+           write_gbps, TPUT_TARGET_GBPS);
+  if (reads_done_before == 12 || writes_done_before == 12)
+    tb_fail("throughput: one direction ran out of commands inside the window");
+  if (read_gbps < TPUT_TARGET_GBPS)
+    tb_fail($sformatf("throughput: %.2f GB/s controller to host, below %.1f", read_gbps,
+                      TPUT_TARGET_GBPS));
+  if (write_gbps < TPUT_TARGET_GBPS)
+    tb_fail($sformatf("throughput: %.2f GB/s host to controller, below %.1f", write_gbps,
+                      TPUT_TARGET_GBPS));
+  drain(2_000_000);
+endtask
+
+// LATENCY AT EACH FORMAT
+// FTL completion to CQE write address for idle 4 KiB reads and writes, at 512 B and 4 KiB
+// formats, with PI off and on (type 1, extended LBA, every check)
+task automatic test_latency_formats();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  data_bring_up(1, 16);
+  wait_cycles(200);
+  for (int pi = 0; pi < 2; pi++)
+    for (int lba4k = 0; lba4k < 2; lba4k++)
+      for (int write = 0; write < 2; write++) begin
+        int unsigned nsid;
+        int unsigned blocks;
+        string name;
+        nsid = pi ? pi_nsid(1, lba4k, 1'b1) : 1 + lba4k;
+        blocks = lba4k ? 1 : 8;
+        xfer = new_xfer(write ? OPC_WRITE : OPC_READ, nsid, 64'd16 * (write + 1), blocks);
+        if (pi) protect(xfer, 1'b0);
+        if (pi && !write) data_model.preload_pi(nsid, xfer.slba, blocks, xfer.lbat, xfer.ilbrt);
+        clear_stamps();
+        data_io(cmd, xfer, 1);
+        wait_done(cmd);
+        wait_cycles(50);
+        name = $sformatf("ftl_cpl_to_cqe_%s_4k_%s_pi_%s", write ? "write" : "read",
+                         lba4k ? "4096" : "512", pi ? "on" : "off");
+        measure(name, ftl_cpl_cycles, cqe_aw_cycles, 12);
+        wait_cycles(200);
+      end
+  drain();
+endtask
+
+// READ COMPLETION PATH
+// The last block passes its check while earlier blocks are still leaving: a slow W channel
+// keeps the first blocks' writes queued when the last one lands
+task automatic test_read_cut_draining();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  data_bring_up(1, 16);
+  for (int pi = 0; pi < 2; pi++) begin
+    int unsigned nsid;
+    nsid = pi ? pi_nsid(1, 1'b0, 1'b1) : 1;
+    host.w_ready_pct = 20;
+    xfer = new_xfer(OPC_READ, nsid, 64'd64 + 64 * pi, 16);
+    if (pi) begin
+      protect(xfer, 1'b0);
+      data_model.preload_pi(nsid, xfer.slba, 16, xfer.lbat, xfer.ilbrt);
+    end
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+    host.w_ready_pct = 100;
+  end
+  drain();
+endtask
+
+// A guard error on the last block: the earlier blocks reach the host, the last one never
+// does, and the CQE carries the guard status
+task automatic test_read_cut_guard_last();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned nsid;
+  data_bring_up(1, 16);
+  for (int lba4k = 0; lba4k < 2; lba4k++) begin
+    int unsigned blocks;
+    int unsigned size;
+    bit [63:0] lba;
+    bit [63:0] addrs[$];
+    int unsigned written;
+    nsid = pi_nsid(1, lba4k, 1'b1);
+    size = model.ns[nsid].block_bytes();
+    blocks = lba4k ? 2 : 8;
+    lba = 64'd200;
+    data_model.preload_pi(nsid, lba, blocks, 16'h5A00 + 16'(nsid), 32'(lba));
+    data_model.corrupt_media_tuple(nsid, lba + blocks - 1, 64'h8000_0000_0000_0000);
+    xfer = new_xfer(OPC_READ, nsid, lba, blocks);
+    protect(xfer, 1'b0);
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+    wait_cycles(100);
+
+    // the failing block's bytes keep the poison fill
+    data_model.range_addresses(cmd, addrs);
+    written = 0;
+    for (int unsigned i = (blocks - 1) * (size + PI_BYTES); i < blocks * (size + PI_BYTES); i++)
+      if (model.host.read8(addrs[i]) != 8'hDB) written++;
+    if (written != 0)
+      tb_fail($sformatf("guard error on the last block: %0d of its host bytes were written", written));
+  end
+  drain();
+endtask
+
+// The last block sits in a chunk still landing from the FTL: the read stream is slow, and a
+// second read's packets alternate with it
+task automatic test_read_cut_landing();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  data_bring_up(1, 16);
+  ftl.out_of_order = 1'b1;
+  for (int pi = 0; pi < 2; pi++) begin
+    int unsigned nsid;
+    nsid = pi ? pi_nsid(1, 1'b0, 1'b0) : 1;
+    ftl.rd_valid_pct = 25;
+    for (int i = 0; i < 2; i++) begin
+      xfer = new_xfer(OPC_READ, nsid, 64'd512 + 64 * i + 256 * pi, 9 + 8 * i);
+      if (pi) begin
+        protect(xfer, 1'b0);
+        data_model.preload_pi(nsid, xfer.slba, xfer.blocks, xfer.lbat, xfer.ilbrt);
+      end
+      data_io(cmd, xfer, 1, 1'b0);
+    end
+    ring_sq(1);
+    drain();
+    ftl.rd_valid_pct = 100;
+  end
+endtask
+
+// SELECTION
+task automatic run_data_test(input string name);
+  case (name)
+    "sgl_13k": test_sgl_13k();
+    "sgl_4k": test_sgl_transfers(1'b0);
+    "sgl_128k": test_sgl_transfers(1'b1);
+    "sgl_segment_order": test_sgl_segment_order();
+    "sgl_errors": test_sgl_errors();
+    "sgl_off": test_sgl_off();
+    "pi_type1": test_pi_type(1);
+    "pi_type2": test_pi_type(2);
+    "pi_type3": test_pi_type(3);
+    "pi_errors": test_pi_errors();
+    "pi_off": test_pi_off();
+    "data_random": test_data_random(4, 24, 32 * 1024, 1'b1, 1'b0, 60);
+    "pi_random": test_data_random(4, 12, 128 * 1024, 1'b0, 1'b1, 100);
+    "throughput_nopi": test_throughput(0);
+    "throughput_pi_separate": test_throughput(1);
+    "throughput_pi_extended": test_throughput(2);
+    "latency_formats": test_latency_formats();
+    "read_cut_draining": test_read_cut_draining();
+    "read_cut_guard_last": test_read_cut_guard_last();
+    "read_cut_landing": test_read_cut_landing();
+    default: $fatal(1, "unknown test '%s'", name);
+  endcase
+endtask
