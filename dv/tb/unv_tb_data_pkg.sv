@@ -13,7 +13,6 @@ package unv_tb_data_pkg;
   // Generic status codes that the design package does not name
   localparam bit [7:0] SC_SGL_COUNT = 8'h0E;
   localparam bit [7:0] SC_SGL_MD_LENGTH = 8'h10;
-  localparam bit [7:0] SC_SGL_OFFSET = 8'h16;
 
   // PRINFO bits in CDW12
   localparam int unsigned PRCHK_REF = 0;
@@ -76,7 +75,8 @@ package unv_tb_data_pkg;
     SGL_SEGMENT_NOT_LAST,  // a segment descriptor before the end of its segment
     SGL_EMPTY_SEGMENT,  // a segment descriptor of length zero
     SGL_ODD_SEGMENT,  // a segment length that is not a multiple of 16
-    SGL_SHORT  // the data descriptors are shorter than the transfer
+    SGL_SHORT,  // the data descriptors are shorter than the transfer
+    SGL_META_SHORT  // the metadata SGL is shorter than the metadata
   } unv_tb_sgl_fault_e;
 
   // ONE DATA COMMAND AS THE HOST BUILDS IT
@@ -105,9 +105,10 @@ package unv_tb_data_pkg;
     unv_tb_sgl_fault_e sgl_fault = SGL_OK;
     bit [63:0] segment_addr[$];  // where each segment was placed
 
-    // separate metadata buffer
+    // separate metadata: a buffer at MPTR, or with meta_sgl a one-descriptor SGL at MPTR
     bit [63:0] mptr;
     int unsigned mptr_offset = 8;
+    bit meta_sgl;
 
     // host stream: the bytes the host side of the transfer holds in order, with PI
     int unsigned stream_bytes;
@@ -144,8 +145,11 @@ package unv_tb_data_pkg;
 
     // Reference tag of block index in a command, as checked on a read or written by PRACT
     function bit [31:0] expected_ref(unv_tb_xfer xfer, int unsigned index);
-      if (ns(xfer.nsid).pit == 2'd3) return xfer.ilbrt;
-      return xfer.ilbrt + index;
+      case (ns(xfer.nsid).pit)
+        2'd1: return xfer.slba[31:0] + index;
+        2'd2: return xfer.ilbrt + index;
+        default: return xfer.ilbrt;
+      endcase
     endfunction
 
     // Status of one block's tuple under the command's checks, zero when it passes
@@ -313,7 +317,7 @@ package unv_tb_data_pkg;
       position = 0;
       skip_first.delete();
       skip_length.delete();
-      if (!xfer.use_sgl) return;
+      if (!xfer.use_sgl || xfer.opcode != OPC_READ) return;
       foreach (xfer.elems[i]) begin
         if (xfer.elems[i].kind != SGL_DATA) begin
           skip_first.push_back(position);
@@ -407,7 +411,7 @@ package unv_tb_data_pkg;
       sqe = unv_tb_model::sqe_io(xfer.opcode, cmd.cid, xfer.nsid, prp1, prp2, xfer.slba,
                                  16'(xfer.blocks - 1));
       if (xfer.use_sgl) begin
-        sqe[15:14] = 2'b01;
+        sqe[15:14] = xfer.meta_sgl ? 2'b10 : 2'b01;
         sqe[319:192] = sgl1;
       end
       sqe[191:128] = xfer.mptr;
@@ -448,10 +452,18 @@ package unv_tb_data_pkg;
       // separate metadata goes after the data ranges in the command's range list
       if (meta_length != 0) begin
         unv_tb_range range;
-        xfer.mptr = model.alloc_pages((xfer.mptr_offset + meta_length) / PAGE_BYTES + 1) +
+        bit [63:0] buffer;
+        buffer = model.alloc_pages((xfer.mptr_offset + meta_length) / PAGE_BYTES + 1) +
             xfer.mptr_offset;
-        range = new(xfer.mptr, meta_length);
+        range = new(buffer, meta_length);
         cmd.ranges.push_back(range);
+        xfer.mptr = buffer;
+        if (xfer.meta_sgl) begin
+          xfer.mptr = model.alloc_pages(1) + 16 * $urandom_range(0, 255);
+          write_descriptor(xfer.mptr, descriptor(buffer, meta_length -
+                                                 (xfer.sgl_fault == SGL_META_SHORT ? 8 : 0),
+                                                 SGL_DATA));
+        end
       end
 
       // write source: random data and valid tuples
@@ -505,11 +517,11 @@ package unv_tb_data_pkg;
 
       // SGL faults end the command with the base specification's status for each
       case (xfer.sgl_fault)
-        SGL_BAD_TYPE: model.controller_error(cmd, SCT_GENERIC, SC_SGL_DESC_TYPE);
-        SGL_BAD_SUBTYPE: model.controller_error(cmd, SCT_GENERIC, SC_SGL_OFFSET);
-        SGL_SEGMENT_IN_LAST, SGL_SEGMENT_NOT_LAST:
+        SGL_BAD_TYPE, SGL_BAD_SUBTYPE: model.controller_error(cmd, SCT_GENERIC, SC_SGL_DESC_TYPE);
+        SGL_SEGMENT_IN_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT:
           model.controller_error(cmd, SCT_GENERIC, SC_SGL_SEG_DESC);
-        SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT: model.controller_error(cmd, SCT_GENERIC, SC_SGL_COUNT);
+        SGL_SEGMENT_NOT_LAST: model.controller_error(cmd, SCT_GENERIC, SC_SGL_COUNT);
+        SGL_META_SHORT: model.controller_error(cmd, SCT_GENERIC, SC_SGL_MD_LENGTH);
         default: ;
       endcase
       if (xfer.sgl_fault != SGL_OK && xfer.sgl_fault != SGL_SHORT) begin
@@ -518,7 +530,9 @@ package unv_tb_data_pkg;
       end
       if (xfer.use_sgl) begin
         sgl_bytes = 0;
-        foreach (xfer.elems[i]) sgl_bytes += xfer.elems[i].length;
+        foreach (xfer.elems[i])
+          if (xfer.elems[i].kind == SGL_DATA || xfer.opcode == OPC_READ)
+            sgl_bytes += xfer.elems[i].length;
         if (sgl_bytes < xfer.blocks * host_block_bytes(xfer)) begin
           model.controller_error(cmd, SCT_GENERIC, SC_SGL_DATA_LEN);
           if (xfer.opcode == OPC_WRITE) forget(xfer);

@@ -13,7 +13,14 @@ function automatic int unsigned pi_nsid(input int unsigned pi_type, input bit lb
   return 3 + 4 * (pi_type - 1) + 2 * lba4k + ext;
 endfunction
 
+// Namespaces 15 and 16 have 8 bytes of metadata and no PI type, separate and extended
+localparam int unsigned MD_NSID = 15;
+
 task automatic setup_pi_namespaces();
+  for (int ext = 0; ext < 2; ext++) begin
+    model.set_ns(MD_NSID + ext, 64'h0001_0000, 1'b0, 1'b1, ext, 2'd0);
+    fw.set_namespace(MD_NSID + ext);
+  end
   for (int unsigned pi_type = 1; pi_type <= 3; pi_type++)
     for (int lba4k = 0; lba4k < 2; lba4k++)
       for (int ext = 0; ext < 2; ext++) begin
@@ -86,6 +93,7 @@ function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pi
     xfer.elems.push_back(elem);
   end
   if (segments > xfer.elems.size()) segments = xfer.elems.size();
+  if (segments == 0 && xfer.elems.size() > 1) segments = 1;
   left = xfer.elems.size();
   for (int unsigned k = 0; k < segments; k++) begin
     int unsigned take;
@@ -153,10 +161,10 @@ endtask
 task automatic test_sgl_transfers(input bit long_transfers);
   unv_tb_cmd cmd;
   unv_tb_xfer xfer;
-  int unsigned nsids[3];
+  int unsigned nsids[4];
   bit [63:0] lba;
   data_bring_up(1);
-  nsids = '{1, 2, pi_nsid(1, 1'b0, 1'b1)};
+  nsids = '{1, 2, pi_nsid(1, 1'b0, 1'b1), pi_nsid(2, 1'b0, 1'b0)};
   lba = 64'd4000;
   foreach (nsids[n]) begin
     int unsigned nsid;
@@ -176,6 +184,7 @@ task automatic test_sgl_transfers(input bit long_transfers);
       forced.push_back(size / 2 + 4 * pass);
       if (model.ns[nsid].ms8) forced.push_back(data_model.host_block_bytes(xfer) - 4);
       sgl_layout(xfer, long_transfers ? 12 + 4 * pass : 3 + pass, 1 + 2 * pass, forced);
+      xfer.meta_sgl = (pass == 1);
       data_io(cmd, xfer, 1);
       wait_done(cmd);
 
@@ -183,6 +192,7 @@ task automatic test_sgl_transfers(input bit long_transfers);
       xfer = new_xfer(OPC_READ, nsid, lba, blocks);
       protect(xfer, 1'b0);
       sgl_layout(xfer, long_transfers ? 9 + 3 * pass : 2 + pass, 1 + pass, forced);
+      xfer.meta_sgl = (pass != 0);
       data_io(cmd, xfer, 1);
       wait_done(cmd);
       lba += blocks;
@@ -264,15 +274,28 @@ task automatic test_sgl_errors();
   host.read_error_first.delete();
   host.read_error_last.delete();
 
-  // PSDT 10b (metadata through an SGL) is not supported
+  // a metadata SGL shorter than the metadata
+  for (int write = 0; write < 2; write++) begin
+    xfer = new_xfer(write ? OPC_WRITE : OPC_READ, pi_nsid(1, 1'b0, 1'b0), lba, 16);
+    protect(xfer, 1'b0);
+    if (!write) data_model.preload_pi(xfer.nsid, lba, 16, xfer.lbat, xfer.ilbrt);
+    sgl_layout(xfer, 3, 2);
+    xfer.meta_sgl = 1'b1;
+    xfer.sgl_fault = SGL_META_SHORT;
+    data_io(cmd, xfer, 1);
+    expect_status(cmd, $sformatf("short metadata SGL on a %s", write ? "write" : "read"));
+    lba += 16;
+  end
+
+  // PSDT 11b is never valid
   xfer = new_xfer(OPC_READ, 1, lba, 8);
   sgl_layout(xfer, 2, 1);
   cmd = data_build(xfer, 1);
-  cmd.sqe[15:14] = 2'b10;
+  cmd.sqe[15:14] = 2'b11;
   data_model.predict(xfer, cmd);
   model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
   submit(cmd);
-  expect_status(cmd, "PSDT 10b");
+  expect_status(cmd, "PSDT 11b");
 
   traffic(1, 16, 8, 64'd20000);
   drain();
@@ -350,6 +373,28 @@ task automatic test_pi_type(input int unsigned pi_type);
   drain();
 endtask
 
+// After a failed read check, no byte of the failing block or a later one may reach the host
+task automatic check_unwritten_from(input unv_tb_xfer xfer, input unv_tb_cmd cmd,
+                                    input int unsigned block);
+  bit [63:0] addrs[$];
+  int unsigned size;
+  int unsigned host_block;
+  int unsigned written;
+  wait_cycles(100);
+  data_model.range_addresses(cmd, addrs);
+  size = model.ns[xfer.nsid].block_bytes();
+  host_block = data_model.host_block_bytes(xfer);
+  written = 0;
+  for (int unsigned i = block * host_block; i < xfer.blocks * host_block; i++)
+    if (model.host.read8(addrs[i]) != 8'hDB) written++;
+  if (data_model.separate_metadata(xfer))
+    for (int unsigned i = block * PI_BYTES; i < xfer.blocks * PI_BYTES; i++)
+      if (model.host.read8(addrs[xfer.blocks * size + i]) != 8'hDB) written++;
+  if (written != 0)
+    tb_fail($sformatf("%s: %0d host bytes of block %0d or later were written after its check failed",
+                      cmd.name(), written, block));
+endtask
+
 // A guard, an application tag and a reference tag error each in a read and in a write, on
 // PI type 1 in both layouts, then the escape values that turn the checks off
 task automatic test_pi_errors();
@@ -385,6 +430,7 @@ task automatic test_pi_errors();
       protect(xfer, 1'b0);
       data_io(cmd, xfer, 1);
       expect_status(cmd, $sformatf("%s error in a read, %s", names[e], ext ? "extended" : "separate"));
+      check_unwritten_from(xfer, cmd, 11);
       lba += 32;
     end
 
@@ -440,6 +486,15 @@ task automatic test_pi_off();
       submit(cmd);
       expect_status(cmd, "PRINFO in a build without PI");
     end
+  for (int index = 0; index < 2; index++) begin
+    xfer = new_xfer(OPC_READ, index ? MD_NSID : 1, 64'd128, 8);
+    if (index == 0) xfer.prchk = 3'b100;
+    cmd = data_build(xfer, 1);
+    data_model.predict(xfer, cmd);
+    model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
+    submit(cmd);
+    expect_status(cmd, index ? "metadata format in a build without PI" : "PRINFO on a plain format");
+  end
   traffic(1, 16, 8, 64'd1000);
   drain();
 endtask
@@ -459,7 +514,7 @@ task automatic random_data_command(input int unsigned sqid, input int unsigned i
   bit write;
   if (pi_only || $urandom_range(0, 3) != 0)
     nsid = pi_nsid($urandom_range(1, 3), $urandom_range(0, 1), $urandom_range(0, 1));
-  else nsid = $urandom_range(1, 2);
+  else nsid = $urandom_range(0, 1) ? MD_NSID + $urandom_range(0, 1) : $urandom_range(1, 2);
   size = model.ns[nsid].block_bytes();
   blocks = $urandom_range(1, max_bytes / size);
 
@@ -473,10 +528,13 @@ task automatic random_data_command(input int unsigned sqid, input int unsigned i
   end
   xfer.first_offset = 4 * $urandom_range(0, 1023);
   xfer.list_offset = 8 * $urandom_range(0, 511);
-  if (!pi_only && $urandom_range(0, 1))
+  if (!pi_only && $urandom_range(0, 1)) begin
     sgl_layout(xfer, $urandom_range(1, 8), $urandom_range(0, 3));
-  if (model.ns[nsid].ms8 && !write)
-    data_model.preload_pi(nsid, lba, blocks, xfer.lbat, xfer.ilbrt, model.ns[nsid].pit != 3);
+    xfer.meta_sgl = $urandom_range(0, 1);
+  end
+  if (model.ns[nsid].pit != 0 && !write)
+    data_model.preload_pi(nsid, lba, blocks, xfer.lbat,
+                          model.ns[nsid].pit == 1 ? 32'(lba) : xfer.ilbrt, model.ns[nsid].pit != 3);
   cmd = data_build(xfer, sqid);
   if (faults && $urandom_range(0, 9) == 0) begin
     int unsigned block;
@@ -757,8 +815,6 @@ task automatic test_read_cut_guard_last();
     int unsigned blocks;
     int unsigned size;
     bit [63:0] lba;
-    bit [63:0] addrs[$];
-    int unsigned written;
     nsid = pi_nsid(1, lba4k, 1'b1);
     size = model.ns[nsid].block_bytes();
     blocks = lba4k ? 2 : 8;
@@ -771,13 +827,7 @@ task automatic test_read_cut_guard_last();
     wait_done(cmd);
     wait_cycles(100);
 
-    // the failing block's bytes keep the poison fill
-    data_model.range_addresses(cmd, addrs);
-    written = 0;
-    for (int unsigned i = (blocks - 1) * (size + PI_BYTES); i < blocks * (size + PI_BYTES); i++)
-      if (model.host.read8(addrs[i]) != 8'hDB) written++;
-    if (written != 0)
-      tb_fail($sformatf("guard error on the last block: %0d of its host bytes were written", written));
+    check_unwritten_from(xfer, cmd, blocks - 1);
   end
   drain();
 endtask
