@@ -44,8 +44,48 @@ Top level
    * - protocol model cases
      - ``pm_msg1``, ``pm_msg2``, ``pm_msg3``, ``pm_pipe1_2``, ``pm_pipe1_3``,
        ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``
+   * - SGL
+     - ``sgl_13k`` (the 13 KB read of "Understanding NVMe over PCIe", section 4.3: regions of
+       3, 4 and 4 KiB over three segments, with the remaining 2 KiB taken as a Bit Bucket
+       as in the base specification's own example), ``sgl_4k`` and ``sgl_128k`` (reads and
+       writes with descriptors ending mid-page, mid-block and inside a PI piece, chains of
+       up to five segments, metadata SGLs, a Bit Bucket inside a read), ``sgl_shapes`` (SGL1
+       as the only descriptor, zero-length descriptors, Bit Buckets in a write, an SGL
+       longer than the transfer ending in a descriptor that is never reached),
+       ``sgl_segment_order`` (segment reads returning after later data reads),
+       ``sgl_errors`` (every row of the SGL error table on a read and a write, a segment
+       read error, PSDT 11b)
+   * - protection information
+     - ``pi_type1``, ``pi_type2``, ``pi_type3`` (each type on 512 B and 4 KiB formats, in
+       extended-LBA and separate layout, PRACT off and on, writes read back and reads of
+       preloaded blocks under an application tag mask), ``pi_errors`` (a guard, an
+       application tag and a reference tag error in a write and in a read in both layouts,
+       no host byte of the failing block or a later one, the escape values, type 3
+       reference tags never checked), ``pi_error_log`` (the error log entries of PI errors)
+   * - builds without a feature
+     - ``sgl_off`` (SGL_EN=0: PSDT 01b ends with Invalid Field and BUILD bit 0 is clear),
+       ``pi_off`` (PI_EN=0: PRINFO and metadata formats end with Invalid Field and BUILD bit
+       1 is clear). The test list builds these with ``params=``.
+   * - read completion path
+     - ``read_cut_draining`` (the last block passes its check while earlier blocks' writes
+       are still queued), ``read_cut_guard_last`` (a guard error on the last block reaches
+       no host byte), ``read_cut_landing`` (the last block in a chunk still landing from a
+       slow FTL stream, with packets of another read between)
+   * - random data traffic
+     - ``data_random_seed1`` and ``data_random_seed2`` (PRP and SGL, every metadata format,
+       PRACT and PRCHK at random, spoilt tuples, backpressure on every port),
+       ``pi_random_seed1`` (reads and writes of 512 B to 128 KiB with PI on)
    * - latency targets
-     - ``latency``
+     - ``latency`` (doorbell to SQE read, FTL completion to CQE address for 4 KiB reads and
+       writes, CQE to MSI-X), ``latency_formats`` (FTL completion to CQE address at 512 B and
+       4 KiB formats, PI off and on). Each fails when a figure misses its target.
+   * - throughput target
+     - ``throughput_nopi``, ``throughput_pi_separate``, ``throughput_pi_extended``: 128 KiB
+       sequential reads and writes mixed evenly on four SQs, 512 B payloads and read
+       requests, 600 cycles of host latency with data out of order between IDs, the FTL at
+       full rate, PI type 1 on 512 B + 8 B (or none). Data bytes each way are counted over
+       40,000 cycles after 6,000 of warm-up, PI not counted, and each figure must reach
+       13.5 GB/s.
 
 Units
 -----
@@ -63,11 +103,6 @@ These tests wait for features that are not built yet or for more environment:
   the first pair's write and fails, and neither pair deadlocks.
 - An Abort armed while its command is finishing: the Abort reports that nothing was
   aborted, the slot disarms, and a later command that reuses the CID runs.
-- The 13 KB read split into 3 KB, 4 KB and 4 KB regions with four SGL descriptors, and the
-  other SGL descriptor and error cases.
-- Protection types 1, 2 and 3 on 512 B and 4 KiB formats in both layouts, PRACT insert and
-  strip, and guard, application and reference tag errors at the top level.
 - Interrupt coalescing by threshold and time, MSI and INTx at the top level.
 - The urgent arbitration bound with 128 queues 64 deep and 0, 1 and 3 other urgent queues.
-- The 13.5 GB/s throughput run in extended LBA with PI, reporting reads per 512 B block.
 - CC.EN cleared with 1,000 commands and 128 reads in flight.

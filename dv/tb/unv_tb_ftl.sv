@@ -157,6 +157,11 @@ module unv_tb_ftl
         tag_abandoned[tag] = 1'b0;
         tag_mismatch[tag] = 1'b0;
         tag_status[tag] = injected(cmd_nsid, cmd_slba, cmd_nlb + 1);
+        // a format with metadata carries it in TUSER
+        if (cmd_opc inside {FTL_READ, FTL_WRITE, FTL_COMPARE} && cmd_nsid >= 1 &&
+            cmd_nsid <= NS_MAX && cmd_pi != model.ns[cmd_nsid].ms8)
+          tb_fail($sformatf("FTL: tag %0d on namespace %0d has ftl_cmd_pi %0d", tag, cmd_nsid,
+                            cmd_pi));
         tag_ready[tag] = cycle + $urandom_range(read_latency_min, read_latency_max);
         case (cmd_opc)
           FTL_READ: read_tags.push_back(tag);
@@ -207,6 +212,9 @@ module unv_tb_ftl
           end
           tag_offset[tag] += 32;
           block_end = tag_offset[tag] >= size;
+          if (!block_end && wr_tuser[PI_W-1:0] != 0)
+            tb_fail($sformatf("FTL: tag %0d LBA %0d: TUSER %h inside a block", tag, lba,
+                              wr_tuser[PI_W-1:0]));
           if (wr_tuser[TUSER_BLK_END] != block_end)
             tb_fail($sformatf("FTL: tag %0d LBA %0d: block end flag %0d at byte %0d", tag, lba,
                               wr_tuser[TUSER_BLK_END], tag_offset[tag]));

@@ -209,6 +209,66 @@ task automatic test_sgl_transfers(input bit long_transfers);
   drain();
 endtask
 
+// Descriptor shapes that carry no data or more than the transfer: SGL1 as the only Data
+// Block, zero-length Data Blocks, Bit Buckets in a write (they stand for no bytes), and an
+// SGL longer than the transfer whose last segment ends in a descriptor of a reserved type,
+// which the walk never reaches
+task automatic test_sgl_shapes();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [63:0] lba;
+  data_bring_up(1);
+  lba = 64'd6000;
+  for (int write = 1; write >= 0; write--) begin
+    bit [7:0] opcode;
+    opcode = write ? OPC_WRITE : OPC_READ;
+
+    // one Data Block in the SQE
+    xfer = new_xfer(opcode, 1, lba, 8);
+    sgl_layout(xfer, 1, 0);
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+
+    // zero-length Data Blocks between the others, and Bit Buckets in the write
+    xfer = new_xfer(opcode, 1, lba + 8, 16);
+    sgl_layout(xfer, 4, 2);
+    for (int i = 3; i >= 1; i -= 2) begin
+      unv_tb_sgl_elem elem;
+      elem = new(write && i == 3 ? SGL_BUCKET : SGL_DATA, write && i == 3 ? 1024 : 0);
+      xfer.elems.insert(i, elem);
+    end
+    xfer.segment_elems[xfer.segment_elems.size() - 1] += 2;
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+
+    // 1,000 bytes more than the transfer, then a descriptor never reached
+    xfer = new_xfer(opcode, 1, lba + 24, 16);
+    sgl_layout(xfer, 3, 2);
+    xfer.elems[xfer.elems.size() - 1].length += 1000;
+    begin
+      unv_tb_sgl_elem elem;
+      elem = new(4'hE, 64);
+      xfer.elems.push_back(elem);
+    end
+    xfer.segment_elems[xfer.segment_elems.size() - 1] += 1;
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+    if (!write) begin
+      unv_tb_range last;
+      int unsigned written;
+      last = cmd.ranges[cmd.ranges.size() - 1];
+      written = 0;
+      wait_cycles(100);
+      for (int unsigned i = last.length - 1000; i < last.length; i++)
+        if (model.host.read8(last.addr + i) != 8'hDB) written++;
+      if (written != 0)
+        tb_fail($sformatf("%s: %0d host bytes written past the end of the transfer", cmd.name(),
+                          written));
+    end
+  end
+  drain();
+endtask
+
 // Several SGL reads in flight with reads returning out of order and interleaved, and one
 // command's later segments held back so its segment reads return after data of later reads
 task automatic test_sgl_segment_order();
@@ -466,6 +526,81 @@ task automatic test_pi_errors();
   drain();
 endtask
 
+// The error log after PI errors: one entry a failed command, in completion order, with the
+// status, SQ ID, CID, NSID and the failing block's LBA, and location FFFFh
+localparam bit [15:0] FW_ERRLOG_STATUS = 16'h0150;
+localparam bit [15:0] FW_ERRLOG_POP = 16'h0154;
+localparam bit [15:0] FW_ERRLOG_ID = 16'h0158;
+localparam bit [15:0] FW_ERRLOG_STATUS_LOC = 16'h015C;
+localparam bit [15:0] FW_ERRLOG_LBA_LO = 16'h0160;
+localparam bit [15:0] FW_ERRLOG_LBA_HI = 16'h0164;
+localparam bit [15:0] FW_ERRLOG_NSID = 16'h0168;
+
+task automatic test_pi_error_log();
+  unv_tb_cmd cmds[$];
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [63:0] failing_lba[$];
+  bit [31:0] value;
+  data_bring_up(1);
+
+  // a guard error in block 5 of a write
+  xfer = new_xfer(OPC_WRITE, pi_nsid(1, 1'b0, 1'b0), 64'd300, 16);
+  protect(xfer, 1'b0);
+  cmd = data_build(xfer, 1);
+  begin
+    bit [63:0] addr;
+    addr = data_model.tuple_address(xfer, cmd, 5, 1);
+    model.host.write8(addr, model.host.read8(addr) ^ 8'h01);
+  end
+  data_submit(xfer, cmd);
+  wait_done(cmd);
+  cmds.push_back(cmd);
+  failing_lba.push_back(64'd305);
+
+  // an application tag error in block 11 of a read
+  data_model.preload_pi(pi_nsid(2, 1'b0, 1'b1), 64'd400, 16, 16'h5A00 + 16'(pi_nsid(2, 1'b0, 1'b1)),
+                        32'h0000_7000);
+  data_model.corrupt_media_tuple(pi_nsid(2, 1'b0, 1'b1), 64'd411, 64'h0000_0400_0000_0000);
+  xfer = new_xfer(OPC_READ, pi_nsid(2, 1'b0, 1'b1), 64'd400, 16);
+  protect(xfer, 1'b0);
+  xfer.ilbrt = 32'h0000_7000;
+  data_io(cmd, xfer, 1);
+  wait_done(cmd);
+  cmds.push_back(cmd);
+  failing_lba.push_back(64'd411);
+
+  fw.read(FW_ERRLOG_STATUS, value);
+  if (value[4:0] != cmds.size())
+    tb_fail($sformatf("ERRLOG_STATUS reads %h, expected %0d entries", value, cmds.size()));
+  foreach (cmds[i]) begin
+    bit [31:0] id;
+    bit [31:0] status_loc;
+    bit [31:0] lba_low;
+    bit [31:0] lba_high;
+    bit [31:0] nsid;
+    fw.write(FW_ERRLOG_POP, 32'd1);
+    wait_cycles(20);
+    fw.read(FW_ERRLOG_ID, id);
+    fw.read(FW_ERRLOG_STATUS_LOC, status_loc);
+    fw.read(FW_ERRLOG_LBA_LO, lba_low);
+    fw.read(FW_ERRLOG_LBA_HI, lba_high);
+    fw.read(FW_ERRLOG_NSID, nsid);
+    if (id != {1'b1, 7'd0, 8'(cmds[i].sqid), cmds[i].cid})
+      tb_fail($sformatf("error log entry %0d: ID %h, expected SQ %0d CID %h", i, id, cmds[i].sqid,
+                        cmds[i].cid));
+    if (status_loc != {16'hFFFF, 1'b0, cmds[i].status})
+      tb_fail($sformatf("error log entry %0d: status and location %h, expected %h", i,
+                        status_loc, {16'hFFFF, 1'b0, cmds[i].status}));
+    if ({lba_high, lba_low} != failing_lba[i])
+      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the failing block's %0d", i,
+                        {lba_high, lba_low}, failing_lba[i]));
+    if (nsid != cmds[i].nsid)
+      tb_fail($sformatf("error log entry %0d: NSID %0d, expected %0d", i, nsid, cmds[i].nsid));
+  end
+  drain();
+endtask
+
 // PI left out of the build: a command asking for PI checks ends with Invalid Field
 task automatic test_pi_off();
   unv_tb_cmd cmd;
@@ -591,6 +726,8 @@ bit [63:0] tput_ar_addr[bit [7:0]][$];
 int unsigned tput_r_beat[bit [7:0]];
 bit [63:0] tput_aw_addr[$];
 int unsigned tput_w_beat = 0;
+longint unsigned tput_ftl_write_beats = 0;
+longint unsigned tput_ftl_read_beats = 0;
 
 function automatic void tput_register(input unv_tb_xfer xfer, input unv_tb_cmd cmd);
   longint unsigned stream;
@@ -640,6 +777,10 @@ function automatic int unsigned tput_data_bytes(input bit [63:0] aligned, input 
 endfunction
 
 always @(posedge clk) begin
+  if (rst_n && tput_counting) begin
+    if (ftl_wr_tvalid && ftl_wr_tready) tput_ftl_write_beats++;
+    if (ftl_rd_tvalid && ftl_rd_tready) tput_ftl_read_beats++;
+  end
   if (rst_n && tput_pages.num() != 0) begin
     if (host_arvalid && host_arready && host_arid < ARID_FETCH_BASE)
       tput_ar_addr[host_arid].push_back(host_araddr);
@@ -739,6 +880,10 @@ task automatic test_throughput(input int unsigned layout);
   $display("MEASURE throughput_%s controller_to_host %.2f GB/s host_to_controller %.2f GB/s target %.1f",
            layout == 0 ? "nopi" : layout == 1 ? "pi_separate" : "pi_extended", read_gbps,
            write_gbps, TPUT_TARGET_GBPS);
+  // the FTL side carries the same data bytes, PI in TUSER, as a cross-check of the host side
+  $display("FTL streams in the window: %.2f GB/s read stream, %.2f GB/s write stream",
+           0.6 * 32.0 * real'(tput_ftl_read_beats) / real'(TPUT_WINDOW),
+           0.6 * 32.0 * real'(tput_ftl_write_beats) / real'(TPUT_WINDOW));
   if (reads_done_before == 12 || writes_done_before == 12)
     tb_fail("throughput: one direction ran out of commands inside the window");
   if (read_gbps < TPUT_TARGET_GBPS)
@@ -863,6 +1008,7 @@ task automatic run_data_test(input string name);
     "sgl_13k": test_sgl_13k();
     "sgl_4k": test_sgl_transfers(1'b0);
     "sgl_128k": test_sgl_transfers(1'b1);
+    "sgl_shapes": test_sgl_shapes();
     "sgl_segment_order": test_sgl_segment_order();
     "sgl_errors": test_sgl_errors();
     "sgl_off": test_sgl_off();
@@ -871,6 +1017,7 @@ task automatic run_data_test(input string name);
     "pi_type3": test_pi_type(3);
     "pi_errors": test_pi_errors();
     "pi_off": test_pi_off();
+    "pi_error_log": test_pi_error_log();
     "data_random": test_data_random(4, 24, 32 * 1024, 1'b1, 1'b0, 60);
     "pi_random": test_data_random(4, 12, 128 * 1024, 1'b0, 1'b1, 100);
     "throughput_nopi": test_throughput(0);
