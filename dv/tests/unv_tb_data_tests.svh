@@ -123,6 +123,11 @@ task automatic data_io(output unv_tb_cmd cmd, input unv_tb_xfer xfer, input int 
   data_submit(xfer, cmd, ring);
 endtask
 
+// One of two texts; a conditional between string literals would give them equal widths
+function automatic string choose(input bit which, input string when_set, input string when_clear);
+  return which ? when_set : when_clear;
+endfunction
+
 task automatic expect_status(input unv_tb_cmd cmd, input string what);
   wait_done(cmd);
   $display("[%0d] %s: %s", cycle, what, status_text(cmd.status));
@@ -311,9 +316,9 @@ task automatic test_sgl_errors();
       xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, lba, 16);
       sgl_layout(xfer, 4, 3);
       xfer.sgl_fault = faults[f];
-      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 512;
+      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 4;
       data_io(cmd, xfer, 1);
-      expect_status(cmd, $sformatf("SGL fault %s on a %s", faults[f].name(), write ? "write" : "read"));
+      expect_status(cmd, $sformatf("SGL fault %s on a %s", faults[f].name(), choose(write, "write", "read")));
       lba += 16;
     end
 
@@ -328,7 +333,7 @@ task automatic test_sgl_errors();
     model.controller_error(cmd, SCT_GENERIC, SC_DATA_XFER_ERROR);
     if (write) data_model.forget(xfer);
     submit(cmd);
-    expect_status(cmd, $sformatf("segment read error on a %s", write ? "write" : "read"));
+    expect_status(cmd, $sformatf("segment read error on a %s", choose(write, "write", "read")));
     lba += 16;
   end
   host.read_error_first.delete();
@@ -343,7 +348,7 @@ task automatic test_sgl_errors();
     xfer.meta_sgl = 1'b1;
     xfer.sgl_fault = SGL_META_SHORT;
     data_io(cmd, xfer, 1);
-    expect_status(cmd, $sformatf("short metadata SGL on a %s", write ? "write" : "read"));
+    expect_status(cmd, $sformatf("short metadata SGL on a %s", choose(write, "write", "read")));
     lba += 16;
   end
 
@@ -481,7 +486,7 @@ task automatic test_pi_errors();
           model.host.write8(addr, model.host.read8(addr) ^ tuple_host_byte(flips[e], i));
         end
       data_submit(xfer, cmd);
-      expect_status(cmd, $sformatf("%s error in a write, %s", names[e], ext ? "extended" : "separate"));
+      expect_status(cmd, $sformatf("%s error in a write, %s", names[e], choose(ext, "extended", "separate")));
 
       // read: the stored tuple of block 11 is spoilt
       data_model.preload_pi(nsid, lba + 16, 16, 16'h5A00 + 16'(nsid), 32'(lba + 16));
@@ -489,7 +494,7 @@ task automatic test_pi_errors();
       xfer = new_xfer(OPC_READ, nsid, lba + 16, 16);
       protect(xfer, 1'b0);
       data_io(cmd, xfer, 1);
-      expect_status(cmd, $sformatf("%s error in a read, %s", names[e], ext ? "extended" : "separate"));
+      expect_status(cmd, $sformatf("%s error in a read, %s", names[e], choose(ext, "extended", "separate")));
       check_unwritten_from(xfer, cmd, 11);
       lba += 32;
     end
@@ -628,7 +633,7 @@ task automatic test_pi_off();
     data_model.predict(xfer, cmd);
     model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
     submit(cmd);
-    expect_status(cmd, index ? "metadata format in a build without PI" : "PRINFO on a plain format");
+    expect_status(cmd, choose(index, "metadata format in a build without PI", "PRINFO on a plain format"));
   end
   traffic(1, 16, 8, 64'd1000);
   drain();
@@ -878,7 +883,7 @@ task automatic test_throughput(input int unsigned layout);
   read_gbps = 0.6 * real'(tput_write_bytes) / real'(TPUT_WINDOW);
   write_gbps = 0.6 * real'(tput_read_bytes) / real'(TPUT_WINDOW);
   $display("MEASURE throughput_%s controller_to_host %.2f GB/s host_to_controller %.2f GB/s target %.1f",
-           layout == 0 ? "nopi" : layout == 1 ? "pi_separate" : "pi_extended", read_gbps,
+           choose(layout == 0, "nopi", choose(layout == 1, "pi_separate", "pi_extended")), read_gbps,
            write_gbps, TPUT_TARGET_GBPS);
   // the FTL side carries the same data bytes, PI in TUSER, as a cross-check of the host side
   $display("FTL streams in the window: %.2f GB/s read stream, %.2f GB/s write stream",
@@ -918,8 +923,8 @@ task automatic test_latency_formats();
         data_io(cmd, xfer, 1);
         wait_done(cmd);
         wait_cycles(50);
-        name = $sformatf("ftl_cpl_to_cqe_%s_4k_%s_pi_%s", write ? "write" : "read",
-                         lba4k ? "4096" : "512", pi ? "on" : "off");
+        name = $sformatf("ftl_cpl_to_cqe_%s_4k_%s_pi_%s", choose(write, "write", "read"),
+                         choose(lba4k, "4096", "512"), choose(pi, "on", "off"));
         measure(name, ftl_cpl_cycles, cqe_aw_cycles, 12);
         wait_cycles(200);
       end
