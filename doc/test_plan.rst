@@ -73,8 +73,9 @@ Top level
        slow FTL stream, with packets of another read between)
    * - random data traffic
      - ``data_random_seed1`` and ``data_random_seed2`` (PRP and SGL, every metadata format,
-       PRACT and PRCHK at random, spoilt tuples, backpressure on every port),
-       ``pi_random_seed1`` (reads and writes of 512 B to 128 KiB with PI on)
+       PRACT and PRCHK at random, spoilt tuples and SGL faults, backpressure on every port),
+       ``pi_random_seed1`` and ``pi_random_seed2`` (reads and writes of 512 B to 128 KiB
+       with PI on)
    * - latency targets
      - ``latency`` (doorbell to SQE read, FTL completion to CQE address for 4 KiB reads and
        writes, CQE to MSI-X), ``latency_formats`` (FTL completion to CQE address at 512 B and

@@ -671,12 +671,21 @@ task automatic random_data_command(input int unsigned sqid, input int unsigned i
   if (!pi_only && $urandom_range(0, 1)) begin
     sgl_layout(xfer, $urandom_range(1, 8), $urandom_range(0, 3));
     xfer.meta_sgl = $urandom_range(0, 1);
+
+    // now and then an SGL fault, on lists of two segments or more
+    if (faults && xfer.segment_elems.size() >= 2 && $urandom_range(0, 9) == 0) begin
+      unv_tb_sgl_fault_e choices[7] = '{SGL_BAD_TYPE, SGL_BAD_SUBTYPE, SGL_SEGMENT_IN_LAST,
+                                        SGL_SEGMENT_NOT_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT,
+                                        SGL_SHORT};
+      xfer.sgl_fault = choices[$urandom_range(0, 6)];
+      if (xfer.sgl_fault == SGL_SHORT) xfer.elems[xfer.elems.size() - 1].length -= 4;
+    end
   end
   if (model.ns[nsid].pit != 0 && !write)
     data_model.preload_pi(nsid, lba, blocks, xfer.lbat,
                           model.ns[nsid].pit == 1 ? 32'(lba) : xfer.ilbrt, model.ns[nsid].pit != 3);
   cmd = data_build(xfer, sqid);
-  if (faults && $urandom_range(0, 9) == 0) begin
+  if (faults && xfer.sgl_fault == SGL_OK && $urandom_range(0, 9) == 0) begin
     int unsigned block;
     block = $urandom_range(0, blocks - 1);
     if (write && data_model.pi_on_link(xfer)) begin
