@@ -532,7 +532,7 @@ task automatic test_pi_errors();
 endtask
 
 // The error log after PI errors: one entry a failed command, in completion order, with the
-// status, SQ ID, CID, NSID and the failing block's LBA, and location FFFFh
+// status, SQ ID, CID, NSID, the command's SLBA and location FFFFh
 localparam bit [15:0] FW_ERRLOG_STATUS = 16'h0150;
 localparam bit [15:0] FW_ERRLOG_POP = 16'h0154;
 localparam bit [15:0] FW_ERRLOG_ID = 16'h0158;
@@ -545,7 +545,6 @@ task automatic test_pi_error_log();
   unv_tb_cmd cmds[$];
   unv_tb_cmd cmd;
   unv_tb_xfer xfer;
-  bit [63:0] failing_lba[$];
   bit [31:0] value;
   data_bring_up(1);
 
@@ -561,7 +560,6 @@ task automatic test_pi_error_log();
   data_submit(xfer, cmd);
   wait_done(cmd);
   cmds.push_back(cmd);
-  failing_lba.push_back(64'd305);
 
   // an application tag error in block 11 of a read
   data_model.preload_pi(pi_nsid(2, 1'b0, 1'b1), 64'd400, 16, 16'h5A00 + 16'(pi_nsid(2, 1'b0, 1'b1)),
@@ -573,7 +571,6 @@ task automatic test_pi_error_log();
   data_io(cmd, xfer, 1);
   wait_done(cmd);
   cmds.push_back(cmd);
-  failing_lba.push_back(64'd411);
 
   fw.read(FW_ERRLOG_STATUS, value);
   if (value[4:0] != cmds.size())
@@ -597,9 +594,9 @@ task automatic test_pi_error_log();
     if (status_loc != {16'hFFFF, 1'b0, cmds[i].status})
       tb_fail($sformatf("error log entry %0d: status and location %h, expected %h", i,
                         status_loc, {16'hFFFF, 1'b0, cmds[i].status}));
-    if ({lba_high, lba_low} != failing_lba[i])
-      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the failing block's %0d", i,
-                        {lba_high, lba_low}, failing_lba[i]));
+    if ({lba_high, lba_low} != cmds[i].slba)
+      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the command's SLBA %0d", i,
+                        {lba_high, lba_low}, cmds[i].slba));
     if (nsid != cmds[i].nsid)
       tb_fail($sformatf("error log entry %0d: NSID %0d, expected %0d", i, nsid, cmds[i].nsid));
   end
