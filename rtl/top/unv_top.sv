@@ -183,6 +183,7 @@ module unv_top
   unv_egr_if egr ();
   unv_ing_if ing ();
   unv_cplreq_if cplreq ();
+  unv_errlog_if errlog ();
   unv_hwr_if cqe_wr ();
   unv_hwr_if irq_wr ();
   unv_irqev_if irqev ();
@@ -296,6 +297,7 @@ module unv_top
       .clk           (clk),
       .rst_n         (rst_n),
       .ctrl          (ctrl.cmd),
+      .qstate        (qstate.reader),
       .fwcfg         (fwcfg.unit),
       .sqe           (sqe.cmd),
       .mbox          (mbox.cmd),
@@ -307,6 +309,7 @@ module unv_top
       .egr           (egr.cmd),
       .ing           (ing.cmd),
       .cplreq        (cplreq.cmd),
+      .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
       .ftl_cmd_ready (ftl_cmd_ready),
       .ftl_cmd_tag   (ftl_cmd_tag),
@@ -510,7 +513,8 @@ module unv_top
       .win         (bufwin.fw),
       .db_evt      (db_evt.fw),
       .fetch_evt   (fetch_evt.fw),
-      .dma_evt     (dma_evt.fw)
+      .dma_evt     (dma_evt.fw),
+      .errlog      (errlog.fw)
   );
 
 endmodule
