@@ -202,7 +202,7 @@ package unv_tb_data_pkg;
         int unsigned pages;
         int unsigned offset;
         if (xfer.elems[i].kind != SGL_DATA) continue;
-        offset = 4 * $urandom_range(0, 1023);
+        offset = $urandom_range(0, PAGE_BYTES - 1);
         pages = (offset + xfer.elems[i].length + PAGE_BYTES - 1) / PAGE_BYTES + 1;
         xfer.elems[i].addr = model.alloc_pages(pages) + offset;
       end

@@ -63,7 +63,7 @@ function automatic void protect(input unv_tb_xfer xfer, input bit pract, input b
   if (model.ns[xfer.nsid].pit == 2'd3) xfer.prchk[PRCHK_REF] = 1'b0;
 endfunction
 
-// Splits the host stream into data descriptors at random dword cuts and at the cuts given,
+// Splits the host stream into data descriptors at random byte cuts and at the cuts given,
 // and the descriptors into segments
 function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pieces,
                                    input int unsigned segments, input int unsigned forced[$] = {});
@@ -77,7 +77,7 @@ function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pi
   xfer.elems.delete();
   xfer.segment_elems.delete();
   foreach (forced[i]) if (forced[i] > 0 && forced[i] < total) cuts.push_back(forced[i]);
-  while (cuts.size() + 1 < pieces) cuts.push_back(4 * $urandom_range(1, total / 4 - 1));
+  while (cuts.size() + 1 < pieces) cuts.push_back($urandom_range(1, total - 1));
   cuts.sort();
   cuts = cuts.unique();
   previous = 0;
@@ -186,7 +186,7 @@ task automatic test_sgl_transfers(input bit long_transfers);
       xfer = new_xfer(OPC_WRITE, nsid, lba, blocks);
       protect(xfer, 1'b0);
       forced.delete();
-      forced.push_back(size / 2 + 4 * pass);
+      forced.push_back(size / 2 + 3 * pass);
       if (model.ns[nsid].ms8) forced.push_back(data_model.host_block_bytes(xfer) - 4);
       sgl_layout(xfer, long_transfers ? 12 + 4 * pass : 3 + pass, 1 + 2 * pass, forced);
       xfer.meta_sgl = (pass == 1);
@@ -316,7 +316,7 @@ task automatic test_sgl_errors();
       xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, lba, 16);
       sgl_layout(xfer, 4, 3);
       xfer.sgl_fault = faults[f];
-      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 4;
+      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 1;
       data_io(cmd, xfer, 1);
       expect_status(cmd, $sformatf("SGL fault %s on a %s", faults[f].name(), choose(write, "write", "read")));
       lba += 16;
@@ -675,7 +675,7 @@ task automatic random_data_command(input int unsigned sqid, input int unsigned i
                                         SGL_SEGMENT_NOT_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT,
                                         SGL_SHORT};
       xfer.sgl_fault = choices[$urandom_range(0, 6)];
-      if (xfer.sgl_fault == SGL_SHORT) xfer.elems[xfer.elems.size() - 1].length -= 4;
+      if (xfer.sgl_fault == SGL_SHORT) xfer.elems[xfer.elems.size() - 1].length -= 1;
     end
   end
   if (model.ns[nsid].pit != 0 && !write)
