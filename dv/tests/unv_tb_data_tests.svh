@@ -1038,6 +1038,6 @@ task automatic run_data_test(input string name);
     "read_cut_draining": test_read_cut_draining();
     "read_cut_guard_last": test_read_cut_guard_last();
     "read_cut_landing": test_read_cut_landing();
-    default: $fatal(1, "unknown test '%s'", name);
+    default: run_arb_test(name);
   endcase
 endtask

@@ -41,7 +41,7 @@ module unv_pi_egr
 
   typedef struct packed {
     logic        abandon;
-    logic [1:0]  slot;          // the block's place in its PI word
+    logic [1:0]  slot;
     logic        unit_first;
     logic        blk_first;
     logic        blk_end;
@@ -67,12 +67,12 @@ module unv_pi_egr
 
   // UNIT ACCEPT
   logic  unit_full;
+  logic  pi_req_full;
   logic  unit_push;
   unit_t unit_new;
   logic  check_on;
   logic  insert;
   logic  pi_fetch;
-
 
   // Checks need a PI type; metadata without one is carried as it is
   assign check_on = PI_EN && egr.pi_en && (egr.picfg.pit != 2'd0) && !egr.abandon;
@@ -103,7 +103,7 @@ module unv_pi_egr
   logic [          31:0] next_reftag;
   logic [WORD_OFF_W-1:0] next_last_word;
 
-  assign egr.ready = !next_valid && !unit_full && !clear;
+  assign egr.ready = !next_valid && !unit_full && !pi_req_full && !clear;
   assign unit_push = egr.valid && egr.ready;
 
   always_ff @(posedge clk) begin
@@ -125,7 +125,7 @@ module unv_pi_egr
   logic [   CHUNK_W-1:0] unit_chunk;
   logic                  unit_pi_words;
   logic                  unit_type3;
-  logic [          31:0] unit_reftag;
+  logic [          31:0] block_reftag;  // expected reference tag of the block being read
   logic [WORD_OFF_W-1:0] word;
   logic [WORD_OFF_W-1:0] last_word;
   logic                  finishing;
@@ -141,21 +141,21 @@ module unv_pi_egr
   assign issue = egr_rd.req_valid && egr_rd.req_ready;
   assign tag_push = issue || (active && unit_abandon && !tag_full && !clear);
 
-  logic [BLK_IN_UNIT_W-1:0] word_blk;
+  logic [1:0] word_slot;  // place of the word's block in its PI word
 
-  assign word_blk = unit_lba4k ? '0 : word[WORD_OFF_W-1-:BLK_IN_UNIT_W];
+  assign word_slot = unit_lba4k ? '0 : word[5:4];
 
   always_comb begin
     tag_new              = '0;
     tag_new.abandon      = unit_abandon;
-    tag_new.slot         = word_blk[1:0];
+    tag_new.slot         = word_slot;
     tag_new.unit_first   = unit_abandon || (word == '0);
     tag_new.blk_first    = unit_lba4k ? (word == '0) : (word[3:0] == 4'd0);
     tag_new.blk_end      = !unit_abandon && (unit_lba4k ? (word == '1) : (word[3:0] == 4'd15));
     tag_new.unit_last    = unit_abandon || (word == last_word);
     tag_new.pi_use       = tag_new.blk_end && unit_pi_words;
-    tag_new.pi_release   = tag_new.pi_use && ((word_blk[1:0] == 2'd3) || tag_new.unit_last);
-    tag_new.ref_expected = unit_type3 ? unit_reftag : unit_reftag + 32'(word_blk);
+    tag_new.pi_release   = tag_new.pi_use && ((word_slot == 2'd3) || tag_new.unit_last);
+    tag_new.ref_expected = block_reftag;
   end
 
   assign finishing = tag_push && tag_new.unit_last;
@@ -180,11 +180,12 @@ module unv_pi_egr
       unit_chunk    <= next_chunk;
       unit_pi_words <= next_pi_words;
       unit_type3    <= next_type3;
-      unit_reftag   <= next_reftag;
+      block_reftag  <= next_reftag;
       word          <= '0;
       last_word     <= next_last_word;
     end else if (issue) begin
       word <= word + WORD_OFF_W'(1);
+      if (tag_new.blk_end && !unit_type3) block_reftag <= block_reftag + 32'd1;
     end
   end
 
@@ -200,26 +201,9 @@ module unv_pi_egr
   logic    [             PiCountW-1:0] pi_used;
   logic                                pi_release;
 
-  logic                                pi_req_full_unused;
   logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count_unused;
-  pi_req_t                             pi_req_entries_unused       [UnitDepth];
+  pi_req_t                             pi_req_entries_unused     [UnitDepth];
   logic    [            UnitDepth-1:0] pi_req_entry_valid_unused;
-
-  logic    [$clog2(UnitDepth + 1)-1:0] units_count_unused;
-  unit_t                               units_entries_unused        [UnitDepth];
-  logic    [            UnitDepth-1:0] units_entry_valid_unused;
-
-  tag_t                                tags_entries_unused         [    Depth];
-  logic    [                Depth-1:0] tags_entry_valid_unused;
-
-  logic                                data_full_unused;
-  logic    [              HDATA_W-1:0] data_entries_unused         [    Depth];
-  logic    [                Depth-1:0] data_entry_valid_unused;
-
-  logic                                pi_words_full_unused;
-  logic    [  $clog2(PiDepth + 1)-1:0] pi_words_count_unused;
-  logic    [              HDATA_W-1:0] pi_words_entries_unused     [  PiDepth];
-  logic    [              PiDepth-1:0] pi_words_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(pi_req_t)),
@@ -233,7 +217,7 @@ module unv_pi_egr
       .pop        (pi_req_pop),
       .head       (pi_req_head),
       .empty      (pi_req_empty),
-      .full       (pi_req_full_unused),
+      .full       (pi_req_full),
       .count      (pi_req_count_unused),
       .entries    (pi_req_entries_unused),
       .entry_valid(pi_req_entry_valid_unused)
@@ -257,9 +241,18 @@ module unv_pi_egr
   end
 
   // UNIT QUEUE
-  unit_t head;
-  logic  unit_pop;
-  logic  units_empty_unused;
+  // The unit in stage 3 waits in a register of its own, so the block check and TUSER start
+  // from flops rather than the queue's read mux.
+  unit_t                             unit_head;
+  logic                              units_empty;
+  logic                              unit_pop;
+  unit_t                             head;
+  logic                              head_valid;
+  logic                              head_done;
+
+  logic  [$clog2(UnitDepth + 1)-1:0] units_count_unused;
+  unit_t                             units_entries_unused     [UnitDepth];
+  logic  [            UnitDepth-1:0] units_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(unit_t)),
@@ -271,13 +264,29 @@ module unv_pi_egr
       .push       (unit_push),
       .push_data  (unit_new),
       .pop        (unit_pop),
-      .head       (head),
-      .empty      (units_empty_unused),
+      .head       (unit_head),
+      .empty      (units_empty),
       .full       (unit_full),
       .count      (units_count_unused),
       .entries    (units_entries_unused),
       .entry_valid(units_entry_valid_unused)
   );
+
+  assign unit_pop = !units_empty && (!head_valid || head_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid <= 1'b0;
+    end else if (unit_pop) begin
+      head_valid <= 1'b1;
+    end else if (head_done) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_pop) head <= unit_head;
+  end
 
   // TAG, DATA AND PI WORD QUEUES
   tag_t               tag_head;
@@ -290,6 +299,9 @@ module unv_pi_egr
   logic               pi_empty;
   logic               pop;
   logic               data_pop;
+
+  tag_t               tags_entries_unused     [Depth];
+  logic [  Depth-1:0] tags_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH($bits(tag_t)),
@@ -309,6 +321,10 @@ module unv_pi_egr
       .entry_valid(tags_entry_valid_unused)
   );
 
+  logic               data_full_unused;
+  logic [HDATA_W-1:0] data_entries_unused     [Depth];
+  logic [  Depth-1:0] data_entry_valid_unused;
+
   unv_fifo #(
       .WIDTH(HDATA_W),
       .DEPTH(Depth)
@@ -326,6 +342,11 @@ module unv_pi_egr
       .entries    (data_entries_unused),
       .entry_valid(data_entry_valid_unused)
   );
+
+  logic                           pi_words_full_unused;
+  logic [$clog2(PiDepth + 1)-1:0] pi_words_count_unused;
+  logic [            HDATA_W-1:0] pi_words_entries_unused     [PiDepth];
+  logic [            PiDepth-1:0] pi_words_entry_valid_unused;
 
   unv_fifo #(
       .WIDTH(HDATA_W),
@@ -476,7 +497,7 @@ module unv_pi_egr
   assign s2_ready  = !s2_valid || (out_ready && !s2_hold);
   assign s2_take   = s2_valid && out_ready && !s2_hold;
   assign s2_end    = s2_take && s2_tag.unit_last;
-  assign unit_pop  = s2_end;
+  assign head_done = s2_end;
 
   always_ff @(posedge clk) begin
     if (s2_take) running <= block_crc;

@@ -30,6 +30,7 @@ module unv_xlat
   localparam int unsigned FrameW = HADDR_W - 12;
   localparam int unsigned ParkW = $clog2(NUM_PARKED + 1);
   localparam int unsigned Cands = NUM_PARKED + 1;
+  localparam int unsigned PickW = $clog2(Cands);
 
   logic clear;
   assign clear = ctrl.clear;
@@ -39,17 +40,22 @@ module unv_xlat
     unv_dir_e           dir;
     logic               first;
     logic [CHUNK_W-1:0] chunk;
-    logic [31:0]        byte_off;
+    logic [11:0]        byte_off;  // offset in the request's first 4 KiB
     logic [XLEN_W-1:0]  nbytes;
-    logic [31:0]        total_bytes;
     logic [HADDR_W-1:0] prp1;
     logic [HADDR_W-1:0] prp2;
     unv_layout_t        layout;
+    logic [31:0]        blk_first;
+    logic [32:0]        lin;  // host linear offset, PI bytes counted in extended LBA
+    logic [12:0]        host_len;
+    logic [32:0]        total_host;
+    logic [32:0]        pi_low;  // separate metadata: MPTR low word plus the block's offset
   } request_t;
 
   // PARKED REQUESTS
-  // Requests whose walker is busy wait here, oldest first, so that requests of other
-  // contexts pass them. A request never passes an older one of its own context.
+  // A request whose walker cannot take it at once waits here, oldest first, so requests of
+  // other contexts pass one whose walker is busy. A request never passes an older one of its
+  // own context. The offset sums of a request are made at the port and kept with it.
   request_t parked[NUM_PARKED];
   logic [NUM_PARKED-1:0] parked_valid;
   logic [ParkW-1:0] parked_count;
@@ -59,17 +65,30 @@ module unv_xlat
   assign xreq.ready = (parked_count != ParkW'(NUM_PARKED)) && !clear;
   assign port_take = xreq.valid && xreq.ready;
 
+  logic [4:0] port_shift;
+  logic port_ext_pi;
+  assign port_shift  = xreq.layout.lba4k ? 5'd12 : 5'd9;
+  assign port_ext_pi = xreq.layout.ms8 && xreq.layout.ext && xreq.layout.pi_xfer;
+
   always_comb begin
     port_request.ctx = xreq.ctx;
     port_request.dir = xreq.dir;
     port_request.first = xreq.first;
     port_request.chunk = xreq.chunk;
-    port_request.byte_off = xreq.byte_off;
+    port_request.byte_off = xreq.byte_off[11:0];
     port_request.nbytes = xreq.nbytes;
-    port_request.total_bytes = xreq.total_bytes;
     port_request.prp1 = xreq.prp1;
     port_request.prp2 = xreq.prp2;
     port_request.layout = xreq.layout;
+    port_request.blk_first = xreq.byte_off >> port_shift;
+    port_request.lin = {1'b0, xreq.byte_off} +
+        (port_ext_pi ? 33'(xreq.byte_off >> port_shift) << 3 : '0);
+    port_request.host_len = 13'(xreq.nbytes) +
+        (port_ext_pi ? 13'(xreq.nbytes >> port_shift) << 3 : '0);
+    port_request.total_host = {1'b0, xreq.total_bytes} +
+        (port_ext_pi ? 33'(xreq.total_bytes >> port_shift) << 3 : '0);
+    port_request.pi_low = {1'b0, xreq.layout.mptr[31:0]} +
+        {port_request.blk_first[28:0], 3'b000};
     if (!SGL_EN) begin
       port_request.layout.sgl  = 1'b0;
       port_request.layout.msgl = 1'b0;
@@ -115,7 +134,7 @@ module unv_xlat
     end
   end
 
-  // CANDIDATES: parked requests, then the port
+  // CANDIDATES: the parked requests, oldest first, then the port
   request_t cand[Cands];
   logic [Cands-1:0] cand_valid;
   logic [Cands-1:0] cand_hit;
@@ -163,7 +182,7 @@ module unv_xlat
 
   // DISPATCH
   logic dispatch;
-  logic [$clog2(Cands)-1:0] pick;
+  logic [PickW-1:0] pick;
   request_t req;
   logic [EngineW-1:0] target;
   logic target_reload;
@@ -176,7 +195,7 @@ module unv_xlat
     for (int c = Cands - 1; c >= 0; c--) begin
       if (cand_go[c]) begin
         dispatch = 1'b1;
-        pick = $clog2(Cands)'(c);
+        pick = PickW'(c);
       end
     end
     req = cand[pick];
@@ -208,7 +227,7 @@ module unv_xlat
     end else begin
       logic [ParkW-1:0] count;
       logic leave;
-      leave = dispatch && (pick != $clog2(Cands)'(NUM_PARKED));
+      leave = dispatch && (pick != PickW'(NUM_PARKED));
       count = parked_count - ParkW'(leave);
       for (int c = 0; c < NUM_PARKED; c++) begin
         if (leave && c >= int'(pick)) begin
@@ -220,7 +239,7 @@ module unv_xlat
           end
         end
       end
-      if (port_take && !(dispatch && pick == $clog2(Cands)'(NUM_PARKED))) begin
+      if (port_take && !(dispatch && pick == PickW'(NUM_PARKED))) begin
         parked[count[ParkW-2:0]] <= port_request;
         parked_valid[count[ParkW-2:0]] <= 1'b1;
         count = count + 1'b1;
@@ -274,10 +293,14 @@ module unv_xlat
   logic [NumReq-1:0] list_grant;
   logic [HADDR_W-1:0] list_addr[NumReq];
   logic [XLEN_W-1:0] list_len[NumReq];
+  logic rd_slot;
   logic rd_free;
   logic [ReqW-1:0] rd_pointer;
 
-  assign rd_free = !rd.req_valid || rd.req_ready;
+  // No list or segment read starts during a reset drain, which waits for the reads it has
+  // taken but does not issue new ones.
+  assign rd_slot = !rd.req_valid || rd.req_ready;
+  assign rd_free = rd_slot && !ctrl.quiesce;
 
   always_comb begin
     logic [ReqW:0] r;
@@ -298,7 +321,7 @@ module unv_xlat
     if (!rst_n || clear) begin
       rd.req_valid <= 1'b0;
       rd_pointer   <= '0;
-    end else if (rd_free) begin
+    end else if (rd_slot) begin
       rd.req_valid <= |list_grant;
       for (int r = 0; r < NumReq; r++) begin
         if (list_grant[r]) begin
@@ -353,8 +376,12 @@ module unv_xlat
         .req_dir        (req.dir),
         .req_chunk      (req.chunk),
         .req_byte_off   (req.byte_off),
+        .req_blk_first  (req.blk_first),
+        .req_lin        (req.lin),
+        .req_host_len   (req.host_len),
+        .req_total_host (req.total_host),
+        .req_pi_low     (req.pi_low),
         .req_nbytes     (req.nbytes),
-        .req_total_bytes(req.total_bytes),
         .req_prp1       (req.prp1),
         .req_prp2       (req.prp2),
         .req_layout     (req.layout),
@@ -407,10 +434,6 @@ module unv_xlat
   unv_xdesc_e walk_head_kind[NumSgl > 0 ? NumSgl : 1][2];
   logic [HADDR_W-1:0] walk_head_addr[NumSgl > 0 ? NumSgl : 1][2];
   logic [31:0] walk_head_len[NumSgl > 0 ? NumSgl : 1][2];
-  logic [1:0] walk_second_valid[NumSgl > 0 ? NumSgl : 1];
-  unv_xdesc_e walk_second_kind[NumSgl > 0 ? NumSgl : 1][2];
-  logic [HADDR_W-1:0] walk_second_addr[NumSgl > 0 ? NumSgl : 1][2];
-  logic [31:0] walk_second_len[NumSgl > 0 ? NumSgl : 1][2];
 
   for (genvar s = 0; s < NumSgl; s++) begin : g_sgl
     localparam int unsigned E = NUM_ENGINES + s;
@@ -435,6 +458,10 @@ module unv_xlat
         .req_dir       (req.dir),
         .req_chunk     (req.chunk),
         .req_byte_off  (req.byte_off),
+        .req_blk_first (req.blk_first),
+        .req_lin       (req.lin[31:0]),
+        .req_host_len  (req.host_len),
+        .req_pi_low    (req.pi_low),
         .req_nbytes    (req.nbytes),
         .req_prp1      (req.prp1),
         .req_prp2      (req.prp2),
@@ -476,10 +503,6 @@ module unv_xlat
         .head_kind     (walk_head_kind[s]),
         .head_addr     (walk_head_addr[s]),
         .head_len      (walk_head_len[s]),
-        .second_valid  (walk_second_valid[s]),
-        .second_kind   (walk_second_kind[s]),
-        .second_addr   (walk_second_addr[s]),
-        .second_len    (walk_second_len[s]),
         .pop           (selected ? gen_pop : 2'b00),
         .wb            (selected ? gen_wb : 2'b00),
         .wb_addr       (gen_wb_addr),
@@ -497,14 +520,10 @@ module unv_xlat
     assign unused_sgl = ^{sgl_rdata, sgl_save[0], gen_pop, gen_wb, gen_wb_addr, gen_wb_len,
                           gen_done, gen_done_err, gen_done_status};
     assign walk_head_valid[0] = '0;
-    assign walk_second_valid[0] = '0;
     for (genvar k = 0; k < 2; k++) begin : g_walk
       assign walk_head_kind[0][k] = XD_DATA;
       assign walk_head_addr[0][k] = '0;
       assign walk_head_len[0][k] = '0;
-      assign walk_second_kind[0][k] = XD_DATA;
-      assign walk_second_addr[0][k] = '0;
-      assign walk_second_len[0][k] = '0;
     end
   end
 
@@ -578,10 +597,6 @@ module unv_xlat
       .head_kind    (walk_head_kind[gen_engine]),
       .head_addr    (walk_head_addr[gen_engine]),
       .head_len     (walk_head_len[gen_engine]),
-      .second_valid (walk_second_valid[gen_engine]),
-      .second_kind  (walk_second_kind[gen_engine]),
-      .second_addr  (walk_second_addr[gen_engine]),
-      .second_len   (walk_second_len[gen_engine]),
       .pop          (gen_pop),
       .wb           (gen_wb),
       .wb_addr      (gen_wb_addr),

@@ -18,7 +18,11 @@ module unv_xlat_sgl
     input  logic        [  CTX_W-1:0] req_ctx,
     input  unv_dir_e                  req_dir,
     input  logic        [CHUNK_W-1:0] req_chunk,
-    input  logic        [       31:0] req_byte_off,
+    input  logic        [       11:0] req_byte_off,
+    input  logic        [       31:0] req_blk_first,
+    input  logic        [       31:0] req_lin,
+    input  logic        [       12:0] req_host_len,
+    input  logic        [       32:0] req_pi_low,
     input  logic        [ XLEN_W-1:0] req_nbytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
@@ -63,10 +67,6 @@ module unv_xlat_sgl
     output unv_xdesc_e               head_kind     [2],
     output logic       [HADDR_W-1:0] head_addr     [2],
     output logic       [       31:0] head_len      [2],
-    output logic       [        1:0] second_valid,
-    output unv_xdesc_e               second_kind   [2],
-    output logic       [HADDR_W-1:0] second_addr   [2],
-    output logic       [       31:0] second_len    [2],
     input  logic       [        1:0] pop,
     input  logic       [        1:0] wb,
     input  logic       [HADDR_W-1:0] wb_addr,
@@ -144,7 +144,7 @@ module unv_xlat_sgl
       ctx <= req_ctx;
       dir <= req_dir;
       chunk <= req_chunk;
-      byte_off <= req_byte_off[11:0];
+      byte_off <= req_byte_off;
       nbytes <= req_nbytes;
       sgl1 <= {req_prp2, req_prp1};
       lba4k <= req_layout.lba4k;
@@ -154,16 +154,16 @@ module unv_xlat_sgl
       ext_pi <= req_ext_pi;
       sep_pi <= req_sep_pi;
       use_meta <= req_sep_pi && req_layout.msgl;
-      blk_first <= req_byte_off >> req_shift;
+      blk_first <= req_blk_first;
+      pi_sum_low <= req_pi_low;
       nblocks <= 4'(req_nbytes >> req_shift);
-      data_start <= req_byte_off + (req_ext_pi ? (req_byte_off >> req_shift) << 3 : '0);
-      data_len <= 13'(req_nbytes) + (req_ext_pi ? 13'(req_nbytes >> req_shift) << 3 : '0);
+      data_start <= req_lin;
+      data_len <= req_host_len;
     end
 
     if (state == ST_PREP1) begin
       data_end <= data_start + 32'(data_len);
       meta_start <= {blk_first[28:0], 3'b000};
-      pi_sum_low <= {1'b0, mptr[31:0]} + {blk_first[28:0], 3'b000};
     end
 
     if (state == ST_PREP2) begin
@@ -203,8 +203,17 @@ module unv_xlat_sgl
   logic r_sticky;
   unv_status_t r_status;
 
+  // The context RAM word is registered before use
+  logic [SaveW-1:0] reload_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PREP1) begin
+      reload_q <= reload_state;
+    end
+  end
+
   assign {r_head_valid, r_head_kind, r_head_addr, r_head_len, r_after_slot, r_after_left,
-          r_after_last, r_pos, r_sticky, r_status} = reload_state;
+          r_after_last, r_pos, r_sticky, r_status} = reload_q;
 
   assign save_state = {
     save_head_valid,
@@ -228,7 +237,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1),
+      .hold            (state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[0]),
       .start_mode      (walk_mode[0]),
       .start_dir       (dir),
@@ -246,10 +255,6 @@ module unv_xlat_sgl
       .head_kind       (head_kind[0]),
       .head_addr       (head_addr[0]),
       .head_len        (head_len[0]),
-      .second_valid    (second_valid[0]),
-      .second_kind     (second_kind[0]),
-      .second_addr     (second_addr[0]),
-      .second_len      (second_len[0]),
       .pop             (pop[0]),
       .wb              (wb[0]),
       .wb_addr         (wb_addr),
@@ -299,7 +304,7 @@ module unv_xlat_sgl
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
-      .hold            (start || state == ST_PREP1),
+      .hold            (state == ST_PREP1 || state == ST_PREP2),
       .start           (walk_start[1]),
       .start_mode      (walk_mode[1]),
       .start_dir       (dir),
@@ -317,10 +322,6 @@ module unv_xlat_sgl
       .head_kind       (head_kind[1]),
       .head_addr       (head_addr[1]),
       .head_len        (head_len[1]),
-      .second_valid    (second_valid[1]),
-      .second_kind     (second_kind[1]),
-      .second_addr     (second_addr[1]),
-      .second_len      (second_len[1]),
       .pop             (pop[1]),
       .wb              (wb[1]),
       .wb_addr         (wb_addr),
@@ -376,7 +377,7 @@ module unv_xlat_sgl
     skip_to[1] = meta_start;
     if (state == ST_PREP1 && first_req) begin
       walk_start = {use_meta, 1'b1};
-    end else if (state == ST_PREP1 && reload_req) begin
+    end else if (state == ST_PREP2 && reload_req) begin
       walk_start = {use_meta, 1'b1};
       walk_mode[0] = ModeReload;
     end
@@ -415,15 +416,18 @@ module unv_xlat_sgl
             sticky_status <= STATUS_OK;
             data_pos <= '0;
             meta_pos <= '0;
-          end else if (reload_req) begin
+          end
+          state <= ST_PREP2;
+        end
+        ST_PREP2: begin
+          if (reload_req) begin
             sticky_err <= r_sticky;
             sticky_status <= r_status;
             data_pos <= r_pos;
             meta_pos <= '0;
           end
-          state <= ST_PREP2;
+          state <= ST_ALIGN_DATA;
         end
-        ST_PREP2: state <= ST_ALIGN_DATA;
         ST_ALIGN_DATA: begin
           if (sticky_err) begin
             state <= ST_WAIT;
