@@ -40,7 +40,7 @@ module unv_cmd_issue
     // Free contexts, for the shutdown flush
     input  logic             pref_valid,
     input  logic [CTX_W-1:0] pref_head,
-    input  logic             sqe_pop,
+    input  logic             intake_idle,  // nothing can leave the intake this cycle
     output logic             flush_take,
 
     // Read check settings for the PI unit
@@ -90,7 +90,6 @@ module unv_cmd_issue
     output logic [CTX_W-1:0] flush_ctx
 );
 
-  localparam int unsigned WqCountW = $clog2(WQ_DEPTH + 1);
   localparam logic [NSID_W-1:0] NsidAll = '1;
 
   typedef enum logic [1:0] {
@@ -109,7 +108,9 @@ module unv_cmd_issue
   logic issue_leave;
 
   assign s3_fail = (s3_status != STATUS_OK);
-  assign issue_accept = !issue_valid || issue_leave;
+  // A command enters only an empty stage. The stage then takes a command every other cycle,
+  // far above the command rate, and the backpressure into decode stays off the issue logic.
+  assign issue_accept = !issue_valid;
   assign s3_move = s3_valid && (s3_fail ? grant_s3 : issue_accept);
 
   // ISSUE STAGE
@@ -138,13 +139,13 @@ module unv_cmd_issue
   logic out_flush;
   logic out_free;
   logic out_move;
-  logic [WqCountW-1:0] wq_reserved;
   logic hold_issue;
   hold_state_e hold_state;
 
+  // The FTL command register is loaded only when empty, so the FTL's ready signal reaches
+  // nothing but the register's own valid bit
   assign out_move = out_valid && ftl_cmd_ready;
-  assign out_free = !out_valid || out_move;
-  assign wq_reserved = WqCountW'(out_valid && out_wdata);
+  assign out_free = !out_valid;
 
   unv_cand_t cid_match;
 
@@ -175,7 +176,7 @@ module unv_cmd_issue
   end
 
   assign issue_load = issue_valid && !issue_abort && issue_go && !quiesce && out_free
-      && !hold_issue && (!issue.wdata || (wq_free > wq_reserved));
+      && !hold_issue && (!issue.wdata || (wq_free != '0));
   assign issue_hold = issue_valid && (issue.fuse == FUSE_SECOND) && !pair_broken
       && (hold_state == HOLD_AWAIT);
 
@@ -203,9 +204,9 @@ module unv_cmd_issue
       end else if (issue_leave) begin
         issue_valid <= 1'b0;
       end
-      issue_cand <= cand_update((s3_move && !s3_fail) ? s3_cand : issue_cand,
-                                (s3_move && !s3_fail) ? s3.sqid : issue.sqid, slot_mark,
-                                slot_finish, slot_sqid);
+      issue_cand <= (s3_move && !s3_fail)
+          ? cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid)
+          : cand_update(issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid);
       cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
 
       if (lock_take) begin
@@ -283,7 +284,7 @@ module unv_cmd_issue
   logic grant_hold;
 
   assign hold_issue = (hold_state == HOLD_WAIT) && hold_result_valid && hold_result_ok
-      && !quiesce && out_free && (!hold.wdata || (wq_free > wq_reserved));
+      && !quiesce && out_free && (!hold.wdata || (wq_free != '0));
   assign hold_fail = grant_hold;
 
   always_ff @(posedge clk) begin
@@ -377,7 +378,7 @@ module unv_cmd_issue
   logic flush_done_seen;
 
   assign flush_take = shutdown && !cmd_busy && !flush_active && !flush_done_seen && !clear
-      && !quiesce && !issue_valid && out_free && pref_valid && !sqe_pop && !hold_issue;
+      && !quiesce && !issue_valid && out_free && pref_valid && intake_idle && !hold_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
