@@ -533,14 +533,6 @@ endtask
 
 // The error log after PI errors: one entry a failed command, in completion order, with the
 // status, SQ ID, CID, NSID, the command's SLBA and location FFFFh
-localparam bit [15:0] FW_ERRLOG_STATUS = 16'h0150;
-localparam bit [15:0] FW_ERRLOG_POP = 16'h0154;
-localparam bit [15:0] FW_ERRLOG_ID = 16'h0158;
-localparam bit [15:0] FW_ERRLOG_STATUS_LOC = 16'h015C;
-localparam bit [15:0] FW_ERRLOG_LBA_LO = 16'h0160;
-localparam bit [15:0] FW_ERRLOG_LBA_HI = 16'h0164;
-localparam bit [15:0] FW_ERRLOG_NSID = 16'h0168;
-
 task automatic test_pi_error_log();
   unv_tb_cmd cmds[$];
   unv_tb_cmd cmd;
