@@ -10,10 +10,6 @@ package unv_tb_data_pkg;
   localparam bit [3:0] SGL_LAST = 4'h3;
   localparam int unsigned SGL_DESC_BYTES = 16;
 
-  // Generic status codes that the design package does not name
-  localparam bit [7:0] SC_SGL_COUNT = 8'h0E;
-  localparam bit [7:0] SC_SGL_MD_LENGTH = 8'h10;
-
   // PRINFO bits in CDW12
   localparam int unsigned PRCHK_REF = 0;
   localparam int unsigned PRCHK_APP = 1;
@@ -520,8 +516,8 @@ package unv_tb_data_pkg;
         SGL_BAD_TYPE, SGL_BAD_SUBTYPE: model.controller_error(cmd, SCT_GENERIC, SC_SGL_DESC_TYPE);
         SGL_SEGMENT_IN_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT:
           model.controller_error(cmd, SCT_GENERIC, SC_SGL_SEG_DESC);
-        SGL_SEGMENT_NOT_LAST: model.controller_error(cmd, SCT_GENERIC, SC_SGL_COUNT);
-        SGL_META_SHORT: model.controller_error(cmd, SCT_GENERIC, SC_SGL_MD_LENGTH);
+        SGL_SEGMENT_NOT_LAST: model.controller_error(cmd, SCT_GENERIC, SC_SGL_DESC_COUNT);
+        SGL_META_SHORT: model.controller_error(cmd, SCT_GENERIC, SC_SGL_META_LEN);
         default: ;
       endcase
       if (xfer.sgl_fault != SGL_OK && xfer.sgl_fault != SGL_SHORT) begin
