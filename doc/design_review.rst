@@ -79,9 +79,16 @@ First review
      - A read cannot reach its CQE address within 12 cycles of the FTL completion, because
        its last unit goes to the host only after the whole packet.
      - high
-     - Read blocks go to the host as each is checked, and the CQ lookup runs beside the last
-       block's writes.
-     - ``tests/latency`` measures it. The target is missed and listed in the known issues.
+     - A read unit's segments are made when its packet takes its chunk. unv_dma holds them
+       and lets each 512 B piece's writes go as it lands, ahead of its block's check. The
+       gate opens a read once its last unit is issued to the write splitter, which keeps
+       CQEs behind the pieces it holds, and its last block is checked. unv_cpl reads the CQ
+       base from a hint given at the FTL completion.
+     - ``tests/latency`` fails on any figure above 12: 10 cycles for a 4 KiB read at the
+       512 B format, 8 at the 4 KiB format, and 7 for a 4 KiB write at both, without PI.
+       No test in this suite runs a PI format at the top level, so the PI figures are not
+       measured here. ``dma/dma_seed1`` to ``dma/dma_seed3`` check the release, the drop
+       after a failed block and the CQE order at unit level.
    * - DR-10
      - Misaligned host reads need two read-modify-writes a beat and overload the banks.
      - high
@@ -99,7 +106,10 @@ First review
      - A separate read for every 8-byte PI piece needs more than the link carries.
      - medium
      - unv_dma joins host-contiguous segments into one read and routes bytes per segment.
+       The write side does not join yet. A separate-metadata read writes its PI as one
+       piece a unit, while an extended-LBA read still writes each block's PI apart.
      - ``dma/dma_perf`` reports 1.18 reads per 512 B block in extended LBA at unit level.
+       Writes per block are not measured.
 
 Second review
 -------------

@@ -10,6 +10,7 @@ module unv_pi_ing
     input  logic                                 clear,
     input  logic                                 discard,
            unv_ing_if.pi                         ing,
+           unv_blkchk_if.pi                      blkchk,
            unv_bufwr_if.src                      ing_wr,
            unv_bufwr_if.src                      ing_pi_wr,
            unv_chunk_if.client                   chunk,
@@ -111,6 +112,25 @@ module unv_pi_ing
       else if (first) open <= 1'b1;
       if (grant) spare_valid <= 1'b1;
       else if (first) spare_valid <= 1'b0;
+    end
+  end
+
+  // Packet opened at its first beat, for the unit's host segments
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ing.open_valid <= 1'b0;
+      blkchk.open_valid <= 1'b0;
+    end else begin
+      ing.open_valid <= first;
+      blkchk.open_valid <= first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      ing.open_ctx <= ftl_rd_tid;
+      ing.open_chunk <= spare_chunk;
+      blkchk.open_chunk <= spare_chunk;
     end
   end
 
@@ -455,6 +475,35 @@ module unv_pi_ing
 
   always_ff @(posedge clk) begin
     if (s2_take) running <= block_crc;
+  end
+
+  // Landed and checked strobes. The host write side releases a piece's writes once it has
+  // landed, and stops a read's later writes when a block fails.
+  logic s1_piece_end;
+
+  assign s1_piece_end = (s1_beat.word[WORD_OFF_W-BLK_IN_UNIT_W-1:0] == '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      blkchk.land_valid <= 1'b0;
+      blkchk.blk_valid  <= 1'b0;
+    end else begin
+      blkchk.land_valid <= s1_valid && s1_done && s2_ready && s1_piece_end;
+      blkchk.blk_valid  <= report_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid && s1_done && s2_ready && s1_piece_end) begin
+      blkchk.land_chunk <= s1_beat.chunk;
+      blkchk.land_count <= {1'b0, s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W]} +
+          (BLK_IN_UNIT_W + 1)'(1);
+    end
+    if (report_push) begin
+      blkchk.blk_ctx   <= s2_beat.ctx;
+      blkchk.blk_chunk <= s2_beat.chunk;
+      blkchk.blk_ok    <= (report_new.status == STATUS_OK);
+    end
   end
 
   // BLOCK REPORTS

@@ -182,6 +182,7 @@ module unv_top
   unv_chunk_if pi_chunk ();
   unv_egr_if egr ();
   unv_ing_if ing ();
+  unv_blkchk_if blkchk ();
   unv_cplreq_if cplreq ();
   unv_errlog_if errlog ();
   unv_hwr_if cqe_wr ();
@@ -340,7 +341,8 @@ module unv_top
 
   // HOST DMA
   unv_dma #(
-      .NUM_RTAGS(NUM_RTAGS)
+      .NUM_RTAGS(NUM_RTAGS),
+      .NUM_CTX  (NUM_CTX)
   ) u_dma (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -381,6 +383,7 @@ module unv_top
       .list_rd         (list_rd.dma),
       .seg             (seg.dma),
       .xdone           (xdone.dma),
+      .blkchk          (blkchk.dma),
       .land_wr         (land_wr.src),
       .src_rd          (src_rd.src),
       .cqe_wr          (cqe_wr.dma),
@@ -417,6 +420,7 @@ module unv_top
       .ctrl         (ctrl.pi),
       .egr          (egr.pi),
       .ing          (ing.pi),
+      .blkchk       (blkchk.pi),
       .egr_rd       (egr_rd.src),
       .egr_pi_rd    (egr_pi_rd.src),
       .ing_wr       (ing_wr.src),

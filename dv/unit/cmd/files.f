@@ -31,6 +31,8 @@ rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
+rtl/cmd/unv_cmd_runit.sv
+rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv
