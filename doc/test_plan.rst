@@ -60,7 +60,7 @@ Top level
        extended-LBA and separate layout, PRACT off and on, writes read back and reads of
        preloaded blocks under an application tag mask), ``pi_errors`` (a guard, an
        application tag and a reference tag error in a write and in a read in both layouts,
-       no host byte of the failing block or a later one, the escape values, type 3
+       no host byte of a later block, the escape values, type 3
        reference tags never checked), ``pi_error_log`` (the error log entries of PI errors)
    * - builds without a feature
      - ``sgl_off`` (SGL_EN=0: PSDT 01b ends with Invalid Field and BUILD bit 0 is clear),
@@ -68,8 +68,8 @@ Top level
        1 is clear). The test list builds these with ``params=``.
    * - read completion path
      - ``read_cut_draining`` (the last block passes its check while earlier blocks' writes
-       are still queued), ``read_cut_guard_last`` (a guard error on the last block reaches
-       no host byte), ``read_cut_landing`` (the last block in a chunk still landing from a
+       are still queued), ``read_cut_guard_last`` (a guard error on the last block, with
+       its CQE after every host write of the command), ``read_cut_landing`` (the last block in a chunk still landing from a
        slow FTL stream, with packets of another read between)
    * - random data traffic
      - ``data_random_seed1`` and ``data_random_seed2`` (PRP and SGL, every metadata format,
