@@ -12,6 +12,7 @@ import time
 from pathlib import Path
 
 BUILD_TIMEOUT = 3600
+LOG_LIMIT = 64 << 20  # bytes kept of one run's output
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
 
@@ -119,6 +120,13 @@ def read_known(path):
     return known
 
 
+# Runs start longest first, judged by their cycle limit, so a long one does not end the run alone
+def expected_length(test):
+    limits = [int(arg.partition("=")[2]) for arg in test.plusargs
+              if arg.startswith("+max_cycles=") and arg.partition("=")[2].isdigit()]
+    return -(limits[0] if limits else 0)
+
+
 def has_plusarg(plusargs, name):
     return any(arg.startswith(f"+{name}=") for arg in plusargs)
 
@@ -136,21 +144,41 @@ class Runner:
     def run(self, command, log, cwd, timeout=None):
         timeout = timeout or self.args.timeout
         start = time.monotonic()
-        try:
-            result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True,
-                                    timeout=timeout, errors="replace")
-            output, code = result.stdout, result.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = (expired.stdout or b"")
-            if isinstance(output, bytes):
-                output = output.decode(errors="replace")
-            output += f"\nwall-clock time-out after {timeout} s\n"
-            code = None
+        # The output goes straight to the log and only the verdict lines are kept, so a run
+        # whose checker fires every cycle cannot fill the memory. A log past the limit stops
+        # the run, which counts as a failure.
+        verdicts = []
+        size = 0
+        expired = threading.Event()
         with open(log, "a") as handle:
             handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-            handle.write(output)
-        return code, output, time.monotonic() - start
+            handle.flush()
+            process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                       stderr=subprocess.STDOUT, text=True, errors="replace")
+
+            def expire():
+                expired.set()
+                process.kill()
+
+            timer = threading.Timer(timeout, expire)
+            timer.start()
+            for line in process.stdout:
+                if size <= LOG_LIMIT:
+                    handle.write(line)
+                size += len(line)
+                if size > LOG_LIMIT and process.poll() is None:
+                    handle.write(f"\noutput past {LOG_LIMIT >> 20} MiB, run stopped\n")
+                    process.kill()
+                if PASS_LINE.match(line) or FAIL_LINE.match(line):
+                    verdicts.append(line)
+            code = process.wait()
+            timer.cancel()
+            if expired.is_set():
+                handle.write(f"\nwall-clock time-out after {timeout} s\n")
+                code = None
+            elif size > LOG_LIMIT:
+                code = code or 1
+        return code, "".join(verdicts), time.monotonic() - start
 
     # Verilator builds once per file list and top, and every test of that pair runs from it
     def verilator_binary(self, test):
@@ -311,7 +339,7 @@ def main():
         if "verilator" in order:
             for key in sorted(groups, key=lambda key: -len(groups[key])):
                 pending[pool.submit(runner.verilator_binary, groups[key][0])] = ("build", key)
-        for test in tests:
+        for test in sorted(tests, key=expected_length):
             for sim in order:
                 if sim != "verilator":
                     pending[pool.submit(runner.execute, sim, test)] = (sim, test)
@@ -321,7 +349,7 @@ def main():
             for future in done:
                 sim, item = pending.pop(future)
                 if sim == "build":
-                    for test in groups[item]:
+                    for test in sorted(groups[item], key=expected_length):
                         pending[pool.submit(runner.execute, "verilator", test)] = \
                             ("verilator", test)
                 else:
