@@ -258,10 +258,8 @@ module unv_irq
   end
 
   always_ff @(posedge clk) begin
-    if (send_valid) begin
-      s1_vec_q <= send_vec;
-      s1_msi_q <= !msix_mode;
-    end
+    s1_vec_q <= send_vec;
+    s1_msi_q <= !msix_mode;
   end
 
   // TABLE RAMS
