@@ -578,7 +578,9 @@ without an FTL command:
 
 The first error of a command sets its status. Every error the controller finds itself
 carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
-by the FTL. Its later blocks are dropped without host writes. A write-direction command
+by the FTL. Its host buffer is undefined: blocks that landed before the error was found may
+have been written, the failing block among them, and blocks that land after it are dropped
+without host writes. No host write of a command follows its CQE. A write-direction command
 (Write, Compare) that fails after its FTL command was sent is abandoned at the FTL and gets
 one CQE with the first error.
 
@@ -656,8 +658,8 @@ that holds the last byte is reached. Descriptors that are not reached are never 
 They may still be read, because segments are read ahead of use and a Segment or Last
 Segment descriptor is followed as soon as it has been read, but a read never goes past the
 end of a segment and never crosses a 4 KiB boundary. A command's descriptors are reached
-unit by unit, in each unit the data stream's and then the metadata stream's, and the first
-error reached sets the status:
+unit by unit, and the first error reached sets the status. When the data SGL and the
+metadata SGL both fail within one unit, either of the two statuses may be returned.
 
 .. list-table:: SGL errors
    :header-rows: 1
@@ -801,6 +803,11 @@ When several checks fail on one block, the guard is reported first, then the app
 tag, then the reference tag. The command's status comes from the first failing block in
 LBA order, unless an earlier error of the command has already set it.
 
+A read's data goes to the host as it lands, ahead of its block's check, and the CQE waits
+for every block's check. A read that fails a check may therefore have written the host bytes
+of its failing block and of the blocks before it, but never of a block that lands after the
+failing one. Its CQE carries the PI status and follows every host write of the command.
+
 .. list-table:: PI statuses
    :header-rows: 1
    :widths: 40 20
@@ -899,7 +906,9 @@ beats, never cross a 4 KiB boundary, and are never longer than the max read requ
 (reads) or the max payload size (writes). These limits are lengths, not aligned windows,
 and a read's length runs from its first byte to the end of its last beat. The CQE address
 leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
-writes, then its CQE, then the interrupt. Nothing waits for a write response. A write
+writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
+of its last data are still being sent, and the one write ID keeps the CQE's data beat behind
+them. Nothing waits for a write response. A write
 error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
 
@@ -1389,7 +1398,8 @@ while the host leaves them unfetched (a full CQ, for example).
 
 The Write of a fused pair is matched only when it is delivered. A Compare aborted at the
 issue stage makes its Write complete with 0/09h. Firmware reports an Abort Command Limit of
-3 (0's based) in Identify Controller.
+3 (0's based) in Identify Controller. A reset empties the slots, and the Aborts in them are
+cleared with every other command and get no CQE.
 
 Where requests meet
 -------------------
