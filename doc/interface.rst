@@ -370,8 +370,8 @@ it (the controller's own share is 16 cycles plus the clear). With any of these t
 unlimited the bound is not finite, so a host or FTL that never answers holds the controller
 in reset.
 
-The bound rests on these promises of the units, each held by an assertion in every
-top-level simulation and assumed by the ``drain_bound`` proof:
+The bound rests on these promises of the units. Each is held by an assertion in every
+top-level simulation, and the ``drain_bound`` proof assumes the unv_dma and unv_pi ones:
 
 .. list-table::
    :header-rows: 1
