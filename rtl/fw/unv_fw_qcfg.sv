@@ -52,6 +52,10 @@ module unv_fw_qcfg
   logic take;
   unv_qop_e new_op;
 
+  // Padded to every queue ID, so that the read of a refused ID stays in range
+  logic [(1<<QID_W)-1:0] sq_busy_pad;
+
+  assign sq_busy_pad = (1 << QID_W)'(qstate.sq_busy);
   assign admin_busy = (admin_state != ADMIN_IDLE);
   assign qid_ok = (qid != '0) && (int'(qid) < NQ);
   assign new_op = unv_qop_e'(start_op);
@@ -63,10 +67,10 @@ module unv_fw_qcfg
     args_ok = qid_ok && (new_op != QOP_NONE) && (start_op <= 3'(QOP_DELETE_CQ));
     if (new_op == QOP_CREATE_SQ) begin
       args_ok = qid_ok && (ctrl.iosqes == 4'd6) && (base[11:0] == '0)
-          && ({8'd0, qid} <= nq_sq + 16'd1);
+          && ({9'd0, qid} <= {1'b0, nq_sq} + 17'd1);
     end else if (new_op == QOP_CREATE_CQ) begin
       args_ok = qid_ok && (ctrl.iocqes == 4'd4) && (base[11:0] == '0)
-          && ({8'd0, qid} <= nq_cq + 16'd1);
+          && ({9'd0, qid} <= {1'b0, nq_cq} + 17'd1);
     end
   end
 
@@ -178,7 +182,7 @@ module unv_fw_qcfg
           end
         end
         default: begin
-          if (!qstate.sq_busy[qid]) begin
+          if (!sq_busy_pad[qid]) begin
             state <= QCFG_IDLE;
             done <= 1'b1;
             done_pulse <= 1'b1;
