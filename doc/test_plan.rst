@@ -45,7 +45,11 @@ Top level
      - ``pm_msg1``, ``pm_msg2``, ``pm_msg3``, ``pm_pipe1_2``, ``pm_pipe1_3``,
        ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``
    * - latency targets
-     - ``latency``
+     - ``latency``, which fails on any figure above its target
+   * - read completion path
+     - ``read_cut``: reads of 512 B to 128 KiB whose last blocks land while earlier ones
+       still wait for a slow write channel, reads whose packets land slowly beside writes,
+       and an FTL error on a read's last block, each CQE checked against its data
 
 Units
 -----
@@ -66,7 +70,9 @@ These tests wait for features that are not built yet or for more environment:
 - The 13 KB read split into 3 KB, 4 KB and 4 KB regions with four SGL descriptors, and the
   other SGL descriptor and error cases.
 - Protection types 1, 2 and 3 on 512 B and 4 KiB formats in both layouts, PRACT insert and
-  strip, and guard, application and reference tag errors at the top level.
+  strip, and guard, application and reference tag errors at the top level, among them a
+  guard error on a read's last block and the latency figures with protection on, and a
+  random mix of reads and writes of 512 B to 128 KiB with protection on.
 - Interrupt coalescing by threshold and time, MSI and INTx at the top level.
 - The urgent arbitration bound with 128 queues 64 deep and 0, 1 and 3 other urgent queues.
 - The 13.5 GB/s throughput run in extended LBA with PI, reporting reads per 512 B block.

@@ -404,6 +404,56 @@ task automatic test_latency();
   drain();
 endtask
 
+// READ COMPLETION PATH
+// Reads whose last blocks pass while earlier ones still leave on a slow write channel, reads
+// whose packets land slowly, and a read whose last block ends with an FTL error. The CQE of
+// each must follow all of its data, which the model checks when the CQE lands.
+task automatic test_read_cut();
+  unv_tb_cmd cmd;
+  unv_tb_cmd cmds[$];
+  int unsigned sizes[5] = '{1, 8, 9, 64, 256};
+  bring_up(2, 64);
+
+  // earlier blocks still on W when the last one passes
+  host.w_ready_pct = 15;
+  foreach (sizes[i]) begin
+    io(cmd, OPC_READ, 1, 1, 64'd2000 + 64'd300 * i, sizes[i], 4 * $urandom_range(0, 1023));
+    cmds.push_back(cmd);
+  end
+  io(cmd, OPC_READ, 2, 2, 64'd100, 1);
+  cmds.push_back(cmd);
+  io(cmd, OPC_READ, 2, 2, 64'd104, 8);
+  cmds.push_back(cmd);
+  foreach (cmds[i]) wait_done(cmds[i]);
+  cmds.delete();
+
+  // packets that land slowly, beside writes and a fast write channel
+  host.w_ready_pct = 100;
+  ftl.rd_valid_pct = 25;
+  fork
+    traffic(1, 24, 64, 64'd4000);
+    traffic(2, 24, 64, 64'd9000);
+  join
+  drain();
+  ftl.rd_valid_pct = 100;
+
+  // the FTL fails the read's last block
+  model.ftl_error_first.push_back(64'd6015);
+  model.ftl_error_last.push_back(64'd6015);
+  model.ftl_error_nsid.push_back(1);
+  model.ftl_error_status.push_back(status_of(SCT_MEDIA, SC_UNRECOVERED_READ));
+  io(cmd, OPC_READ, 1, 1, 64'd6000, 16);
+  wait_done(cmd);
+  model.ftl_error_first.delete();
+  model.ftl_error_last.delete();
+  model.ftl_error_nsid.delete();
+  model.ftl_error_status.delete();
+
+  // the controller still works afterwards
+  traffic(1, 16, 16, 64'd7000);
+  drain();
+endtask
+
 // OTHER HARDWARE OPCODES
 // Write, Compare that matches, Write Zeroes, Flush and reads of what they left
 task automatic test_io_opcodes();
@@ -543,6 +593,7 @@ task automatic run_test(input string name);
     "firmware_paths": test_firmware_paths();
     "random": test_random(4, 40);
     "latency": test_latency();
+    "read_cut": test_read_cut();
     "io_opcodes": test_io_opcodes();
     "pm_msg1": test_pm_msg1();
     "pm_msg2": test_pm_msg2();
