@@ -120,8 +120,9 @@ module unv_cmd_gate
   unv_status_t ftl_in_status;
   logic ftl_in_take;
 
-  // One completion is held at a time; the port is dropped whole during an FTL abort
-  assign ftl_cpl_ready = ftl_discard || (!clear && !ftl_in_valid);
+  // One completion is held at a time; the port is dropped whole during an FTL abort. Nothing
+  // is taken in a cycle of rst_n, before the clear that follows it has started.
+  assign ftl_cpl_ready = rst_n && (ftl_discard || (!clear && !ftl_in_valid));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
