@@ -229,6 +229,9 @@ unv_fetch
     and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
     longer needs the whole landing buffer free for a full burst. Admin grants may also use
     the admin share of ``NUM_CTX / 64`` contexts.
+  - Read responses are registered before the tag table gives the landing slot, because the
+    tag arrives late from the DMA unit's routing. The issue, base and output queues are the
+    shared FIFO.
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
@@ -251,15 +254,21 @@ unv_cmd
   context's SQ and gives cpl a hint.
 
   Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
-  pairing entries and is injected ahead of the next SQE of its SQ, so the two halves always
-  pass decode back to back. The issue stage holds the Compare until no lock entry overlaps
+  pairing entries. When the next SQE of its SQ reaches the intake head, the first half is
+  copied into a register and decoded from there in the following cycle, ahead of that SQE, so
+  the two halves always pass decode back to back and the lookup by SQ stays off the decode
+  path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
+  injected the same way and completed with an error. The issue stage holds the Compare until no lock entry overlaps
   it and then takes one of four entries. It flips the write epoch and waits for the
   in-flight counter of the old epoch to reach zero, which covers every Write and Write
   Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
   and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
   hold, where it waits for the Compare's completion request without blocking the stage.
   Overlap of a command against the lock entries is compared in two stages, partial 32-bit
-  compares as it enters the issue stage and the combination there.
+  compares as it enters the issue stage and the combination there. The issue stage and the
+  FTL command register are each loaded only when empty. A command then needs two cycles a
+  stage, far above the command rate, and neither the FTL's ready signal nor the lock and
+  abort checks reach the decode stages' backpressure.
 
   Abort is matched without a search. Each of the four slots records the SQ's tail minus its
   delivered head, plus the SQEs of that SQ in the intake FIFO, over three pipelined stages
@@ -280,6 +289,8 @@ unv_xlat
   requests of its own context. A request never passes an older one of its own context.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Every list or segment read is sized a cycle before it is asked for, so no dispatch decision
+  reaches a read grant, and no read starts while the controller drains for a reset.
   Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
   a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
   into a queue of eight decoded descriptors, at most seven descriptors a read, never past
@@ -352,10 +363,13 @@ unv_pi
   next without a gap. The unit's PI words (one, or two for more than four 512 B blocks) are
   read on the PI port when the unit is accepted and wait in a four-word queue. A block's
   last beat leaves stage 1 only once its PI word is there, and a word is released after its
-  last block. The expected reference tag of each block is formed at read issue and travels
-  with the beat. Stage 3 checks the host tuple (guard, then application tag, then reference
-  tag, unless the escape value is present) or inserts a tuple under PRACT. The first failing
-  block ends the packet with the abandon bit, and the rest of the unit is read and dropped.
+  last block. The expected reference tag of each block is stepped at read issue and travels
+  with the beat. Stage 3 takes the unit's settings from a register loaded from the unit
+  queue, checks the host tuple (guard, then application tag, then reference tag, unless the
+  escape value is present) or inserts a tuple under PRACT. The first failing block ends the
+  packet with the abandon bit, and the rest of the unit is read and dropped. While
+  ``quiesce`` is high a unit's first beat waits in stage 3, so no packet starts during a
+  reset drain.
 
   Ingress holds one empty chunk ahead of the next packet, so a packet's first beat is taken
   in the cycle after the previous packet's last beat. The context's check settings and its
