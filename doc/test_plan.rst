@@ -70,7 +70,9 @@ Top level
      - ``read_cut_draining`` (the last block passes its check while earlier blocks' writes
        are still queued), ``read_cut_guard_last`` (a guard error on the last block, with
        its CQE after every host write of the command), ``read_cut_landing`` (the last block in a chunk still landing from a
-       slow FTL stream, with packets of another read between)
+       slow FTL stream, with packets of another read between), ``read_cut`` (reads of 512 B to 128 KiB
+       whose last blocks land while earlier ones wait for a slow write channel, packets
+       landing slowly beside writes, and an FTL error on a read's last block)
    * - random data traffic
      - ``data_random_seed1`` and ``data_random_seed2`` (PRP and SGL, every metadata format,
        PRACT and PRCHK at random, spoilt tuples and SGL faults, backpressure on every port),
