@@ -540,8 +540,8 @@ without an FTL command:
    * - NSID not active (Flush with FFFFFFFFh is allowed)
      - 0/0Bh
      - decode
-   * - PSDT not 00b while SGL is not built, PRINFO not valid for the namespace format,
-       transfer above MDTS
+   * - PSDT 11b, PSDT not 00b while SGL is not built, PRINFO not valid for the namespace
+       format, transfer above MDTS
      - 0/02h
      - decode
    * - SLBA + NLB beyond the namespace size
@@ -552,6 +552,13 @@ without an FTL command:
      - 0/13h
      - data transfer
    * - host read error on data or a PRP list
+     - 0/04h
+     - data transfer
+   * - SGL descriptor type, segment, descriptor count and length faults (see Scatter gather
+       lists)
+     - 0/11h, 0/0Dh, 0/0Eh, 0/0Fh, 0/10h
+     - data transfer
+   * - host read error on an SGL segment
      - 0/04h
      - data transfer
    * - guard, application tag, reference tag
@@ -581,6 +588,287 @@ Metadata is either inline after each block (extended LBA) or a contiguous buffer
 (8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
 stripped by the controller and does not cross the host link.
 
+Scatter gather lists
+^^^^^^^^^^^^^^^^^^^^
+
+Where ``SGL_EN`` is set, Read, Write and Compare take PSDT 01b and 10b, and DPTR holds the
+first descriptor of the data SGL (SGL1). The build reports SGL in bit 0 of the firmware
+BUILD register, and firmware then returns SGLS 000F0001h in Identify Controller: SGLs with
+byte alignment and granularity, Bit Bucket descriptors, a byte-aligned contiguous metadata
+buffer, SGLs longer than the data, and MPTR holding an SGL. Where ``SGL_EN`` is clear, BUILD
+bit 0 reads 0, SGLS is 0 and PSDT 01b and 10b end with Invalid Field in Command. PSDT 11b
+always ends that way. Admin commands use PRP.
+
+A descriptor is 16 bytes: the address in bytes 7:0, the length in bytes 11:8 and the
+identifier in byte 15 (type in bits 7:4, subtype in bits 3:0). These descriptors are
+supported, each with subtype 0h:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - descriptor
+     - type
+     - use
+   * - Data Block
+     - 0h
+     - the next ``length`` bytes of the stream are at ``address`` in host memory
+   * - Bit Bucket
+     - 1h
+     - on a read, the next ``length`` bytes of the stream are dropped and nothing is written
+       to the host. On a write or compare the descriptor is ignored and stands for no bytes.
+   * - Segment
+     - 2h
+     - the next segment is ``length / 16`` descriptors at ``address``
+   * - Last Segment
+     - 3h
+     - as Segment, and the segment it points to is the last one
+
+The stream of a command is the data the host sees, in data order. It is the blocks' data
+with each block's 8 bytes of metadata after it in extended-LBA layout when the metadata
+crosses the link, and the blocks' data alone otherwise. Descriptors are used in order, and
+a descriptor of length 0 stands for no bytes. SGL1 counts as a segment of one descriptor. A
+Segment or Last Segment descriptor must be the last descriptor of its segment, and the walk
+goes on in the segment it points to. The SGL ends with the last descriptor of a segment
+whose last descriptor is a Data Block or a Bit Bucket. Data Block addresses and lengths may
+have any byte alignment, and a Data Block may cross host pages. A segment must be qword
+aligned and may cross host pages.
+
+In separate-metadata layout, when the metadata crosses the link (8 bytes a block, PRACT
+clear), the metadata stream of 8 bytes a block is placed by MPTR. With PSDT 01b MPTR is the
+address of a contiguous buffer at any byte alignment, as with PRP. With PSDT 10b MPTR is the
+qword-aligned address of a segment of exactly one descriptor, the first of the metadata SGL,
+which is walked by the same rules over the metadata stream. MPTR is not read in the other
+layouts.
+
+An SGL that describes more bytes than the transfer is accepted. The walk reaches, in order,
+the descriptors that hold the transfer's bytes, the zero-length descriptors among them and
+the Segment and Last Segment descriptors that lead to them. Nothing after the descriptor
+that holds the last byte is reached. Descriptors that are not reached are never checked.
+They may still be read, because segments are read ahead of use and a Segment or Last
+Segment descriptor is followed as soon as it has been read, but a read never goes past the
+end of a segment and never crosses a 4 KiB boundary. A command's descriptors are reached
+unit by unit, in each unit the data stream's and then the metadata stream's, and the first
+error reached sets the status:
+
+.. list-table:: SGL errors
+   :header-rows: 1
+   :widths: 62 18 20
+
+   * - error reached
+     - status (SCT/SC)
+     - name
+   * - a type other than 0h to 3h, or a subtype other than 0h
+     - 0/11h
+     - SGL Descriptor Type Invalid
+   * - a Segment or Last Segment descriptor in a last segment (a segment that a Last
+       Segment descriptor points to)
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - a Segment or Last Segment descriptor that is not the last descriptor of its segment
+     - 0/0Eh
+     - Invalid Number of SGL Descriptors
+   * - a Segment or Last Segment descriptor whose length is 0 or not a multiple of 16, or
+       whose address is not qword aligned, and MPTR not qword aligned with PSDT 10b
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - the data SGL ends before the transfer does
+     - 0/0Fh
+     - Data SGL Length Invalid
+   * - the metadata SGL ends before the metadata transfer does
+     - 0/10h
+     - Metadata SGL Length Invalid
+   * - an error response on the read of a descriptor that is reached, or of any byte of the
+       segment before it
+     - 0/04h
+     - Data Transfer Error
+
+A descriptor that meets several rows takes the first of them. SGL Offset Invalid (0/16h) is
+never returned, because the offset subtype belongs to the fabrics transports and takes
+0/11h here. Errors on data reads are reported as for PRP. SGL errors are found during the
+data transfer, so a read that fails may already have written the host bytes of its failing
+unit that come before the failing descriptor. No later byte is written. A write or compare
+that fails after its FTL command was sent is abandoned at the FTL as described under
+Commands.
+
+Protection information
+----------------------
+
+The block checks, inserts and strips end-to-end protection information (PI) with a 16-bit
+guard, as the NVM Command Set Specification section 5.2 defines it. The PI of a block is
+an 8-byte tuple: the guard in bytes 0 and 1, the application tag in bytes 2 and 3 and the
+reference tag in bytes 4 to 7, each field big-endian in host memory.
+
+Formats
+^^^^^^^
+
+A namespace format (``NS_TABLE``) has 512 B or 4 KiB blocks, with no metadata or with
+8 bytes of metadata a block, and a PI type of 0 (none), 1, 2 or 3. With a PI type the
+tuple is the whole of the metadata. The metadata sits after each block in host memory
+(extended LBA) or in a contiguous buffer at MPTR, 8 bytes a block in block order (separate
+metadata). A PI type on a format without metadata is not valid.
+
+On a format with metadata, the FTL streams carry each block's 8 metadata bytes in TUSER on
+the block's last beat and ``ftl_cmd_pi`` is set. Without a PI type the metadata bytes are
+carried unchecked in both directions and PRINFO is ignored. The buffer and the FTL always
+see the same layout, whatever the host layout and PRACT.
+
+Command fields
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - use
+   * - CDW12 bit 29, PRACT
+     - 1: the controller inserts the PI on a write and strips it on a read, so no
+       metadata crosses the host link. 0: the PI crosses the host link.
+   * - CDW12 bit 28, PRCHK guard
+     - check the guard
+   * - CDW12 bit 27, PRCHK application tag
+     - check the application tag under its mask
+   * - CDW12 bit 26, PRCHK reference tag
+     - check the reference tag
+   * - CDW14
+     - initial reference tag, used by types 2 and 3
+   * - CDW15 bits 15:0
+     - application tag: the expected value, and the value inserted under PRACT
+   * - CDW15 bits 31:16
+     - application tag mask: a 1 bit is compared
+
+These fields apply to Read, Write and Compare on a namespace with a PI type. Write Zeroes
+and Flush move no data and are never checked.
+
+Reference tags
+^^^^^^^^^^^^^^
+
+Block i of a command (i = 0 for the block at SLBA) has an expected reference tag that
+depends on the type. All sums are modulo 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - type
+     - expected and inserted reference tag
+     - reference tag check
+   * - 1
+     - SLBA bits 31:0 plus i
+     - as PRCHK says. CDW14 is not used.
+   * - 2
+     - CDW14 plus i
+     - as PRCHK says
+   * - 3
+     - CDW14 for every block, when inserted
+     - never made. PRCHK bit 26 set ends the command with 0/02h.
+
+Guard
+^^^^^
+
+The guard is the CRC-16 of the block's data bytes (512 or 4,096, not the metadata) with
+the T10-DIF polynomial 8BB7h, initial value 0000h, no reflection and no final XOR. Bytes
+enter in address order, each most significant bit first. The CRC of the nine ASCII bytes
+"123456789" is D0DBh.
+
+Checks
+^^^^^^
+
+A block is checked when its namespace has a PI type, in both directions, against the
+tuple it carries: the host's tuple on a write without PRACT, and the FTL's tuple on every
+read. A write with PRACT has no host tuple, so nothing is checked and PRCHK is ignored.
+For each PRCHK bit that is set:
+
+- guard: the tuple's guard must equal the CRC-16 of the block.
+- application tag: (tuple application tag AND mask) must equal (CDW15 application tag AND
+  mask).
+- reference tag: the tuple's reference tag must equal the expected reference tag.
+
+Escape values turn every check of one block off. For types 1 and 2 a tuple whose
+application tag is FFFFh is not checked. For type 3 a tuple whose application tag is FFFFh
+and whose reference tag is FFFFFFFFh is not checked. The escapes apply in both directions.
+
+When several checks fail on one block, the guard is reported first, then the application
+tag, then the reference tag. The command's status comes from the first failing block in
+LBA order, unless an earlier error of the command has already set it.
+
+.. list-table:: PI statuses
+   :header-rows: 1
+   :widths: 40 20
+
+   * - check
+     - status (SCT/SC)
+   * - guard
+     - 2/82h
+   * - application tag
+     - 2/83h
+   * - reference tag
+     - 2/84h
+
+The error log entry of a PI error records the status, the SQ ID,
+the CID, the namespace, and the LBA of the failing block (SLBA + i) in its LBA field. Its
+parameter error location is FFFFh, as the error is not in a command field.
+
+Writes
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - PRACT
+     - from the host
+     - to the FTL, TUSER[63:0] of each block
+   * - 0
+     - data and PI, inline (extended LBA) or at MPTR
+     - the host's tuple, unchanged
+   * - 1
+     - data only
+     - the inserted tuple: the guard computed over the block, the CDW15 application tag
+       (unmasked) and the expected reference tag
+
+Compare is handled exactly as a Write. When a check fails, the packet that holds the
+failing block ends at that block's last beat, which carries ``tlast`` and the abandon bit.
+The blocks before it in the packet are sent whole. Nothing more of the command is sent,
+its later units are dropped, and the command completes with the PI status after the FTL
+completion. The FTL must not store the block that carries the abandon bit, and the media
+contents of the command's blocks are then undefined.
+
+Reads
+^^^^^
+
+The FTL sends every block's stored tuple on its last beat. The block is checked before any
+of its bytes are written to the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - PRACT
+     - to the host
+   * - 0
+     - data and the FTL's tuple, unchanged, inline (extended LBA) or at MPTR
+   * - 1
+     - data only. The tuple is checked and then dropped.
+
+When a check fails, no byte of the failing block or of any later block of the command is
+written to the host. The blocks before it are written. The FTL still sends all of the
+command's packets, which are taken and dropped, and the CQE carries the PI status.
+
+Refused commands
+^^^^^^^^^^^^^^^^
+
+Read, Write, Compare and Write Zeroes end with Invalid Field in Command (0/02h), without
+an FTL command, when PRINFO is not valid for the namespace format:
+
+- the format has a PI type but no metadata
+- the type is 3 and PRCHK bit 26 (reference tag) is set
+- in a build without ``PI_EN``, the format has metadata or a PI type, or PRINFO is not
+  zero.
+
+A build without ``PI_EN`` reports so in ``BUILD`` bit 1.
+
 Host memory master
 ------------------
 
@@ -597,7 +885,7 @@ Host memory master
    * - ARID 80h to 9Fh
      - SQE fetches
    * - ARID A0h to AFh
-     - PRP list reads
+     - PRP list and SGL segment reads
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
