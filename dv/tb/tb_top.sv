@@ -585,6 +585,7 @@ module tb_top
   `include "unv_tb_host.svh"
   `include "unv_tb_tests.svh"
   `include "unv_tb_limit_tests.svh"
+  `include "unv_tb_ctrl_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -599,7 +600,8 @@ module tb_top
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    run_test(test_name);
+    if (is_ctrl_test(test_name)) run_ctrl_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

@@ -1,0 +1,1024 @@
+// CONTROL-SIDE TESTS
+// Included in tb_top after the other test files: arbitration, resets under full load, fused
+// commands, abort and the firmware registers.
+
+localparam int unsigned CTRL_CONTEXTS = 1024;
+localparam int unsigned CTRL_CLEAR_CYCLES = CTRL_CONTEXTS + 64;
+bit trace_load = 1'b0;
+initial trace_load = $test$plusargs("trace_load");
+
+localparam int unsigned CTRL_QUIESCE_CYCLES = 2;  // new host addresses may still be offered
+
+// SQE FETCH LOG
+// Every SQE read on the host bus, with its SQ and the number of SQEs it covers
+int fetch_log_sq[$];
+int unsigned fetch_log_count[$];
+longint unsigned fetch_log_cycle[$];
+int unsigned fetch_reads_out = 0;
+
+always @(posedge clk) begin
+  if (rst_n && model != null && host_arvalid && host_arready && host_arid >= ARID_FETCH_BASE &&
+      host_arid < ARID_LIST_BASE) begin
+    fetch_log_sq.push_back(model.find_sq(host_araddr));
+    fetch_log_count.push_back(((host_arlen + 1) << host_arsize) / SQE_BYTES);
+    fetch_log_cycle.push_back(cycle);
+    fetch_reads_out++;
+  end
+  if (rst_n && host_rvalid && host_rready && host_rlast && host_rid >= ARID_FETCH_BASE &&
+      host_rid < ARID_LIST_BASE && fetch_reads_out != 0)
+    fetch_reads_out--;
+  if (!rst_n) fetch_reads_out = 0;
+end
+
+// ENVIRONMENT RESPONSE TIMES
+// The terms of the drain bound as this run's environment gives them: R from a read address
+// (first cycle of ARVALID) to its last beat, W from a write address to its response, P from the
+// first offered beat of an FTL write packet to its last, and A from the abort request to the
+// acknowledge.
+longint unsigned worst_read = 0;
+longint unsigned worst_write = 0;
+longint unsigned worst_packet = 0;
+longint unsigned worst_abort = 0;
+longint unsigned read_issue_cycle[256];
+longint unsigned write_address_cycles[$];
+longint unsigned ar_offer_cycle = 0;
+longint unsigned aw_offer_cycle = 0;
+bit ar_offered = 1'b0;
+bit aw_offered = 1'b0;
+longint unsigned packet_start = 0;
+bit packet_open = 1'b0;
+longint unsigned abort_req_cycle = 0;
+longint unsigned abort_ack_cycle = 0;
+int unsigned abort_requests = 0;
+logic abort_req_seen = 1'b0;
+logic abort_ack_seen = 1'b0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    write_address_cycles.delete();
+    ar_offered = 1'b0;
+    aw_offered = 1'b0;
+    packet_open = 1'b0;
+    abort_req_seen = 1'b0;
+    abort_ack_seen = 1'b0;
+  end else begin
+    if (host_arvalid && !ar_offered) ar_offer_cycle = cycle;
+    ar_offered = host_arvalid && !host_arready;
+    if (host_arvalid && host_arready) read_issue_cycle[host_arid] = ar_offer_cycle;
+    if (host_rvalid && host_rready && host_rlast && cycle - read_issue_cycle[host_rid] > worst_read)
+      worst_read = cycle - read_issue_cycle[host_rid];
+    if (host_awvalid && !aw_offered) aw_offer_cycle = cycle;
+    aw_offered = host_awvalid && !host_awready;
+    if (host_awvalid && host_awready) write_address_cycles.push_back(aw_offer_cycle);
+    if (host_bvalid && host_bready && write_address_cycles.size() != 0) begin
+      longint unsigned address;
+      address = write_address_cycles.pop_front();
+      if (cycle - address > worst_write) worst_write = cycle - address;
+    end
+    if (ftl_wr_tvalid && !packet_open) begin
+      packet_open = 1'b1;
+      packet_start = cycle;
+    end
+    if (ftl_wr_tvalid && ftl_wr_tready && ftl_wr_tlast) begin
+      packet_open = 1'b0;
+      if (cycle - packet_start > worst_packet) worst_packet = cycle - packet_start;
+    end
+    if (ftl_abort_req && !abort_req_seen) begin
+      abort_req_cycle = cycle;
+      abort_requests++;
+    end
+    if (ftl_abort_ack && !abort_ack_seen) begin
+      abort_ack_cycle = cycle;
+      if (cycle - abort_req_cycle > worst_abort) worst_abort = cycle - abort_req_cycle;
+    end
+    abort_req_seen = ftl_abort_req;
+    abort_ack_seen = ftl_abort_ack;
+  end
+end
+
+function automatic longint unsigned drain_bound();
+  return 16 + worst_read + worst_write + worst_packet + worst_abort + CTRL_CLEAR_CYCLES;
+endfunction
+
+// FTL TRANSFERS DURING A CLEAR
+// From the abort acknowledge until the test marks the end of the reset, no FTL transfer may
+// happen on any port, whatever the FTL offers.
+bit clear_watch = 1'b0;
+int unsigned clear_transfers = 0;
+
+always @(posedge clk) begin
+  if (clear_watch && rst_n && abort_ack_seen === 1'b0 && abort_ack_cycle != 0 &&
+      cycle > abort_ack_cycle) begin
+    if ((ftl_cmd_valid && ftl_cmd_ready) || (ftl_wr_tvalid && ftl_wr_tready) ||
+        (ftl_cpl_valid && ftl_cpl_ready) || (ftl_rd_tvalid && ftl_rd_tready)) begin
+      clear_transfers++;
+      if (clear_transfers <= 3) $display("[%0d] FTL transfer during the clear", cycle);
+    end
+  end
+end
+
+// LOAD
+// Reads and writes from one block to 128 KiB on both namespaces, with PRP offsets. Most are
+// small so that contexts fill as well as the buffer.
+task automatic every_size_traffic(input int unsigned sqid, input int unsigned count,
+                                  input bit [63:0] lba_base, input int unsigned small_first = 0);
+  unv_tb_cmd cmd;
+  bit [63:0] lba_512;
+  bit [63:0] lba_4k;
+  lba_512 = lba_base;
+  lba_4k = lba_base / 8;
+  for (int unsigned i = 0; i < small_first; i++) begin
+    int unsigned blocks;
+    blocks = $urandom_range(1, 8);
+    io(cmd, $urandom_range(0, 1) ? OPC_WRITE : OPC_READ, sqid, 1, lba_512, blocks,
+       4 * $urandom_range(0, 1023), 0, 1'b1);
+    lba_512 += blocks;
+  end
+  for (int unsigned i = 0; i < count; i++) begin
+    bit write;
+    int unsigned size_class;
+    int unsigned blocks;
+    write = $urandom_range(0, 1);
+    size_class = $urandom_range(0, 19);
+    if (size_class >= 17) begin
+      blocks = $urandom_range(1, 32);
+      io(cmd, write ? OPC_WRITE : OPC_READ, sqid, 2, lba_4k, blocks, 0,
+         8 * $urandom_range(0, 511), 1'b1);
+      lba_4k += blocks;
+    end else begin
+      if (size_class < 12) blocks = $urandom_range(1, 8);
+      else if (size_class < 16) blocks = $urandom_range(9, 64);
+      else blocks = $urandom_range(65, 256);
+      io(cmd, write ? OPC_WRITE : OPC_READ, sqid, 1, lba_512, blocks, 4 * $urandom_range(0, 1023),
+         8 * $urandom_range(0, 511), 1'b1);
+      lba_512 += blocks;
+    end
+  end
+endtask
+
+// Starts every_size_traffic on each queue and returns once the load is in flight
+task automatic start_full_load(input int unsigned pairs, input int unsigned per_queue);
+  longint unsigned start;
+  host.read_latency_min = 200;
+  host.read_latency_max = 900;
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  host.r_valid_pct = 90;
+  host.ar_ready_pct = 90;
+  host.b_valid_pct = 80;
+  ftl.cpl_latency_min = 5000;
+  ftl.cpl_latency_max = 20000;
+  ftl.read_latency_min = 20;
+  ftl.read_latency_max = 800;
+  ftl.wr_ready_pct = 80;
+  ftl.out_of_order = 1'b1;
+  for (int unsigned qid = 1; qid <= pairs; qid++) begin
+    automatic int unsigned queue = qid;
+    fork
+      every_size_traffic(queue, per_queue, 64'd2048 * queue, 24);
+    join_none
+  end
+  start = cycle;
+  while (!(ftl_open >= 96 && host.reads.size() >= 32 && (packet_open || ftl_rd_tvalid)) &&
+         cycle - start < 100000) begin
+    @(posedge clk);
+    if (trace_load && cycle % 2000 == 0)
+      $display("[%0d] load: %0d outstanding, %0d open at the FTL, %0d host reads out, %0d fetched", cycle,
+               model.outstanding.num(), ftl_open, host.reads.size(), fetch_log_cycle.size());
+  end
+  $display("reset with %0d commands outstanding, %0d open at the FTL, %0d host reads out",
+           model.outstanding.num(), ftl_open, host.reads.size());
+  if (ftl_open < 64 || host.reads.size() < 16)
+    tb_fail("the load never reached 64 open FTL commands and 16 host reads together");
+endtask
+
+// The host forgets its queues after a reset, and writes cut short leave their blocks undefined
+task automatic host_forgets();
+  foreach (model.media_writers[i])
+    if (!model.media_writers[i].done) forget_media(model.media_writers[i]);
+  model.reset();
+  fw.forget();
+  set_backpressure(100, 1'b0);
+  host.read_latency_min = 2;
+  host.read_latency_max = 2;
+  ftl.cpl_latency_min = 1;
+  ftl.cpl_latency_max = 1;
+  ftl.read_latency_min = 1;
+  ftl.read_latency_max = 1;
+endtask
+
+// Traffic after a reset, checked against the model
+task automatic traffic_after_reset(input bit setup_again);
+  if (setup_again) begin
+    ep_msix_en <= 1'b0;
+    fw.service_on = 1'b1;
+    bring_up(2, 32);
+  end else begin
+    enable_controller();
+    setup_msix(3);
+    for (int unsigned qid = 1; qid <= 2; qid++) begin
+      create_io_cq(qid, 32, qid);
+      create_io_sq(qid, 32, qid);
+    end
+  end
+  fork
+    every_size_traffic(1, 12, 64'd200000);
+    every_size_traffic(2, 12, 64'd300000);
+  join
+  drain();
+endtask
+
+// DRAIN CHECKS
+task automatic watch_drain(input longint unsigned drain_start);
+  request_watch_from = drain_start + CTRL_QUIESCE_CYCLES;
+  late_reads = 0;
+  late_writes = 0;
+  clear_transfers = 0;
+  abort_ack_cycle = 0;
+  clear_watch = 1'b1;
+endtask
+
+task automatic check_drain(input string name, input longint unsigned drain_start,
+                           input longint unsigned drain_end, input int unsigned aborts_before);
+  request_watch_from = 64'hFFFF_FFFF_FFFF_FFFF;
+  clear_watch = 1'b0;
+  $display("MEASURE %s_drain %0d bound %0d (R %0d, W %0d, P %0d, A %0d)", name,
+           drain_end - drain_start, drain_bound(), worst_read, worst_write, worst_packet,
+           worst_abort);
+  if (late_reads != 0 || late_writes != 0)
+    tb_fail($sformatf("%s: %0d host reads and %0d host writes requested after the drain started",
+                      name, late_reads, late_writes));
+  if (abort_requests == aborts_before)
+    tb_fail($sformatf("%s: the drain ran no FTL abort handshake", name));
+  if (drain_end - drain_start > drain_bound())
+    tb_fail($sformatf("%s: the reset ended %0d cycles after it started, past the drain bound %0d",
+                      name, drain_end - drain_start, drain_bound()));
+  if (clear_transfers != 0)
+    tb_fail($sformatf("%s: %0d FTL transfers between the abort acknowledge and the end of the reset",
+                      name, clear_transfers));
+endtask
+
+// Admin queue registers after a reset, either as written or cleared
+task automatic check_admin_registers(input string name, input bit kept, input bit [31:0] aqa,
+                                     input bit [63:0] asq, input bit [63:0] acq);
+  bit [31:0] value;
+  bit [63:0] wide;
+  bar0.read32(BAR0_AQA, value);
+  if (value != (kept ? aqa : 32'd0))
+    tb_fail($sformatf("%s: AQA reads %h, expected %h", name, value, kept ? aqa : 32'd0));
+  bar0.read64(BAR0_ASQ, wide);
+  if (wide != (kept ? asq : 64'd0))
+    tb_fail($sformatf("%s: ASQ reads %h, expected %h", name, wide, kept ? asq : 64'd0));
+  bar0.read64(BAR0_ACQ, wide);
+  if (wide != (kept ? acq : 64'd0))
+    tb_fail($sformatf("%s: ACQ reads %h, expected %h", name, wide, kept ? acq : 64'd0));
+endtask
+
+// Polls CSTS back to back and returns the cycle of the first read that shows RDY at value
+task automatic poll_ready(input bit value, input int unsigned limit, output longint unsigned seen);
+  bit [31:0] csts;
+  longint unsigned start;
+  start = cycle;
+  seen = 0;
+  do begin
+    bar0.read32(BAR0_CSTS, csts);
+    if (cycle - start > limit) begin
+      tb_fail($sformatf("CSTS.RDY did not become %0d in %0d cycles (CSTS %h)", value, limit, csts));
+      return;
+    end
+  end while (csts[CSTS_RDY] != value);
+  seen = cycle;
+endtask
+
+// A BAR0 read and a firmware read in the first cycle after a reset ends
+task automatic first_cycle_accesses(input string name, input bit [31:0] expected_cc);
+  bit [31:0] cc;
+  bit [31:0] version;
+  fork
+    bar0.read32_now(BAR0_CC, cc);
+    fw.read(FW_VERSION, version);
+  join
+  if (cc != expected_cc)
+    tb_fail($sformatf("%s: CC read in the first cycle after the reset gives %h, expected %h", name,
+                      cc, expected_cc));
+  if (version != FW_VERSION_VALUE)
+    tb_fail($sformatf("%s: VERSION read in the first cycle after the reset gives %h", name, version));
+endtask
+
+// RESETS UNDER FULL LOAD
+// kind: cc, shn_normal, shn_abrupt, nssr, flr, rst
+task automatic test_reset_load(input string kind);
+  bit [31:0] aqa;
+  bit [63:0] asq;
+  bit [63:0] acq;
+  bit [31:0] value;
+  bit [31:0] generation;
+  longint unsigned start;
+  longint unsigned finish;
+  int unsigned aborts_before;
+
+  bring_up(16, 64);
+  bar0.read32(BAR0_AQA, aqa);
+  bar0.read64(BAR0_ASQ, asq);
+  bar0.read64(BAR0_ACQ, acq);
+  start_full_load(16, 24);
+  fw.read(FW_GEN, generation);
+  aborts_before = abort_requests;
+
+  case (kind)
+    "cc": begin
+      bar0.write32(BAR0_CC, cc_value(1'b0));
+      start = bar0.last_write_cycle;
+      watch_drain(start);
+      poll_ready(1'b0, 200000, finish);
+      check_drain(kind, start, finish, aborts_before);
+      first_cycle_accesses(kind, cc_value(1'b0));
+      disable fork;
+      check_admin_registers(kind, 1'b1, aqa, asq, acq);
+      host_forgets();
+      traffic_after_reset(1'b0);
+    end
+
+    "shn_normal", "shn_abrupt": begin
+      bit [31:0] csts;
+      int unsigned fetches_before;
+      int unsigned flushes_before;
+      int unsigned late_fetches;
+      flushes_before = ftl_open_at_flush.size();
+      bar0.write32(BAR0_CC, cc_value(1'b1, kind == "shn_normal" ? 2'b01 : 2'b10));
+      start = bar0.last_write_cycle;
+      bar0.read32(BAR0_CSTS, csts);
+      if (csts[CSTS_SHST_LSB+:2] == 2'b00)
+        tb_fail($sformatf("%s: CSTS.SHST reads 00b right after the CC.SHN write", kind));
+      fetches_before = fetch_log_cycle.size();
+      // the submitters stop, and every command fetched before the shutdown must complete
+      disable fork;
+      wait_shutdown_done(csts);
+      late_fetches = 0;
+      for (int i = 0; i < fetch_log_cycle.size(); i++)
+        if (fetch_log_cycle[i] > start + CTRL_QUIESCE_CYCLES) begin
+          late_fetches++;
+          if (late_fetches <= 3)
+            $display("[%0d] SQE fetch of SQ %0d, %0d SQEs, %0d cycles after the CC.SHN write",
+                     fetch_log_cycle[i], fetch_log_sq[i], fetch_log_count[i],
+                     fetch_log_cycle[i] - start);
+        end
+      if (late_fetches != 0)
+        tb_fail($sformatf("%s: %0d SQE fetches issued after the shutdown started", kind, late_fetches));
+      check_shutdown_flush(flushes_before);
+      foreach (model.outstanding[index]) begin
+        unv_tb_cmd cmd;
+        cmd = model.outstanding[index];
+        if (model.sq[cmd.sqid].slot_state[cmd.slot] == 2)
+          tb_fail($sformatf("%s: %s was fetched but has no CQE after the shutdown", kind, cmd.name()));
+      end
+      $display("MEASURE %s_to_shst_complete %0d", kind, cycle - start);
+      check_admin_registers(kind, 1'b1, aqa, asq, acq);
+      // the host then disables the controller and starts again
+      bar0.write32(BAR0_CC, cc_value(1'b0));
+      wait_ready(1'b0, 200000);
+      host_forgets();
+      traffic_after_reset(1'b0);
+    end
+
+    "nssr": begin
+      bar0.write32(BAR0_NSSR, NSSR_MAGIC);
+      start = bar0.last_write_cycle;
+      watch_drain(start);
+      do fw.read(FW_GEN, value);
+      while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
+      finish = cycle;
+      check_drain(kind, start, finish, aborts_before);
+      first_cycle_accesses(kind, 32'd0);
+      disable fork;
+      bar0.read32(BAR0_CSTS, value);
+      if (value[CSTS_RDY] || !value[CSTS_NSSRO])
+        tb_fail($sformatf("nssr: CSTS reads %h, expected RDY clear and NSSRO set", value));
+      check_admin_registers(kind, 1'b0, aqa, asq, acq);
+      host_forgets();
+      ep_msix_en <= 1'b0;
+      check_feature_resets("NSSR under load");
+      traffic_after_reset(1'b1);
+    end
+
+    "flr": begin
+      int unsigned pulses;
+      pulses = flr_done_pulses;
+      ep_flr_req <= 1'b1;
+      @(posedge clk);
+      start = cycle;
+      watch_drain(start);
+      while (flr_done_pulses == pulses && cycle - start < 200000) @(posedge clk);
+      ep_flr_req <= 1'b0;
+      finish = flr_done_cycle;
+      if (flr_done_pulses == pulses) tb_fail("flr: ep_flr_done never pulsed");
+      first_cycle_accesses(kind, 32'd0);
+      check_drain(kind, start, finish, aborts_before);
+      disable fork;
+      check_admin_registers(kind, 1'b0, aqa, asq, acq);
+      host_forgets();
+      ep_msix_en <= 1'b0;
+      check_feature_resets("a function-level reset under load");
+      traffic_after_reset(1'b1);
+    end
+
+    "rst": begin
+      bit [31:0] vs;
+      bit [31:0] version;
+      bit [31:0] csts;
+      rst_n <= 1'b0;
+      @(posedge clk);
+      disable fork;
+      bar0.abandon();
+      fw.abandon();
+      fw.service_on = 1'b0;
+      wait_cycles(4);
+      if (host_arvalid || host_awvalid || ftl_cmd_valid || ftl_wr_tvalid)
+        tb_fail("rst: a host request or FTL transfer is offered while rst_n is low");
+      host_forgets();
+      rst_n <= 1'b1;
+      fork
+        bar0.read32_now(BAR0_VS, vs);
+        fw.read(FW_VERSION, version);
+      join
+      bar0.read32(BAR0_CSTS, csts);
+      if (vs != NVME_VS_2_0) tb_fail($sformatf("rst: VS right after the reset reads %h", vs));
+      if (version != FW_VERSION_VALUE)
+        tb_fail($sformatf("rst: VERSION right after the reset reads %h", version));
+      if (csts != 0) tb_fail($sformatf("rst: CSTS right after the reset reads %h", csts));
+      check_admin_registers(kind, 1'b0, aqa, asq, acq);
+      check_feature_resets("rst_n under load");
+      traffic_after_reset(1'b1);
+    end
+
+    default: $fatal(1, "unknown reset kind %s", kind);
+  endcase
+endtask
+
+// ENABLE WITH AN ARBITRATION METHOD
+task automatic enable_with_ams(input bit [2:0] ams, input int unsigned entries = 16);
+  bit [63:0] asq;
+  bit [63:0] acq;
+  bit [31:0] cc;
+  wait_ready(1'b0);
+  while (cycle < reset_end_cycle + enable_wait) @(posedge clk);
+  asq = model.alloc_pages((entries * SQE_BYTES + PAGE_BYTES - 1) / PAGE_BYTES, 1'b0);
+  acq = model.alloc_pages((entries * CQE_BYTES + PAGE_BYTES - 1) / PAGE_BYTES, 1'b0);
+  model.create_sq(0, asq, entries, 0, 0);
+  model.create_cq(0, acq, entries, 0, 1'b1);
+  bar0.write32(BAR0_AQA, {4'd0, 12'(entries - 1), 4'd0, 12'(entries - 1)});
+  bar0.write64(BAR0_ASQ, asq);
+  bar0.write64(BAR0_ACQ, acq);
+  cc = cc_value(1'b0) | (32'(ams) << CC_AMS_LSB);
+  bar0.write32(BAR0_CC, cc);
+  bar0.write32(BAR0_CC, cc | (1 << CC_EN));
+  wait_ready(1'b1);
+endtask
+
+// Weighted round robin, then I/O pairs with qid as vector and the priority class_of gives
+// (0 urgent, 1 high, 2 medium, 3 low)
+task automatic bring_up_wrr(input int unsigned pairs, input int unsigned entries,
+                            input int unsigned classes[$], input bit [31:0] arbitration);
+  unv_tb_cmd cmd;
+  setup_firmware();
+  enable_with_ams(3'b001);
+  setup_msix(pairs + 1);
+  features(cmd, 1'b1, 8'h01, arbitration);
+  for (int unsigned qid = 1; qid <= pairs; qid++) begin
+    create_io_cq(qid, entries, qid);
+    create_io_sq(qid, entries, qid, classes[(qid - 1) % classes.size()]);
+  end
+endtask
+
+// CC.EN CLEARED WITH 1,000 COMMANDS AND 128 HOST READS IN FLIGHT
+// Fifteen weighted SQs fill the contexts outside the admin and urgent reserve, and two urgent
+// SQs fill the urgent share, while the FTL holds every completion.
+task automatic test_cc_disable_1000();
+  unv_tb_cmd cmd;
+  unv_tb_cmd writes[$];
+  int unsigned classes[$];
+  int unsigned pairs;
+  int unsigned per_queue;
+  int unsigned fetched;
+  int unsigned in_flight;
+  int unsigned completed_before;
+  int unsigned fetches_before;
+  int unsigned reads_out;
+  int unsigned peak_in_flight;
+  int unsigned aborts_before;
+  bit [31:0] aqa;
+  bit [63:0] asq;
+  bit [63:0] acq;
+  longint unsigned start;
+  longint unsigned finish;
+  bit [63:0] lba;
+
+  pairs = 17;
+  per_queue = 63;
+  classes = '{1, 2, 3, 1, 2, 3, 1, 2, 3, 1, 2, 3, 1, 2, 3, 0, 0};
+  bring_up_wrr(pairs, 64, classes, 32'h0000_0003);
+  bar0.read32(BAR0_AQA, aqa);
+  bar0.read64(BAR0_ASQ, asq);
+  bar0.read64(BAR0_ACQ, acq);
+
+  // blocks to read back after the re-enable
+  for (int i = 0; i < 4; i++) begin
+    io(cmd, OPC_WRITE, 1, 1, 64'd60000 + 8 * i, 8);
+    writes.push_back(cmd);
+  end
+  drain();
+
+  // 16 write chunks of eight 512 B reads each fill the 128 data read tags
+  // SQE reads return quickly and data reads slowly, so the write data is still landing when
+  // the last commands are fetched
+  fw.write(FW_BUF_QUOTA, {16'd0, 8'd15, 8'd16});
+  host.read_latency_min = 40;
+  host.read_latency_max = 200;
+  host.slow_read_cycles = 4000;
+  host.slow_read_first.push_back(model.next_page);
+  host.slow_read_last.push_back(64'hFFFF_FFFF_FFFF_FFFF);
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  ftl.cpl_latency_min = 400000;
+  ftl.cpl_latency_max = 400000;
+  ftl.read_latency_min = 50;
+  ftl.read_latency_max = 2000;
+  ftl.out_of_order = 1'b1;
+
+  completed_before = model.completed;
+  fetches_before = fetch_log_cycle.size();
+  lba = 0;
+  for (int unsigned i = 0; i < per_queue; i++)
+    for (int unsigned qid = 1; qid <= pairs; qid++) begin
+      bit write;
+      int unsigned blocks;
+      write = (i % 2 == 0);
+      blocks = write ? 8 : 1;
+      io(cmd, write ? OPC_WRITE : OPC_READ, qid, 1, lba, blocks, 0, 0, 1'b0);
+      lba += blocks;
+      if (classes[qid - 1] != 0 && (i % 8 == 7 || i + 1 == per_queue)) ring_sq(qid);
+    end
+
+  // Weighted grants stop at the reserve, so the urgent SQs are rung once the weighted
+  // commands have taken every context outside it.
+  start = cycle;
+  peak_in_flight = 0;
+  for (int phase = 0; phase < 2; phase++) begin
+    do begin
+      @(posedge clk);
+      fetched = 0;
+      for (int i = fetches_before; i < fetch_log_cycle.size(); i++)
+        if (fetch_log_sq[i] > 0) fetched += fetch_log_count[i];
+      in_flight = fetched - (model.completed - completed_before);
+      reads_out = host.reads.size();
+      if (in_flight > peak_in_flight) peak_in_flight = in_flight;
+      if (trace_load && cycle % 2000 == 0)
+        $display("[%0d] fetched %0d in flight %0d host reads %0d", cycle, fetched, in_flight, reads_out);
+    end while (!(phase == 0 ? in_flight >= CTRL_CONTEXTS - CTRL_CONTEXTS / 16 - CTRL_CONTEXTS / 64 - 8 :
+                 in_flight >= 1000 && reads_out >= 128) && cycle - start < 300000);
+    if (phase == 0)
+      for (int unsigned qid = 1; qid <= pairs; qid++) if (classes[qid - 1] == 0) ring_sq(qid);
+  end
+  $display("CC.EN cleared with %0d commands in flight (peak %0d) and %0d host reads out",
+           in_flight, peak_in_flight, reads_out);
+  if (in_flight < 1000 || reads_out < 128)
+    tb_fail($sformatf("the load reached %0d commands and %0d host reads in flight, not 1,000 and 128",
+                      in_flight, reads_out));
+
+  aborts_before = abort_requests;
+  bar0.write32(BAR0_CC, cc_value(1'b0) | (32'd1 << CC_AMS_LSB));
+  start = bar0.last_write_cycle;
+  watch_drain(start);
+  poll_ready(1'b0, 200000, finish);
+  check_drain("cc_disable_1000", start, finish, aborts_before);
+  first_cycle_accesses("cc_disable_1000", cc_value(1'b0) | (32'd1 << CC_AMS_LSB));
+  check_admin_registers("cc_disable_1000", 1'b1, aqa, asq, acq);
+
+  // re-enable, then read back blocks of completed writes on reused contexts
+  host_forgets();
+  host.slow_read_cycles = 0;
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 64, 1);
+  create_io_sq(1, 64, 1);
+  foreach (writes[i]) if (writes[i].done) io(cmd, OPC_READ, 1, 1, writes[i].slba, writes[i].blocks);
+  traffic(1, 24, 8, 64'd70000);
+  drain();
+endtask
+
+// RESETS THAT MEET
+// kind: flr_in_nssr, rst_in_cc, cc_reenable
+task automatic test_reset_meet(input string kind);
+  bit [31:0] generation;
+  bit [31:0] value;
+  bit [31:0] aqa;
+  bit [63:0] asq;
+  bit [63:0] acq;
+  longint unsigned start;
+  longint unsigned finish;
+  int unsigned aborts_before;
+  int unsigned delay;
+
+  bring_up(16, 64);
+  bar0.read32(BAR0_AQA, aqa);
+  bar0.read64(BAR0_ASQ, asq);
+  bar0.read64(BAR0_ACQ, acq);
+  start_full_load(16, 24);
+  fw.read(FW_GEN, generation);
+  aborts_before = abort_requests;
+  delay = $urandom_range(20, 400);
+
+  case (kind)
+    "flr_in_nssr": begin
+      int unsigned pulses;
+      int unsigned events_before;
+      int unsigned nssr_events;
+      int unsigned flr_events;
+      pulses = flr_done_pulses;
+      bar0.write32(BAR0_NSSR, NSSR_MAGIC);
+      start = bar0.last_write_cycle;
+      watch_drain(start);
+      // the FLR arrives while the NSSR drains, before its clear
+      wait_cycles(delay);
+      ep_flr_req <= 1'b1;
+      while (flr_done_pulses == pulses && cycle - start < 200000) @(posedge clk);
+      ep_flr_req <= 1'b0;
+      finish = flr_done_cycle;
+      if (flr_done_pulses == pulses) tb_fail("flr_in_nssr: ep_flr_done never pulsed");
+      first_cycle_accesses(kind, 32'd0);
+      // one sequence that ends as a function-level reset; a restarted clear adds one clear
+      check_drain(kind, start, finish, aborts_before);
+      if (abort_requests != aborts_before + 1)
+        tb_fail($sformatf("flr_in_nssr: %0d FTL abort handshakes, expected one",
+                          abort_requests - aborts_before));
+      disable fork;
+      fw.read(FW_GEN, value);
+      if (value[GEN_W-1:0] == generation[GEN_W-1:0])
+        tb_fail("flr_in_nssr: the reset generation did not advance");
+      bar0.read32(BAR0_CSTS, value);
+      if (value[CSTS_RDY] || !value[CSTS_NSSRO])
+        tb_fail($sformatf("flr_in_nssr: CSTS reads %h, expected RDY clear and NSSRO set", value));
+      check_admin_registers(kind, 1'b0, aqa, asq, acq);
+      host_forgets();
+      ep_msix_en <= 1'b0;
+      check_feature_resets("an FLR during NSSR");
+      traffic_after_reset(1'b1);
+    end
+
+    "rst_in_cc": begin
+      bit [31:0] vs;
+      bit [31:0] version;
+      bar0.write32(BAR0_CC, cc_value(1'b0));
+      start = bar0.last_write_cycle;
+      watch_drain(start);
+      // rst_n during the drain or the clear of the CC.EN reset
+      wait_cycles($urandom_range(0, 1) ? delay : 1500 + delay);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      disable fork;
+      request_watch_from = 64'hFFFF_FFFF_FFFF_FFFF;
+      clear_watch = 1'b0;
+      bar0.abandon();
+      fw.abandon();
+      fw.service_on = 1'b0;
+      wait_cycles(4);
+      if (late_reads != 0 || late_writes != 0)
+        tb_fail($sformatf("rst_in_cc: %0d host reads and %0d host writes requested after the drain started",
+                          late_reads, late_writes));
+      host_forgets();
+      rst_n <= 1'b1;
+      fork
+        bar0.read32_now(BAR0_VS, vs);
+        fw.read(FW_VERSION, version);
+      join
+      if (vs != NVME_VS_2_0) tb_fail($sformatf("rst_in_cc: VS right after the reset reads %h", vs));
+      if (version != FW_VERSION_VALUE)
+        tb_fail($sformatf("rst_in_cc: VERSION right after the reset reads %h", version));
+      check_admin_registers(kind, 1'b0, aqa, asq, acq);
+      traffic_after_reset(1'b1);
+    end
+
+    "cc_reenable": begin
+      int unsigned events_seen;
+      bar0.write32(BAR0_CC, cc_value(1'b0));
+      start = bar0.last_write_cycle;
+      watch_drain(start);
+      wait_cycles(delay);
+      bar0.write32(BAR0_CC, cc_value(1'b1));
+      // the reset runs to its end, then the controller enables again with the kept admin queues
+      do fw.read(FW_GEN, value);
+      while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
+      finish = cycle;
+      check_drain(kind, start, finish, aborts_before);
+      disable fork;
+      host_forgets();
+      model.create_sq(0, asq, aqa[11:0] + 1, 0, 0);
+      model.create_cq(0, acq, aqa[27:16] + 1, 0, 1'b1);
+      wait_ready(1'b1, 50000);
+      bar0.read32(BAR0_CC, value);
+      if (value != cc_value(1'b1)) tb_fail($sformatf("cc_reenable: CC reads %h", value));
+      check_admin_registers(kind, 1'b1, aqa, asq, acq);
+      setup_msix(3);
+      for (int unsigned qid = 1; qid <= 2; qid++) begin
+        create_io_cq(qid, 32, qid);
+        create_io_sq(qid, 32, qid);
+      end
+      fork
+        every_size_traffic(1, 12, 64'd200000);
+        every_size_traffic(2, 12, 64'd300000);
+      join
+      drain();
+    end
+
+    default: $fatal(1, "unknown reset kind %s", kind);
+  endcase
+endtask
+
+// WEIGHTED ROUND ROBIN
+// Two SQs in each of high, medium and low stay backlogged with Flush commands. Over a window of
+// whole rounds each class gets its weight in grants, one SQE fetch read a grant.
+task automatic top_up(input int unsigned qid, input int unsigned keep);
+  unv_tb_cmd cmd;
+  int unsigned placed;
+  placed = 0;
+  while (model.sq[qid].used() < keep && !model.sq[qid].full()) begin
+    cmd = new_cmd(qid);
+    cmd.sqe = unv_tb_model::sqe_io(OPC_FLUSH, cmd.cid, 1, 0, 0, 0, 0);
+    model.predict_io(cmd);
+    submit(cmd, 1'b0);
+    placed++;
+  end
+  if (placed != 0) ring_sq(qid);
+endtask
+
+task automatic test_wrr_weights();
+  int unsigned classes[$];
+  int unsigned weight[4];
+  int unsigned grants[4];
+  int unsigned sqes[4];
+  int unsigned round;
+  int unsigned rounds;
+  int unsigned first;
+  int unsigned burst;
+  int class_of[MAX_QUEUES];
+  bit stop;
+
+  // HPW 5, MPW 2, LPW 0 and a burst of 4
+  weight = '{0, 6, 3, 1};
+  burst = 4;
+  classes = '{1, 2, 3};
+  bring_up_wrr(6, 64, classes, {8'd5, 8'd2, 8'd0, 8'd2});
+  for (int q = 0; q < MAX_QUEUES; q++) class_of[q] = -1;
+  for (int unsigned qid = 1; qid <= 6; qid++) class_of[qid] = classes[(qid - 1) % 3];
+
+  // slow SQE reads pace the controller, so the SQs stay backlogged
+  host.read_latency_min = 1000;
+  host.read_latency_max = 1000;
+  stop = 1'b0;
+  fork
+    while (!stop) begin
+      for (int unsigned qid = 1; qid <= 6; qid++) top_up(qid, 56);
+      wait_cycles(16);
+    end
+  join_none
+  wait_cycles(6000);
+
+  round = 0;
+  foreach (weight[c]) round += weight[c];
+  rounds = 40;
+  first = fetch_log_cycle.size();
+  wait (fetch_log_cycle.size() >= first + rounds * round);
+  stop = 1'b1;
+  wait fork;
+
+  foreach (grants[c]) begin
+    grants[c] = 0;
+    sqes[c] = 0;
+  end
+  for (int i = first; i < first + rounds * round; i++) begin
+    if (fetch_log_sq[i] <= 0 || class_of[fetch_log_sq[i]] < 0) begin
+      tb_fail($sformatf("SQE fetch of SQ %0d in the window", fetch_log_sq[i]));
+      continue;
+    end
+    grants[class_of[fetch_log_sq[i]]]++;
+    sqes[class_of[fetch_log_sq[i]]] += fetch_log_count[i];
+  end
+  if (trace_load)
+    for (int unsigned qid = 1; qid <= 6; qid++) begin
+      int unsigned count = 0;
+      for (int i = first; i < first + rounds * round; i++) if (fetch_log_sq[i] == qid) count++;
+      $display("SQ %0d: %0d grants in the window, %0d published, head %0d, %0d fetched, %0d open",
+               qid, count, model.sq[qid].used(), model.sq[qid].head, fetched_slots(qid),
+               urgent_open(qid) - (qid > 1 ? urgent_open(qid - 1) : 0));
+    end
+  for (int c = 1; c <= 3; c++) begin
+    $display("MEASURE wrr_class%0d_grants %0d expected %0d (%0d SQEs, burst %0d)", c, grants[c],
+             rounds * weight[c], sqes[c], burst);
+    if (grants[c] + 1 < rounds * weight[c] || grants[c] > rounds * weight[c] + 1)
+      tb_fail($sformatf("class %0d got %0d grants in %0d rounds, expected %0d within one burst", c,
+                        grants[c], rounds, rounds * weight[c]));
+    if (sqes[c] + burst < grants[c] * burst)
+      tb_fail($sformatf("class %0d fetched %0d SQEs in %0d grants while backlogged, expected %0d",
+                        c, sqes[c], grants[c], grants[c] * burst));
+  end
+  host.read_latency_min = 2;
+  host.read_latency_max = 2;
+  drain();
+endtask
+
+// URGENT BOUND
+// Every I/O SQ 64 deep with Flush commands held long at the FTL, so that contexts and landing
+// space run out for weighted grants. At random points k other urgent SQs are made non-empty
+// and then the measured urgent SQ is rung. Its fetch read address must follow the doorbell's
+// BAR0 data beat within T = 40 + k * (R + 2 * 128 + 16) cycles.
+function automatic int unsigned urgent_open(input int unsigned last_sq);
+  int unsigned count = 0;
+  foreach (model.outstanding[index])
+    if (model.outstanding[index].sqid >= 1 && model.outstanding[index].sqid <= last_sq) count++;
+  return count;
+endfunction
+
+task automatic test_urgent_bound(input int unsigned others);
+  int unsigned classes[$];
+  int unsigned trials;
+  longint unsigned worst;
+  longint unsigned bound;
+  int unsigned worst_ahead;
+  int unsigned least_open;
+  int unsigned least_fetching;
+  bit stop;
+  int unsigned measured;
+
+  trials = 16;
+  void'($value$plusargs("trials=%d", trials));
+  // SQ 1 is measured, SQs 2 to others + 1 are the other urgent SQs
+  classes.delete();
+  for (int unsigned qid = 1; qid <= 128; qid++)
+    classes.push_back(qid <= others + 1 ? 0 : 1 + (qid % 3));
+  bring_up_wrr(128, 64, classes, {8'd3, 8'd1, 8'd0, 8'd3});
+  measured = 1;
+
+  host.read_latency_min = 300;
+  host.read_latency_max = 600;
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  ftl.cpl_latency_min = 8000;
+  ftl.cpl_latency_max = 12000;
+  ftl.out_of_order = 1'b1;
+  reap_pct = 3;
+  stop = 1'b0;
+  fork
+    while (!stop) begin
+      for (int unsigned qid = others + 2; qid <= 128; qid++) top_up(qid, 40);
+      wait_cycles(64);
+    end
+  join_none
+  wait_cycles(20000);
+
+  worst = 0;
+  worst_ahead = 0;
+  least_open = CTRL_CONTEXTS;
+  least_fetching = FTAG_NUM;
+  for (int unsigned trial = 0; trial < trials; trial++) begin
+    unv_tb_cmd cmd;
+    longint unsigned doorbell;
+    longint unsigned fetch;
+    int unsigned from;
+    int unsigned ahead;
+    int found;
+    wait_cycles($urandom_range(200, 3000));
+    for (int unsigned qid = 2; qid <= others + 1; qid++) top_up(qid, 16);
+    from = fetch_log_cycle.size();
+    for (int unsigned i = 0; i < $urandom_range(1, 8); i++) begin
+      cmd = new_cmd(measured);
+      cmd.sqe = unv_tb_model::sqe_io(OPC_FLUSH, cmd.cid, 1, 0, 0, 0, 0);
+      model.predict_io(cmd);
+      submit(cmd, 1'b0);
+    end
+    if (ftl_open < least_open) least_open = ftl_open;
+    if (fetch_reads_out < least_fetching) least_fetching = fetch_reads_out;
+    ring_sq(measured);
+    doorbell = bar0.last_write_cycle;
+    found = -1;
+    while (found < 0 && cycle - doorbell < 100000) begin
+      @(posedge clk);
+      for (int i = from; i < fetch_log_cycle.size() && found < 0; i++)
+        if (fetch_log_sq[i] == measured) found = i;
+    end
+    if (found < 0) begin
+      tb_fail($sformatf("urgent SQ %0d not fetched 100000 cycles after its doorbell", measured));
+      break;
+    end
+    fetch = fetch_log_cycle[found];
+    // A fetch read within the idle doorbell-to-fetch target of 20 cycles may have been granted
+    // before the arbiter saw the doorbell, so only later ones count as going ahead of it.
+    ahead = 0;
+    for (int i = from; i < found; i++)
+      if (fetch_log_sq[i] >= 2 && fetch_log_sq[i] <= others + 1 &&
+          fetch_log_cycle[i] > doorbell + 20) begin
+        ahead++;
+        if (trace_load)
+          $display("[%0d] trial %0d: SQ %0d fetched %0d cycles after the doorbell", fetch_log_cycle[i],
+                   trial, fetch_log_sq[i], fetch_log_cycle[i] - doorbell);
+      end
+    if (fetch - doorbell > worst) worst = fetch - doorbell;
+    if (ahead > worst_ahead) worst_ahead = ahead;
+    bound = 40 + others * (worst_read + 2 * 128 + 16);
+    if (fetch - doorbell > bound)
+      tb_fail($sformatf("urgent fetch %0d cycles after its doorbell, bound %0d (k %0d, R %0d)",
+                        fetch - doorbell, bound, others, worst_read));
+    if (ahead > others)
+      tb_fail($sformatf("%0d fetches of other urgent SQs went ahead of the urgent SQ, expected at most %0d",
+                        ahead, others));
+    // the urgent commands complete before the next trial, which keeps them under NUM_CTX / 16
+    while (urgent_open(others + 1) != 0 && cycle - doorbell < 100000) wait_cycles(64);
+    if (urgent_open(others + 1) != 0) tb_fail("urgent commands still open 100000 cycles after the doorbell");
+  end
+  bound = 40 + others * (worst_read + 2 * 128 + 16);
+  $display("MEASURE urgent_fetch_k%0d worst %0d bound %0d (R %0d), at most %0d other urgent fetches ahead",
+           others, worst, bound, worst_read, worst_ahead);
+  $display("at every doorbell at least %0d commands were open at the FTL and %0d SQE reads out",
+           least_open, least_fetching);
+  if (least_open < CTRL_CONTEXTS / 2)
+    tb_fail($sformatf("only %0d commands open at the FTL at a doorbell, no context pressure", least_open));
+  stop = 1'b1;
+  wait fork;
+  reap_pct = 100;
+  ftl.cpl_latency_min = 1;
+  ftl.cpl_latency_max = 10;
+  drain(2000000);
+endtask
+
+// A build without weighted round robin refuses CC.AMS 001b
+task automatic test_wrr_disabled();
+  bit [63:0] cap;
+  bit [31:0] csts;
+  bit [31:0] build;
+  bit [31:0] cc;
+  unv_tb_cmd cmd;
+  longint unsigned start;
+  setup_firmware();
+  bar0.read64(BAR0_CAP, cap);
+  fw.read(FW_BUILD, build);
+  if (cap[17] != WRR_EN) tb_fail($sformatf("CAP.AMS bit 0 reads %0d, the build has WRR_EN %0d", cap[17], WRR_EN));
+  if (build[2] != WRR_EN) tb_fail($sformatf("BUILD bit 2 reads %0d, the build has WRR_EN %0d", build[2], WRR_EN));
+  if (WRR_EN) tb_fail("test wrr_disabled needs a build with WRR_EN 0");
+
+  while (cycle < reset_end_cycle + enable_wait) @(posedge clk);
+  bar0.write32(BAR0_AQA, {4'd0, 12'd15, 4'd0, 12'd15});
+  bar0.write64(BAR0_ASQ, model.alloc_pages(1, 1'b0));
+  bar0.write64(BAR0_ACQ, model.alloc_pages(1, 1'b0));
+  cc = cc_value(1'b0) | (32'd1 << CC_AMS_LSB);
+  bar0.write32(BAR0_CC, cc);
+  bar0.write32(BAR0_CC, cc | 32'd1);
+  start = cycle;
+  do bar0.read32(BAR0_CSTS, csts); while (!csts[CSTS_CFS] && !csts[CSTS_RDY] && cycle - start < 20000);
+  if (!csts[CSTS_CFS] || csts[CSTS_RDY])
+    tb_fail($sformatf("CC.AMS 001b without WRR_EN: CSTS reads %h, expected CFS set and RDY clear", csts));
+  wait_cycles(2000);
+  bar0.read32(BAR0_CSTS, csts);
+  if (csts[CSTS_RDY]) tb_fail("CSTS.RDY rose with CC.AMS 001b in a build without WRR_EN");
+
+  // CC.EN written 0 runs the drain and clears CFS, and round robin then enables
+  bar0.write32(BAR0_CC, cc);
+  wait_ready(1'b0);
+  start = cycle;
+  do bar0.read32(BAR0_CSTS, csts); while (csts[CSTS_CFS] && cycle - start < 20000);
+  if (csts[CSTS_CFS]) tb_fail("CSTS.CFS still set after CC.EN was written 0");
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 32, 1);
+  create_io_sq(1, 32, 1, 1);
+  traffic(1, 16, 8);
+  drain();
+endtask
+
+// TEST SELECTION
+function automatic bit is_ctrl_test(input string name);
+  return name inside {"reset_load_cc", "reset_load_shn_normal", "reset_load_shn_abrupt",
+                      "reset_load_nssr", "reset_load_flr", "reset_load_rst", "cc_disable_1000",
+                      "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable", "wrr_weights",
+                      "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled"};
+endfunction
+
+task automatic run_ctrl_test(input string name);
+  $display("test %s, seed %0d", name, seed);
+  case (name)
+    "reset_load_cc": test_reset_load("cc");
+    "reset_load_shn_normal": test_reset_load("shn_normal");
+    "reset_load_shn_abrupt": test_reset_load("shn_abrupt");
+    "reset_load_nssr": test_reset_load("nssr");
+    "reset_load_flr": test_reset_load("flr");
+    "reset_load_rst": test_reset_load("rst");
+    "cc_disable_1000": test_cc_disable_1000();
+    "reset_flr_in_nssr": test_reset_meet("flr_in_nssr");
+    "reset_rst_in_cc": test_reset_meet("rst_in_cc");
+    "reset_cc_reenable": test_reset_meet("cc_reenable");
+    "wrr_weights": test_wrr_weights();
+    "urgent_bound_0": test_urgent_bound(0);
+    "urgent_bound_1": test_urgent_bound(1);
+    "urgent_bound_3": test_urgent_bound(3);
+    "wrr_disabled": test_wrr_disabled();
+    default: $fatal(1, "unknown test '%s'", name);
+  endcase
+endtask
