@@ -117,6 +117,61 @@ always @(posedge clk) begin
   end
 end
 
+// STRAY FTL BEATS DURING A CLEAR
+// A completion and a read beat for tag 0 are forced onto the FTL ports for the first NUM_CTX
+// cycles of a clear, which is shorter than the clear, and neither may be taken.
+int unsigned stray_offered = 0;
+int unsigned stray_taken = 0;
+bit stray_on = 1'b0;
+
+always @(posedge clk) begin
+  if (stray_on) begin
+    stray_offered++;
+    if (ftl_cpl_ready || ftl_rd_tready) begin
+      stray_taken++;
+      if (stray_taken <= 3) $display("[%0d] a stray FTL beat was taken during the clear", cycle);
+    end
+  end
+end
+
+task automatic offer_stray_beats();
+  force ftl_cpl_valid = 1'b1;
+  force ftl_cpl_tag = '0;
+  force ftl_cpl_status = '0;
+  force ftl_rd_tvalid = 1'b1;
+  force ftl_rd_tid = '0;
+  force ftl_rd_tlast = 1'b1;
+  force ftl_rd_tuser = '0;
+  @(posedge clk);
+  stray_on = 1'b1;
+  wait_cycles(CTRL_CONTEXTS);
+  stray_on = 1'b0;
+  release ftl_cpl_valid;
+  release ftl_cpl_tag;
+  release ftl_cpl_status;
+  release ftl_rd_tvalid;
+  release ftl_rd_tid;
+  release ftl_rd_tlast;
+  release ftl_rd_tuser;
+endtask
+
+// Offers stray beats from the cycle after the abort acknowledge
+task automatic stray_after_abort(input longint unsigned limit = 200000);
+  longint unsigned start;
+  start = cycle;
+  while (!abort_ack_seen && cycle - start < limit) @(posedge clk);
+  if (abort_ack_seen) offer_stray_beats();
+endtask
+
+task automatic check_stray(input string name);
+  if (stray_offered == 0) tb_fail($sformatf("%s: no stray FTL beat was offered during the clear", name));
+  if (stray_taken != 0)
+    tb_fail($sformatf("%s: %0d stray FTL beats taken while the controller was being cleared", name,
+                      stray_taken));
+  stray_offered = 0;
+  stray_taken = 0;
+endtask
+
 // LOAD
 // Reads and writes from one block to 128 KiB on both namespaces, with PRP offsets. Most are
 // small so that contexts fill as well as the buffer.
@@ -330,10 +385,14 @@ task automatic test_reset_load(input string kind);
       bar0.write32(BAR0_CC, cc_value(1'b0));
       start = bar0.last_write_cycle;
       watch_drain(start);
+      fork
+        stray_after_abort();
+      join_none
       poll_ready(1'b0, 200000, finish);
       check_drain(kind, start, finish, aborts_before);
       first_cycle_accesses(kind, cc_value(1'b0));
       disable fork;
+      check_stray(kind);
       check_admin_registers(kind, 1'b1, aqa, asq, acq);
       host_forgets();
       traffic_after_reset(1'b0);
@@ -385,12 +444,16 @@ task automatic test_reset_load(input string kind);
       bar0.write32(BAR0_NSSR, NSSR_MAGIC);
       start = bar0.last_write_cycle;
       watch_drain(start);
+      fork
+        stray_after_abort();
+      join_none
       do fw.read(FW_GEN, value);
       while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
       finish = cycle;
       check_drain(kind, start, finish, aborts_before);
       first_cycle_accesses(kind, 32'd0);
       disable fork;
+      check_stray(kind);
       bar0.read32(BAR0_CSTS, value);
       if (value[CSTS_RDY] || !value[CSTS_NSSRO])
         tb_fail($sformatf("nssr: CSTS reads %h, expected RDY clear and NSSRO set", value));
@@ -408,6 +471,9 @@ task automatic test_reset_load(input string kind);
       @(posedge clk);
       start = cycle;
       watch_drain(start);
+      fork
+        stray_after_abort();
+      join_none
       while (flr_done_pulses == pulses && cycle - start < 200000) @(posedge clk);
       ep_flr_req <= 1'b0;
       finish = flr_done_cycle;
@@ -415,6 +481,7 @@ task automatic test_reset_load(input string kind);
       first_cycle_accesses(kind, 32'd0);
       check_drain(kind, start, finish, aborts_before);
       disable fork;
+      check_stray(kind);
       check_admin_registers(kind, 1'b0, aqa, asq, acq);
       host_forgets();
       ep_msix_en <= 1'b0;
@@ -438,9 +505,14 @@ task automatic test_reset_load(input string kind);
       host_forgets();
       rst_n <= 1'b1;
       fork
+        offer_stray_beats();
+      join_none
+      fork
         bar0.read32_now(BAR0_VS, vs);
         fw.read(FW_VERSION, version);
       join
+      wait fork;
+      check_stray(kind);
       bar0.read32(BAR0_CSTS, csts);
       if (vs != NVME_VS_2_0) tb_fail($sformatf("rst: VS right after the reset reads %h", vs));
       if (version != FW_VERSION_VALUE)
