@@ -46,6 +46,40 @@ Top level
        ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``
    * - latency targets
      - ``latency``
+   * - arbitration
+     - ``wrr_weights`` (high, medium and low backlogged with Flush commands while slow SQE
+       reads pace the controller; over 40 rounds each class gets its weight in fetch reads
+       within one grant), ``urgent_bound_0``, ``urgent_bound_1`` and ``urgent_bound_3`` (all
+       128 I/O SQs 64 deep, weighted commands held at the FTL so that contexts and landing
+       space run short, the urgent doorbell rung at random points with 0, 1 or 3 other
+       urgent SQs non-empty; each fetch is held to the cycle bound of the urgent bound and
+       the worst figure is printed), ``wrr_disabled`` (a build with ``WRR_EN`` 0 reads CAP.AMS
+       0 and refuses CC.AMS 001b with CSTS.CFS)
+   * - resets under full load
+     - ``cc_disable_1000`` (CC.EN cleared with 1,000 commands and at least 128 host reads in
+       flight), ``reset_load_cc``, ``reset_load_shn_normal``, ``reset_load_shn_abrupt``,
+       ``reset_load_nssr``, ``reset_load_flr`` and ``reset_load_rst`` (each reset alone,
+       with reads and writes from 512 B to 128 KiB on 16 queues and data moving both ways),
+       ``reset_flr_in_nssr``, ``reset_rst_in_cc`` and ``reset_cc_reenable`` (a reset during
+       another reset's drain or clear)
+   * - fused commands
+     - ``fused_two_pairs`` (overlapping pairs on two SQs, exactly one Compare matches and the
+       other is issued after the winning Write completes), ``fused_with_writes`` (plain
+       overlapping writes before and after a pair, in FTL order), ``fused_errors`` (a failed
+       Compare, a missing or lone half, FUSE 11b, halves that differ), ``fused_lock_full``
+       (eight pairs against four lock entries with slow FTL completions), ``fused_reset``
+       (CC.EN cleared with pairs waiting, then the same ranges again)
+   * - abort
+     - ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already
+       issued, a completed CID reused, SQ 0 and a missing SQ), ``abort_slots`` (four Aborts
+       waiting and a fifth refused)
+   * - firmware registers
+     - ``error_log`` (one error of each kind in the error log, the Error Information log page
+       through the firmware model, and the overflow), ``aen_sources`` (each hardware event
+       source in AEN_PENDING and AEN_DW0, and an AER completed with it), ``features``
+       (Number of Queues, Arbitration, Interrupt Coalescing, Interrupt Vector Configuration
+       and Asynchronous Event Configuration through Set and Get Features, and their reset
+       values), ``lba_formats`` (the LBA format table and 32 namespaces)
 
 Units
 -----
@@ -59,15 +93,9 @@ Planned
 
 These tests wait for features that are not built yet or for more environment:
 
-- Two overlapping fused Compare and Write pairs on two SQs: the second pair's Compare sees
-  the first pair's write and fails, and neither pair deadlocks.
-- An Abort armed while its command is finishing: the Abort reports that nothing was
-  aborted, the slot disarms, and a later command that reuses the CID runs.
 - The 13 KB read split into 3 KB, 4 KB and 4 KB regions with four SGL descriptors, and the
   other SGL descriptor and error cases.
 - Protection types 1, 2 and 3 on 512 B and 4 KiB formats in both layouts, PRACT insert and
   strip, and guard, application and reference tag errors at the top level.
 - Interrupt coalescing by threshold and time, MSI and INTx at the top level.
-- The urgent arbitration bound with 128 queues 64 deep and 0, 1 and 3 other urgent queues.
 - The 13.5 GB/s throughput run in extended LBA with PI, reporting reads per 512 B block.
-- CC.EN cleared with 1,000 commands and 128 reads in flight.

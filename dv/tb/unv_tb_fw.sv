@@ -30,6 +30,7 @@ module unv_tb_fw
   bit service_on = 1'b0;
   bit wait_transfer = 1'b1;  // post a completion only after its transfer is done
   bit hold_get_log = 1'b0;  // keep Get Log Page commands without starting their transfer
+  bit feature_registers = 1'b0;  // answer every feature from its register, and AERs from AEN_*
   int unsigned timeout = 200000;
 
   // What firmware saw, for the tests
@@ -216,7 +217,8 @@ module unv_tb_fw
         end
       end
       ADM_GET_FEAT, ADM_SET_FEAT: begin
-        case (cdw10[7:0])
+        if (feature_registers) feature(opcode == ADM_SET_FEAT, cdw10[7:0], cdw11, dw0, status);
+        else case (cdw10[7:0])
           8'h07: dw0 = model.queue_reply();
           8'h01: begin
             if (opcode == ADM_SET_FEAT) write(FW_FEAT_ARB, cdw11);
@@ -251,17 +253,24 @@ module unv_tb_fw
           held_handles.push_back(handle);
           return;
         end
+        if (feature_registers && cdw10[7:0] == 8'h01) begin
+          error_log_page(handle, (cdw10[31:16] + 1) * 4);
+          return;
+        end
         status = status_of(SCT_GENERIC, SC_INVALID_OPCODE);
       end
       ADM_AER: begin
         aer_handles.push_back(handle);
-        answer_events();
+        if (feature_registers) answer_aen();
+        else answer_events();
         return;
       end
       default: status = status_of(SCT_GENERIC, SC_INVALID_OPCODE);
     endcase
     complete(handle, dw0, 32'd0, status);
   endtask
+
+  `include "unv_tb_fw_features.svh"
 
   // Asynchronous events: error status, invalid doorbell register or value
   task automatic answer_events();
@@ -291,13 +300,15 @@ module unv_tb_fw
       if (!kind[31]) tb_fail("firmware: event popped with its valid bit clear");
       event_kinds.push_back(kind);
       event_values.push_back(value);
-      if (kind[7:0] inside {EVT_DB_SQ_TAIL, EVT_DB_CQ_HEAD, EVT_DB_NO_QUEUE}) begin
+      if (kind[7:0] inside {EVT_DB_SQ_TAIL, EVT_DB_CQ_HEAD, EVT_DB_NO_QUEUE} && !feature_registers) begin
         aer_events.push_back(kind);
         answer_events();
       end
       if (kind[7:0] == EVT_STALE) stale_handles++;
       read(FW_EVT_STATUS, count);
     end
+
+    if (feature_registers) answer_aen();
 
     read(FW_MBOX_STATUS, count);
     while (count != 0) begin

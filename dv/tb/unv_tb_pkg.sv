@@ -11,6 +11,22 @@ package unv_tb_pkg;
   localparam int unsigned MSIX_VECTORS = 129;
   localparam int unsigned MAX_QUEUES = 129;
 
+  // Firmware registers of the error log, events and features
+  localparam bit [15:0] TB_FW_FEAT_NQ = 16'h0144;
+  localparam bit [15:0] TB_FW_FEAT_AEC = 16'h0148;
+  localparam bit [15:0] TB_FW_ERRLOG_STATUS = 16'h0150;
+  localparam bit [15:0] TB_FW_ERRLOG_POP = 16'h0154;
+  localparam bit [15:0] TB_FW_ERRLOG_ID = 16'h0158;
+  localparam bit [15:0] TB_FW_ERRLOG_STATUS_LOC = 16'h015C;
+  localparam bit [15:0] TB_FW_ERRLOG_LBA_LO = 16'h0160;
+  localparam bit [15:0] TB_FW_ERRLOG_LBA_HI = 16'h0164;
+  localparam bit [15:0] TB_FW_ERRLOG_NSID = 16'h0168;
+  localparam bit [15:0] TB_FW_ERRLOG_TOTAL = 16'h016C;
+  localparam bit [15:0] TB_FW_AEN_PENDING = 16'h0170;
+  localparam bit [15:0] TB_FW_AEN_DW0 = 16'h0174;
+  localparam bit [15:0] TB_FW_LBAF = 16'h0180;
+  localparam int unsigned TB_FW_IRQ_AEN = 5;
+
   typedef bit [7:0] byte_q_t[$];
 
   typedef enum int {

@@ -1065,12 +1065,828 @@ task automatic test_wrr_disabled();
   drain();
 endtask
 
+// FTL COMPLETIONS
+// Tag and cycle of every completion the controller takes
+int unsigned ftl_cpl_log_tag[$];
+longint unsigned ftl_cpl_log_cycle[$];
+
+always @(posedge clk)
+  if (rst_n && ftl_cpl_valid && ftl_cpl_ready) begin
+    ftl_cpl_log_tag.push_back(ftl_cpl_tag);
+    ftl_cpl_log_cycle.push_back(cycle);
+  end
+
+// Cycle of the first FTL completion of tag after a cycle, or all ones
+function automatic longint unsigned ftl_completion_after(input int unsigned tag,
+                                                         input longint unsigned after);
+  foreach (ftl_cpl_log_tag[i])
+    if (ftl_cpl_log_tag[i] == tag && ftl_cpl_log_cycle[i] > after) return ftl_cpl_log_cycle[i];
+  return 64'hFFFF_FFFF_FFFF_FFFF;
+endfunction
+
+// Index of the FTL command of an SLBA and opcode issued after a cycle, or -1
+function automatic int ftl_command_after(input bit [63:0] slba, input unv_ftl_op_e opcode,
+                                         input longint unsigned after);
+  for (int i = 0; i < ftl_log_tag.size(); i++)
+    if (ftl_log_slba[i] == slba && ftl_log_opc[i] == opcode && ftl_log_cycle[i] > after) return i;
+  return -1;
+endfunction
+
+// FUSED COMMANDS
+// The SQE of one half, with its host buffer. A Compare buffer holds the media the model
+// expects now, with one byte flipped when it must not match.
+task automatic fused_half(output unv_tb_cmd cmd, input int unsigned sqid, input bit [7:0] opcode,
+                          input bit [1:0] fuse, input int unsigned nsid, input bit [63:0] slba,
+                          input int unsigned blocks, input bit differ = 1'b0);
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  int unsigned index;
+  int unsigned size;
+  cmd = new_cmd(sqid);
+  size = model.ns[nsid].block_bytes();
+  model.build_prp(cmd, blocks * size, 4 * $urandom_range(0, 1023), 0, prp1, prp2);
+  index = 0;
+  foreach (cmd.ranges[i])
+    for (int unsigned offset = 0; offset < cmd.ranges[i].length; offset++) begin
+      model.host.write8(cmd.ranges[i].addr + offset,
+                        opcode == OPC_COMPARE ?
+                            model.expected_media.read8(nsid, slba + index / size, index % size) :
+                            8'($urandom));
+      index++;
+    end
+  if (differ) model.host.write8(cmd.ranges[0].addr + 5, ~model.host.read8(cmd.ranges[0].addr + 5));
+  cmd.sqe = unv_tb_model::sqe_io(opcode, cmd.cid, nsid, prp1, prp2, slba, 16'(blocks - 1));
+  cmd.sqe[9:8] = fuse;
+  cmd.nsid = nsid;
+  cmd.slba = slba;
+  cmd.blocks = blocks;
+  cmd.to_host = 1'b0;
+  cmd.status = '0;
+  cmd.dw0 = '0;
+  cmd.dw1 = '0;
+endtask
+
+// The media effect of a write that has completed with success
+function automatic void write_landed(input unv_tb_cmd cmd);
+  int unsigned index = 0;
+  int unsigned size;
+  size = model.ns[cmd.nsid].block_bytes();
+  foreach (cmd.ranges[i])
+    for (int unsigned offset = 0; offset < cmd.ranges[i].length; offset++) begin
+      model.expected_media.write8(cmd.nsid, cmd.slba + index / size, index % size,
+                                  model.host.read8(cmd.ranges[i].addr + offset));
+      index++;
+    end
+endfunction
+
+// Two pairs on two SQs whose ranges overlap: exactly one Compare matches
+task automatic test_fused_two_pairs();
+  unv_tb_cmd cmd;
+  unv_tb_cmd compare[2];
+  unv_tb_cmd write[2];
+  bring_up(2, 16);
+  ftl.cpl_latency_min = 50;
+  ftl.cpl_latency_max = 800;
+  ftl.out_of_order = 1'b1;
+  for (int unsigned round = 0; round < 8; round++) begin
+    bit [63:0] base;
+    int winner;
+    longint unsigned start;
+    base = 64'd1000 + 64'd64 * round;
+    io(cmd, OPC_WRITE, 1, 1, base, 16);
+    wait_done(cmd);
+    start = cycle;
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      fused_half(compare[pair], 1 + pair, OPC_COMPARE, 2'b01, 1, base + 4 * pair, 8);
+      fused_half(write[pair], 1 + pair, OPC_WRITE, 2'b10, 1, base + 4 * pair, 8);
+      compare[pair].status_mask = '0;
+      write[pair].status_mask = '0;
+      submit(compare[pair], 1'b0);
+      submit(write[pair], 1'b0);
+    end
+    fork
+      ring_sq(1);
+      ring_sq(2);
+    join
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      wait_done(compare[pair]);
+      wait_done(write[pair]);
+    end
+
+    // the CQEs' statuses are kept in the host image of each CQ
+    winner = -1;
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      bit [14:0] compare_status;
+      bit [14:0] write_status;
+      compare_status = cqe_status(compare[pair]);
+      write_status = cqe_status(write[pair]);
+      if (compare_status == 0 && write_status == 0) begin
+        if (winner >= 0) tb_fail($sformatf("round %0d: both overlapping fused Compares matched", round));
+        winner = pair;
+      end else if (compare_status != status_of(SCT_MEDIA, SC_COMPARE_FAIL) ||
+                   write_status != status_of(SCT_GENERIC, SC_FUSED_FAILED))
+        tb_fail($sformatf("round %0d pair %0d: Compare %s and Write %s, expected 2/85h and 0/09h for the pair that lost",
+                          round, pair, status_text(compare_status), status_text(write_status)));
+    end
+    if (winner < 0) begin
+      tb_fail($sformatf("round %0d: neither overlapping fused Compare matched", round));
+      continue;
+    end
+    write_landed(write[winner]);
+
+    // the losing Compare is issued only after the winning Write has completed
+    begin
+      int winner_write;
+      int loser_compare;
+      winner_write = ftl_command_after(write[winner].slba, FTL_WRITE, start);
+      loser_compare = ftl_command_after(compare[1 - winner].slba, FTL_COMPARE, start);
+      if (winner_write < 0 || loser_compare < 0)
+        tb_fail($sformatf("round %0d: the winning Write or the losing Compare never reached the FTL", round));
+      else if (ftl_log_cycle[loser_compare] <
+               ftl_completion_after(ftl_log_tag[winner_write], ftl_log_cycle[winner_write]))
+        tb_fail($sformatf("round %0d: the losing Compare was issued at %0d, before the winning Write completed",
+                          round, ftl_log_cycle[loser_compare]));
+      if (ftl_command_after(write[1 - winner].slba, FTL_WRITE, start) >= 0)
+        tb_fail($sformatf("round %0d: the Write of the pair that lost reached the FTL", round));
+    end
+  end
+  drain();
+endtask
+
+// A completed command's CQE, read back from its CQ in host memory (the newest one of its CID)
+function automatic bit [127:0] cqe_bits(input unv_tb_cmd cmd);
+  unv_tb_queue queue;
+  queue = model.cq[model.sq[cmd.sqid].cqid];
+  for (int unsigned back = 1; back <= queue.entries; back++) begin
+    bit [127:0] bits;
+    int unsigned slot;
+    slot = (queue.tail + queue.entries - back) % queue.entries;
+    for (int i = 0; i < CQE_BYTES; i++) bits[8*i+:8] = model.host.read8(queue.base + slot * CQE_BYTES + i);
+    if (bits[95:80] == cmd.sqid && bits[111:96] == cmd.cid) return bits;
+  end
+  tb_fail($sformatf("%s: no CQE found in its CQ", cmd.name()));
+  return '1;
+endfunction
+
+function automatic bit [14:0] cqe_status(input unv_tb_cmd cmd);
+  bit [127:0] bits;
+  bits = cqe_bits(cmd);
+  return bits[127:113];
+endfunction
+
+// A pair between plain overlapping writes of the same SQ, before and after it
+task automatic test_fused_with_writes();
+  unv_tb_cmd before;
+  unv_tb_cmd after;
+  unv_tb_cmd compare;
+  unv_tb_cmd write;
+  bring_up(2, 16);
+  ftl.cpl_latency_min = 500;
+  ftl.cpl_latency_max = 1500;
+  ftl.out_of_order = 1'b1;
+  for (int unsigned round = 0; round < 4; round++) begin
+    bit [63:0] base;
+    longint unsigned start;
+    int index;
+    base = 64'd3000 + 64'd64 * round;
+    start = cycle;
+    // the write before goes on the other SQ in odd rounds, and reaches the FTL first
+    io(before, OPC_WRITE, 1 + round % 2, 1, base + 2, 8);
+    if (round % 2 != 0) begin
+      while (ftl_command_after(base + 2, FTL_WRITE, start) < 0 && cycle - start < 20000) @(posedge clk);
+    end
+    fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, base, 8);
+    fused_half(write, 1, OPC_WRITE, 2'b10, 1, base, 8);
+    submit(compare, 1'b0);
+    submit(write, 1'b0);
+    write_landed(write);
+    io(after, OPC_WRITE, 1, 1, base + 4, 8);
+    drain();
+
+    index = ftl_command_after(base, FTL_COMPARE, start);
+    if (index < 0) tb_fail($sformatf("round %0d: the fused Compare never reached the FTL", round));
+    else begin
+      int before_index;
+      int write_index;
+      int after_index;
+      before_index = ftl_command_after(base + 2, FTL_WRITE, start);
+      write_index = ftl_command_after(base, FTL_WRITE, start);
+      after_index = ftl_command_after(base + 4, FTL_WRITE, start);
+      if (ftl_log_cycle[index] < ftl_completion_after(ftl_log_tag[before_index], ftl_log_cycle[before_index]))
+        tb_fail($sformatf("round %0d: the fused Compare was issued before the earlier overlapping write completed",
+                          round));
+      if (ftl_log_cycle[after_index] < ftl_completion_after(ftl_log_tag[write_index], ftl_log_cycle[write_index]))
+        tb_fail($sformatf("round %0d: the later overlapping write was issued before the fused Write completed",
+                          round));
+    end
+  end
+endtask
+
+// A Compare that does not match, a missing or lone half, FUSE 11b and halves that differ
+task automatic test_fused_errors();
+  unv_tb_cmd cmd;
+  unv_tb_cmd compare;
+  unv_tb_cmd write;
+  longint unsigned start;
+  bring_up(1, 16);
+  io(cmd, OPC_WRITE, 1, 1, 64'd5000, 32);
+  wait_done(cmd);
+
+  // failed Compare: the Write is not issued
+  start = cycle;
+  fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd5000, 8, 1'b1);
+  fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd5000, 8);
+  compare.status = status_of(SCT_MEDIA, SC_COMPARE_FAIL);
+  write.status = status_of(SCT_GENERIC, SC_FUSED_FAILED);
+  submit(compare, 1'b0);
+  submit(write);
+  wait_done(write);
+  if (ftl_command_after(64'd5000, FTL_WRITE, start) >= 0)
+    tb_fail("the Write of a pair whose Compare failed reached the FTL");
+
+  // first half followed by a plain write: the plain write runs on its own
+  fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd5008, 8);
+  compare.status = status_of(SCT_GENERIC, SC_FUSED_MISSING);
+  submit(compare, 1'b0);
+  io(cmd, OPC_WRITE, 1, 1, 64'd5008, 8);
+  wait_done(cmd);
+
+  // second half with no first half
+  start = cycle;
+  fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd5016, 8);
+  write.status = status_of(SCT_GENERIC, SC_FUSED_MISSING);
+  submit(write);
+  wait_done(write);
+  if (ftl_command_after(64'd5016, FTL_WRITE, start) >= 0)
+    tb_fail("a lone second half reached the FTL");
+
+  // FUSE 11b
+  fused_half(cmd, 1, OPC_WRITE, 2'b11, 1, 64'd5016, 8);
+  cmd.status = status_of(SCT_GENERIC, SC_INVALID_FIELD);
+  submit(cmd);
+  wait_done(cmd);
+
+  // halves with different SLBAs
+  fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd5016, 8);
+  fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd5024, 8);
+  compare.status = status_of(SCT_GENERIC, SC_INVALID_FIELD);
+  write.status = status_of(SCT_GENERIC, SC_INVALID_FIELD);
+  submit(compare, 1'b0);
+  submit(write);
+  wait_done(write);
+
+  // a good pair afterwards
+  fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd5000, 16);
+  fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd5000, 16);
+  submit(compare, 1'b0);
+  submit(write);
+  write_landed(write);
+  drain();
+endtask
+
+// More pairs than lock entries, with slow write completions: a Compare is issued only while
+// fewer than four other pairs still hold their entry
+task automatic test_fused_lock_full();
+  unv_tb_cmd compare[$];
+  unv_tb_cmd write[$];
+  unv_tb_cmd cmd;
+  longint unsigned start;
+  bring_up(4, 16);
+  ftl.cpl_latency_min = 2000;
+  ftl.cpl_latency_max = 4000;
+  ftl.out_of_order = 1'b1;
+  start = cycle;
+  for (int unsigned pair = 0; pair < 8; pair++) begin
+    unv_tb_cmd first;
+    unv_tb_cmd second;
+    fused_half(first, 1 + pair % 4, OPC_COMPARE, 2'b01, 1, 64'd8000 + 64'd32 * pair, 8);
+    fused_half(second, 1 + pair % 4, OPC_WRITE, 2'b10, 1, 64'd8000 + 64'd32 * pair, 8);
+    submit(first, 1'b0);
+    submit(second, 1'b0);
+    write_landed(second);
+    compare.push_back(first);
+    write.push_back(second);
+  end
+  for (int unsigned qid = 1; qid <= 4; qid++) ring_sq(qid);
+  drain();
+
+  foreach (compare[pair]) begin
+    int index;
+    int unsigned holding;
+    index = ftl_command_after(compare[pair].slba, FTL_COMPARE, start);
+    if (index < 0) begin
+      tb_fail($sformatf("pair %0d: its Compare never reached the FTL", pair));
+      continue;
+    end
+    holding = 0;
+    foreach (write[other]) begin
+      int first_index;
+      int write_index;
+      if (other == pair) continue;
+      first_index = ftl_command_after(compare[other].slba, FTL_COMPARE, start);
+      write_index = ftl_command_after(write[other].slba, FTL_WRITE, start);
+      if (first_index >= 0 && ftl_log_cycle[first_index] < ftl_log_cycle[index] &&
+          (write_index < 0 || ftl_completion_after(ftl_log_tag[write_index],
+                                                   ftl_log_cycle[write_index]) > ftl_log_cycle[index]))
+        holding++;
+    end
+    if (holding >= 4)
+      tb_fail($sformatf("pair %0d: Compare issued while %0d other pairs held lock entries", pair, holding));
+  end
+endtask
+
+// CC.EN cleared while pairs wait and hold entries; afterwards the lock table is empty
+task automatic test_fused_reset();
+  unv_tb_cmd compare;
+  unv_tb_cmd write;
+  unv_tb_cmd cmd;
+  bit [31:0] csts;
+  longint unsigned start;
+  bring_up(2, 16);
+  ftl.cpl_latency_min = 30000;
+  ftl.cpl_latency_max = 30000;
+  start = cycle;
+  for (int unsigned pair = 0; pair < 6; pair++) begin
+    fused_half(compare, 1 + pair % 2, OPC_COMPARE, 2'b01, 1, 64'd9000 + 64'd16 * (pair / 2), 8);
+    fused_half(write, 1 + pair % 2, OPC_WRITE, 2'b10, 1, 64'd9000 + 64'd16 * (pair / 2), 8);
+    submit(compare, 1'b0);
+    submit(write);
+  end
+  while (ftl_command_after(64'd9000, FTL_COMPARE, start) < 0 && cycle - start < 20000) @(posedge clk);
+  wait_cycles(2000);
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  wait_ready(1'b0, 100000);
+  host_forgets();
+  enable_controller();
+  setup_msix(3);
+  create_io_cq(1, 16, 1);
+  create_io_sq(1, 16, 1);
+  // the same ranges run at once, so no entry survived the reset
+  for (int unsigned range = 0; range < 3; range++) begin
+    forget_range(1, 64'd9000 + 64'd16 * range, 8);
+    io(cmd, OPC_WRITE, 1, 1, 64'd9000 + 64'd16 * range, 8);
+    wait_done(cmd);
+    fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd9000 + 64'd16 * range, 8);
+    fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd9000 + 64'd16 * range, 8);
+    submit(compare, 1'b0);
+    submit(write);
+    write_landed(write);
+    wait_done(write, 20000);
+  end
+  drain();
+endtask
+
+function automatic void forget_range(input int unsigned nsid, input bit [63:0] slba,
+                                     input int unsigned blocks);
+  int unsigned size;
+  size = model.ns[nsid].block_bytes();
+  for (int unsigned block = 0; block < blocks; block++)
+    for (int unsigned offset = 0; offset < size; offset++)
+      model.expected_media.bytes.delete(unv_tb_media::key(nsid, slba + block, offset));
+endfunction
+
+// ABORT
+task automatic abort_command(output unv_tb_cmd cmd, input int unsigned sqid, input bit [15:0] cid,
+                             input bit [31:0] expected_dw0,
+                             input bit [14:0] expected_status = '0);
+  cmd = new_cmd(0);
+  cmd.sqe = unv_tb_model::sqe_admin(ADM_ABORT, cmd.cid, 0, 0, 0, {cid, 16'(sqid)}, 0);
+  cmd.dw0 = expected_dw0;
+  cmd.check_dw0 = 1'b1;
+  cmd.status = expected_status;
+  submit(cmd);
+endtask
+
+// Abort of a command still in the SQ, one waiting for FTL issue, one already issued, and a
+// completed one whose CID is then reused
+task automatic test_abort_cases();
+  unv_tb_cmd cmd;
+  unv_tb_cmd target;
+  unv_tb_cmd blocker;
+  unv_tb_cmd abort;
+  longint unsigned start;
+  bit [15:0] cid;
+  bring_up(2, 16);
+
+  // still in the SQ: its CQ is full, so it is not fetched until the host reaps
+  reap_hold[2] = 1'b1;
+  for (int i = 0; i < 15; i++) io(cmd, OPC_READ, 2, 1, 64'd100 + i, 1);
+  wait_cycles(3000);
+  io(target, OPC_WRITE, 2, 1, 64'd200, 8);
+  target.status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+  forget_media(target);
+  wait_cycles(200);
+  if (fetched_slots(2) == 16) tb_fail("the target was fetched although its CQ was full");
+  abort_command(abort, 2, target.cid, 32'd0);
+  wait_cycles(2000);
+  if (abort.done) tb_fail("the Abort completed while its command was still unfetched");
+  reap_hold[2] = 1'b0;
+  wait_done(abort);
+  wait_done(target);
+
+  // delivered and waiting for FTL issue, behind a command the FTL does not take
+  ftl.cmd_ready_pct = 0;
+  io(blocker, OPC_WRITE, 1, 1, 64'd300, 8);
+  io(target, OPC_WRITE, 1, 1, 64'd310, 8);
+  target.status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+  forget_media(target);
+  wait_cycles(2000);
+  abort_command(abort, 1, target.cid, 32'd0);
+  wait_cycles(500);
+  ftl.cmd_ready_pct = 100;
+  wait_done(abort);
+  wait_done(target);
+  wait_done(blocker);
+
+  // already issued to the FTL: it runs, and the Abort reports 1
+  ftl.cpl_latency_min = 5000;
+  ftl.cpl_latency_max = 5000;
+  start = cycle;
+  io(target, OPC_WRITE, 1, 1, 64'd400, 8);
+  while (ftl_command_after(64'd400, FTL_WRITE, start) < 0 && cycle - start < 20000) @(posedge clk);
+  abort_command(abort, 1, target.cid, 32'd1);
+  wait_done(target);
+  wait_done(abort);
+  ftl.cpl_latency_min = 1;
+  ftl.cpl_latency_max = 1;
+
+  // completed, then its CID reused by a command the host submits right after the Abort: the
+  // new command is aborted only if it was published before the slot was armed, and the Abort
+  // reports what happened
+  io(target, OPC_WRITE, 1, 1, 64'd500, 8);
+  wait_done(target);
+  cid = target.cid;
+  abort_command(abort, 1, cid, 32'd0);
+  abort.check_dw0 = 1'b0;
+  cmd = new_cmd(1);
+  cmd.cid = cid;
+  begin
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    model.build_prp(cmd, 4096, 0, 0, prp1, prp2);
+    foreach (cmd.ranges[i])
+      for (int unsigned offset = 0; offset < cmd.ranges[i].length; offset++)
+        model.host.write8(cmd.ranges[i].addr + offset, 8'($urandom));
+    cmd.sqe = unv_tb_model::sqe_io(OPC_WRITE, cid, 1, prp1, prp2, 64'd500, 16'd7);
+  end
+  model.predict_io(cmd);
+  cmd.status_mask = '0;
+  submit(cmd);
+  wait_done(abort);
+  wait_done(cmd);
+  begin
+    bit [127:0] abort_cqe;
+    bit [127:0] reused_cqe;
+    abort_cqe = cqe_bits(abort);
+    reused_cqe = cqe_bits(cmd);
+    if (reused_cqe[127:113] == status_of(SCT_GENERIC, SC_ABORT_REQUESTED)) begin
+      forget_media(cmd);
+      if (abort_cqe[31:0] != 32'd0)
+        tb_fail($sformatf("the reused CID was aborted and the Abort DW0 is %h, expected 0", abort_cqe[31:0]));
+    end else if (reused_cqe[127:113] != 0 || abort_cqe[31:0] != 32'd1)
+      tb_fail($sformatf("reused CID: status %s and Abort DW0 %h, expected success and 1 or 0/07h and 0",
+                        status_text(reused_cqe[127:113]), abort_cqe[31:0]));
+  end
+  // with the Abort done first, the reused CID is never matched
+  abort_command(abort, 1, cid, 32'd1);
+  wait_done(abort);
+  io(cmd, OPC_WRITE, 1, 1, 64'd520, 8);
+
+  // admin SQ and a missing SQ
+  abort_command(abort, 0, 16'h0001, 32'd1);
+  abort_command(abort, 9, 16'h0001, 32'd1);
+  io(cmd, OPC_READ, 1, 1, 64'd400, 8);
+  drain();
+endtask
+
+// Four Aborts wait on an SQ whose CQ is full, and a fifth gets Abort Command Limit Exceeded
+task automatic test_abort_slots();
+  unv_tb_cmd cmd;
+  unv_tb_cmd targets[$];
+  unv_tb_cmd aborts[$];
+  unv_tb_cmd extra;
+  bring_up(2, 16);
+  reap_hold[2] = 1'b1;
+  for (int i = 0; i < 15; i++) io(cmd, OPC_READ, 2, 1, 64'd100 + i, 1);
+  wait_cycles(3000);
+  for (int i = 0; i < 6; i++) begin
+    io(cmd, OPC_WRITE, 2, 1, 64'd600 + 8 * i, 8);
+    targets.push_back(cmd);
+  end
+  for (int i = 0; i < 4; i++) begin
+    abort_command(cmd, 2, targets[i].cid, 32'd0);
+    targets[i].status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+    forget_media(targets[i]);
+    aborts.push_back(cmd);
+  end
+  wait_cycles(1000);
+  abort_command(extra, 2, targets[4].cid, 32'd0, status_of(SCT_CMD_SPECIFIC, 8'h03));
+  extra.check_dw0 = 1'b0;
+  wait_done(extra, 5000);
+  foreach (aborts[i]) if (aborts[i].done) tb_fail($sformatf("Abort %0d completed before its command was fetched", i));
+  reap_hold[2] = 1'b0;
+  drain();
+endtask
+
+// ERROR LOG
+// Errors the hardware completes are recorded in order of completion, and firmware builds the
+// Error Information log page from them
+task automatic test_error_log();
+  unv_tb_cmd cmd;
+  unv_tb_cmd errors[$];
+  unv_tb_cmd page;
+  bit [15:0] locations[$];
+  bit [31:0] value;
+  bit [31:0] total_before;
+  bring_up(1, 32);
+  fw.feature_registers = 1'b1;
+  fw.read(TB_FW_ERRLOG_TOTAL, total_before);
+
+  // one error of each kind, waiting for each so the log order is known
+  io(cmd, OPC_READ, 1, 7, 64'd0, 1);
+  cmd.status = status_of(SCT_GENERIC, SC_INVALID_NS);
+  errors.push_back(cmd);
+  locations.push_back(16'h0004);
+  wait_done(cmd);
+  io(cmd, OPC_WRITE, 1, 2, 64'h2000 - 2, 4);
+  errors.push_back(cmd);
+  locations.push_back(16'h0028);
+  wait_done(cmd);
+  io(cmd, OPC_READ, 1, 1, 64'd100, 512);
+  errors.push_back(cmd);
+  locations.push_back(16'h0030);
+  wait_done(cmd);
+  io(cmd, OPC_READ, 1, 1, 64'd100, 1, 3);
+  errors.push_back(cmd);
+  locations.push_back(16'hFFFF);
+  wait_done(cmd);
+
+  fw.read(TB_FW_ERRLOG_TOTAL, value);
+  if (value != total_before + errors.size())
+    tb_fail($sformatf("ERRLOG_TOTAL reads %0d, expected %0d", value, total_before + errors.size()));
+  fw.read(TB_FW_ERRLOG_STATUS, value);
+  if (value[4:0] != errors.size())
+    tb_fail($sformatf("ERRLOG_STATUS reads %h, expected %0d entries", value, errors.size()));
+
+  // Get Log Page, Error Information, four entries (64 dwords)
+  page = new_cmd(0);
+  begin
+    bit [63:0] prp1;
+    bit [63:0] prp2;
+    model.build_prp(page, 256, 0, 0, prp1, prp2);
+    page.sqe = unv_tb_model::sqe_admin(ADM_GET_LOG, page.cid, 0, prp1, prp2, {16'd63, 16'h0001}, 0);
+  end
+  page.to_host = 1'b1;
+  for (int unsigned index = 0; index < 4; index++) begin
+    unv_tb_cmd error;
+    bit [511:0] entry;
+    error = errors[errors.size() - 1 - index];
+    entry = '0;
+    entry[63:0] = total_before + errors.size() - index;
+    entry[79:64] = error.sqid;
+    entry[95:80] = error.cid;
+    entry[111:97] = error.status;
+    entry[127:112] = locations[errors.size() - 1 - index];
+    entry[191:128] = error.slba;
+    entry[223:192] = error.nsid;
+    for (int i = 0; i < 64; i++) page.data.push_back(entry[8*i+:8]);
+  end
+  model.poison(page);
+  submit(page);
+  wait_done(page);
+  fw.read(TB_FW_ERRLOG_STATUS, value);
+  if (value[4:0] != 0) tb_fail($sformatf("ERRLOG_STATUS reads %h after firmware took every entry", value));
+
+  // 17 more errors overflow the 16 entries
+  for (int i = 0; i < 17; i++) begin
+    io(cmd, OPC_READ, 1, 9, 64'd0, 1);
+    wait_done(cmd);
+  end
+  fw.read(TB_FW_ERRLOG_STATUS, value);
+  if (value[4:0] != 16 || !value[31])
+    tb_fail($sformatf("ERRLOG_STATUS reads %h after 17 errors, expected 16 entries and overflow", value));
+  fw.read(TB_FW_ERRLOG_TOTAL, value);
+  if (value != total_before + errors.size() + 17)
+    tb_fail($sformatf("ERRLOG_TOTAL reads %0d, expected %0d", value, total_before + errors.size() + 17));
+  drain();
+endtask
+
+// ASYNCHRONOUS EVENTS
+// Each hardware source sets its AEN_PENDING bit, and an AER held by firmware completes with
+// AEN_DW0
+task automatic expect_aen(input string source, input int unsigned bit_index, input bit [7:0] info);
+  bit [31:0] pending;
+  bit [31:0] dw0;
+  longint unsigned start;
+  start = cycle;
+  do begin
+    fw.read(TB_FW_AEN_PENDING, pending);
+  end while (!pending[bit_index] && cycle - start < 5000);
+  if (!pending[bit_index]) begin
+    tb_fail($sformatf("%s: AEN_PENDING reads %h, bit %0d never set", source, pending, bit_index));
+    return;
+  end
+  fw.read(TB_FW_AEN_DW0, dw0);
+  if (dw0 != {8'h00, 8'h01, info, 8'h00})
+    tb_fail($sformatf("%s: AEN_DW0 reads %h, expected %h", source, dw0, {8'h00, 8'h01, info, 8'h00}));
+  // the bit holds until firmware clears it, and then the source raises it again
+  fw.write(TB_FW_AEN_PENDING, 32'd1 << bit_index);
+  fw.read(TB_FW_AEN_PENDING, pending);
+  if (pending[bit_index]) tb_fail($sformatf("%s: AEN_PENDING bit %0d did not clear", source, bit_index));
+endtask
+
+task automatic test_aen_sources();
+  unv_tb_cmd aer;
+  unv_tb_cmd cmd;
+  bit [31:0] csts;
+  bring_up(1, 16);
+  fw.service_on = 1'b0;
+
+  // invalid doorbell register
+  bar0.write32(32'h1000 + 2 * 77 * 4, 32'd1);
+  expect_aen("missing queue doorbell", 0, 8'h00);
+  // invalid doorbell values, SQ tail and CQ head
+  bar0.write32(32'h1000 + 2 * 1 * 4, 32'd40);
+  expect_aen("SQ tail beyond the SQ", 1, 8'h01);
+  bar0.write32(32'h1000 + (2 * 1 + 1) * 4, 32'd9);
+  expect_aen("CQ head beyond the tail", 1, 8'h01);
+
+  // an AER held by firmware completes with the event the hardware raises
+  fw.write(FW_IRQ_ENABLE, (1 << FW_IRQ_MBOX) | (1 << FW_IRQ_EVENT) | (1 << TB_FW_IRQ_AEN));
+  fw.feature_registers = 1'b1;
+  fw.service_on = 1'b1;
+  async_event_request(aer);
+  wait_cycles(3000);
+  if (aer.done) tb_fail("an AER completed with no event pending");
+  aer.dw0 = {8'h00, 8'h01, 8'h00, 8'h00};
+  bar0.write32(32'h1000 + 2 * 90 * 4, 32'd1);
+  wait_done(aer);
+  traffic(1, 8, 4);
+  drain();
+
+  // CSTS.CFS rising, here from firmware, is a persistent internal error
+  fw.service_on = 1'b0;
+  wait_cycles(300);
+  fw.write(FW_CTRL, 32'd1);
+  bar0.read32(BAR0_CSTS, csts);
+  if (!csts[CSTS_CFS]) tb_fail($sformatf("CSTS reads %h after firmware set CFS", csts));
+  expect_aen("CSTS.CFS", 2, 8'h03);
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  wait_ready(1'b0, 50000);
+  bar0.read32(BAR0_CSTS, csts);
+  if (csts[CSTS_CFS]) tb_fail($sformatf("CSTS reads %h after the reset, CFS still set", csts));
+  host_forgets();
+  fw.service_on = 1'b1;
+  fw.feature_registers = 1'b0;
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 16, 1);
+  create_io_sq(1, 16, 1);
+  traffic(1, 8, 4);
+  drain();
+endtask
+
+// FEATURES
+task automatic feature_cmd(input bit set, input bit [7:0] fid, input bit [31:0] cdw11,
+                           input bit [31:0] expected_dw0,
+                           input bit [14:0] expected_status = '0);
+  unv_tb_cmd cmd;
+  cmd = new_cmd(0);
+  cmd.sqe = unv_tb_model::sqe_admin(set ? ADM_SET_FEAT : ADM_GET_FEAT, cmd.cid, 0, 0, 0, fid, cdw11);
+  cmd.dw0 = expected_dw0;
+  cmd.check_dw0 = 1'b1;
+  cmd.status = expected_status;
+  submit(cmd);
+  wait_done(cmd);
+endtask
+
+task automatic expect_register(input string name, input bit [15:0] addr, input bit [31:0] expected);
+  bit [31:0] value;
+  fw.read(addr, value);
+  if (value != expected || fw.read_unknown)
+    tb_fail($sformatf("%s reads %h, expected %h", name, fw.read_data, expected));
+endtask
+
+task automatic test_features();
+  unv_tb_cmd cmd;
+  bit error;
+  expect_register("FEAT_NQ after rst_n", TB_FW_FEAT_NQ, 32'h007F_007F);
+  expect_register("FEAT_AEC after rst_n", TB_FW_FEAT_AEC, 32'h0);
+  bring_up(1, 16);
+  fw.feature_registers = 1'b1;
+
+  // Number of Queues: three of each, and a fourth SQ cannot be created
+  feature_cmd(1'b1, 8'h07, 32'h0002_0002, 32'h0002_0002);
+  expect_register("FEAT_NQ", TB_FW_FEAT_NQ, 32'h0002_0002);
+  feature_cmd(1'b0, 8'h07, 0, 32'h0002_0002);
+  create_io_cq(3, 16, 3);
+  create_io_sq(3, 16, 3);
+  fw.write(FW_QCFG_QID, 32'd4);
+  fw.write(FW_QCFG_BASE_LO, 32'h0);
+  fw.write(FW_QCFG_BASE_HI, 32'h2);
+  fw.write(FW_QCFG_SIZE, 32'd15);
+  fw.write(FW_QCFG_ATTR, 32'd3);
+  fw.write(FW_QCFG_CMD, QOP_CREATE_SQ);
+  fw.wait_qcfg(error);
+  if (!error) tb_fail("QCFG created SQ 4 above FEAT_NQ");
+  fw.write(FW_QCFG_QID, 32'd4);
+  fw.write(FW_QCFG_CMD, QOP_CREATE_CQ);
+  fw.wait_qcfg(error);
+  if (!error) tb_fail("QCFG created CQ 4 above FEAT_NQ");
+
+  // Arbitration, Interrupt Coalescing, Interrupt Vector Configuration, Async Event Configuration
+  feature_cmd(1'b1, 8'h01, 32'h0705_0302, 32'd0);
+  expect_register("FEAT_ARB", FW_FEAT_ARB, 32'h0705_0302);
+  feature_cmd(1'b0, 8'h01, 0, 32'h0705_0302);
+  feature_cmd(1'b1, 8'h08, 32'h0000_0A07, 32'd0);
+  expect_register("FEAT_COAL", FW_FEAT_COAL, 32'h0000_0A07);
+  feature_cmd(1'b0, 8'h08, 0, 32'h0000_0A07);
+  feature_cmd(1'b1, 8'h09, 32'h0000_0003, 32'd0);
+  expect_register("FEAT_CD word 0", FW_FEAT_CD, 32'hFFFF_FFF7);
+  feature_cmd(1'b0, 8'h09, 32'h0000_0003, 32'h0000_0003);
+  feature_cmd(1'b0, 8'h09, 32'h0000_0002, 32'h0001_0002);
+  feature_cmd(1'b1, 8'h09, 32'h0001_0003, 32'd0);
+  expect_register("FEAT_CD word 0", FW_FEAT_CD, 32'hFFFF_FFFF);
+  feature_cmd(1'b1, 8'h0B, 32'h0000_0F1F, 32'd0);
+  expect_register("FEAT_AEC", TB_FW_FEAT_AEC, 32'h0000_0F1F);
+  feature_cmd(1'b0, 8'h0B, 0, 32'h0000_0F1F);
+  traffic(3, 8, 4);
+  drain();
+
+  // CC.EN 1 to 0 keeps them, a function-level reset returns them to their reset values
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  wait_ready(1'b0, 50000);
+  expect_register("FEAT_NQ after CC.EN 1 to 0", TB_FW_FEAT_NQ, 32'h0002_0002);
+  expect_register("FEAT_AEC after CC.EN 1 to 0", TB_FW_FEAT_AEC, 32'h0000_0F1F);
+  expect_register("FEAT_ARB after CC.EN 1 to 0", FW_FEAT_ARB, 32'h0705_0302);
+  begin
+    int unsigned pulses;
+    pulses = flr_done_pulses;
+    ep_flr_req <= 1'b1;
+    while (flr_done_pulses == pulses) @(posedge clk);
+    ep_flr_req <= 1'b0;
+  end
+  expect_register("FEAT_NQ after FLR", TB_FW_FEAT_NQ, 32'h007F_007F);
+  expect_register("FEAT_AEC after FLR", TB_FW_FEAT_AEC, 32'h0);
+  expect_register("FEAT_ARB after FLR", FW_FEAT_ARB, 32'h0);
+  host_forgets();
+  ep_msix_en <= 1'b0;
+  fw.feature_registers = 1'b0;
+  bring_up(1, 16);
+  traffic(1, 8, 4);
+  drain();
+endtask
+
+// LBA FORMATS FOR 32 NAMESPACES
+task automatic test_lba_formats();
+  unv_tb_cmd cmd;
+  bit [31:0] formats[4];
+  formats = '{32'h0009_0000, 32'h0009_0008, 32'h000C_0000, 32'h000C_0008};
+  for (int unsigned index = 0; index < 4; index++)
+    expect_register($sformatf("LBAF %0d", index), TB_FW_LBAF + 4 * index, formats[index]);
+  setup_firmware();
+  // every namespace gets a size and one of the formats without metadata or with 8 bytes
+  for (int unsigned nsid = 1; nsid <= NS_MAX; nsid++) begin
+    bit lba4k;
+    bit ms8;
+    lba4k = nsid % 2;
+    ms8 = (nsid % 4) >= 2 && nsid > 8;
+    model.set_ns(nsid, 64'h1000 + nsid, lba4k, ms8);
+    fw.set_namespace(nsid);
+  end
+  for (int unsigned nsid = 1; nsid <= NS_MAX; nsid++) begin
+    bit [31:0] value;
+    fw.read(FW_NS_TABLE + 16 * (nsid - 1) + 8, value);
+    if (value[9:8] != {model.ns[nsid].lba4k, model.ns[nsid].ms8})
+      tb_fail($sformatf("namespace %0d: format reads %h, LBAF index %0d, expected %0d", nsid, value,
+                        value[9:8], {model.ns[nsid].lba4k, model.ns[nsid].ms8}));
+    if (value[5:0] != model.ns[nsid].format_word())
+      tb_fail($sformatf("namespace %0d: format reads %h, expected %h", nsid, value,
+                        model.ns[nsid].format_word()));
+  end
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 64, 1);
+  create_io_sq(1, 64, 1);
+  // data on each namespace without metadata, and the last block of each
+  for (int unsigned nsid = 1; nsid <= NS_MAX; nsid++)
+    if (!model.ns[nsid].ms8) begin
+      io(cmd, OPC_WRITE, 1, nsid, 64'h1000 + nsid - 4, 4);
+      io(cmd, OPC_READ, 1, nsid, 64'h1000 + nsid - 4, 4);
+      io(cmd, OPC_READ, 1, nsid, 64'h1000 + nsid - 1, 2);
+    end
+  drain();
+endtask
+
 // TEST SELECTION
 function automatic bit is_ctrl_test(input string name);
   return name inside {"reset_load_cc", "reset_load_shn_normal", "reset_load_shn_abrupt",
                       "reset_load_nssr", "reset_load_flr", "reset_load_rst", "cc_disable_1000",
                       "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable", "wrr_weights",
-                      "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled"};
+                      "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled",
+                      "fused_two_pairs", "fused_with_writes", "fused_errors", "fused_lock_full",
+                      "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
+                      "features", "lba_formats"};
 endfunction
 
 task automatic run_ctrl_test(input string name);
@@ -1091,6 +1907,17 @@ task automatic run_ctrl_test(input string name);
     "urgent_bound_1": test_urgent_bound(1);
     "urgent_bound_3": test_urgent_bound(3);
     "wrr_disabled": test_wrr_disabled();
+    "fused_two_pairs": test_fused_two_pairs();
+    "fused_with_writes": test_fused_with_writes();
+    "fused_errors": test_fused_errors();
+    "fused_lock_full": test_fused_lock_full();
+    "fused_reset": test_fused_reset();
+    "abort_cases": test_abort_cases();
+    "abort_slots": test_abort_slots();
+    "error_log": test_error_log();
+    "aen_sources": test_aen_sources();
+    "features": test_features();
+    "lba_formats": test_lba_formats();
     default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
