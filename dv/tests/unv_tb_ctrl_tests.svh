@@ -1882,7 +1882,7 @@ endtask
 function automatic bit is_ctrl_test(input string name);
   return name inside {"reset_load_cc", "reset_load_shn_normal", "reset_load_shn_abrupt",
                       "reset_load_nssr", "reset_load_flr", "reset_load_rst", "cc_disable_1000",
-                      "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable", "wrr_weights",
+                      "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable", "wrr_class_shares",
                       "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled",
                       "fused_two_pairs", "fused_with_writes", "fused_errors", "fused_lock_full",
                       "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
@@ -1902,7 +1902,7 @@ task automatic run_ctrl_test(input string name);
     "reset_flr_in_nssr": test_reset_meet("flr_in_nssr");
     "reset_rst_in_cc": test_reset_meet("rst_in_cc");
     "reset_cc_reenable": test_reset_meet("cc_reenable");
-    "wrr_weights": test_wrr_weights();
+    "wrr_class_shares": test_wrr_weights();
     "urgent_bound_0": test_urgent_bound(0);
     "urgent_bound_1": test_urgent_bound(1);
     "urgent_bound_3": test_urgent_bound(3);
