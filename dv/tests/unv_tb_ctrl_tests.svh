@@ -823,7 +823,7 @@ task automatic top_up(input int unsigned qid, input int unsigned keep);
   if (placed != 0) ring_sq(qid);
 endtask
 
-task automatic test_wrr_weights();
+task automatic test_wrr_class_shares();
   int unsigned classes[$];
   int unsigned weight[4];
   int unsigned grants[4];
@@ -910,7 +910,7 @@ function automatic int unsigned urgent_open(input int unsigned last_sq);
   return count;
 endfunction
 
-task automatic test_urgent_bound(input int unsigned others);
+task automatic test_urgent_bound_under_load(input int unsigned others);
   int unsigned classes[$];
   int unsigned trials;
   longint unsigned worst;
@@ -1902,10 +1902,10 @@ task automatic run_ctrl_test(input string name);
     "reset_flr_in_nssr": test_reset_meet("flr_in_nssr");
     "reset_rst_in_cc": test_reset_meet("rst_in_cc");
     "reset_cc_reenable": test_reset_meet("cc_reenable");
-    "wrr_class_shares": test_wrr_weights();
-    "urgent_bound_0": test_urgent_bound(0);
-    "urgent_bound_1": test_urgent_bound(1);
-    "urgent_bound_3": test_urgent_bound(3);
+    "wrr_class_shares": test_wrr_class_shares();
+    "urgent_bound_0": test_urgent_bound_under_load(0);
+    "urgent_bound_1": test_urgent_bound_under_load(1);
+    "urgent_bound_3": test_urgent_bound_under_load(3);
     "wrr_disabled": test_wrr_disabled();
     "fused_two_pairs": test_fused_two_pairs();
     "fused_with_writes": test_fused_with_writes();

@@ -41,57 +41,24 @@ module unv_fw
            unv_bufwin_if.fw                     win,
            unv_event_if.fw                      db_evt,
            unv_event_if.fw                      fetch_evt,
-           unv_event_if.fw                      dma_evt
+           unv_event_if.fw                      dma_evt,
+           unv_errlog_if.fw                     errlog
 );
 
   localparam int unsigned CHUNKS = BUF_KIB / 4;
   localparam logic [CHUNK_W:0] WR_QUOTA_RESET = (CHUNK_W + 1)'((CHUNKS - 1) / 2);
   localparam logic [CHUNK_W:0] RD_QUOTA_RESET = (CHUNK_W + 1)'(CHUNKS - 1) - WR_QUOTA_RESET;
   localparam int unsigned CD_WORDS = 5;
-  localparam int unsigned SETTLE_CYCLES = 16;  // a grant in flight reaches sq_busy by then
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = 6;
+  localparam logic [15:0] NQ_RESET = 16'(NUM_IOQ - 1);
 
-  typedef enum logic [2:0] {
-    BUS_IDLE,
-    BUS_WIN_READ,
-    BUS_WIN_WAIT,
-    BUS_WIN_WRITE,
-    BUS_BRESP,
-    BUS_RRESP
-  } bus_state_e;
-
-  typedef enum logic [1:0] {
-    ADMIN_IDLE,
-    ADMIN_SQ,
-    ADMIN_CQ
-  } admin_state_e;
-
-  typedef enum logic [1:0] {
-    QCFG_IDLE,
-    QCFG_ISSUE,
-    QCFG_SETTLE,
-    QCFG_DRAIN
-  } qcfg_state_e;
-
-  // AXI4-LITE CAPTURE
-  logic aw_held;
-  logic [FW_ADDR_W-1:2] aw_addr;  // byte lanes come from the strobes
-  logic w_held;
+  // AXI4-LITE SLAVE
+  logic [FW_ADDR_W-1:2] aw_addr;
   logic [FW_DATA_W-1:0] w_data;
   logic [FW_STRB_W-1:0] w_strb;
-  logic ar_held;
   logic [FW_ADDR_W-1:0] ar_addr;
-  bus_state_e bus_state;
-  logic bus_is_read;
-  logic [11:2] win_offset;
-  logic [FW_DATA_W-1:0] bus_wdata;
-  logic [FW_DATA_W-1:0] read_data;
   logic [FW_DATA_W-1:0] reg_rdata;
-  logic start_read;
-  logic start_write;
   logic reg_write;
-  logic in_window_ar;
-  logic in_window_aw;
 
   // REGISTER STATE
   logic [IRQ_BITS-1:0] irq_sticky;
@@ -116,11 +83,14 @@ module unv_fw
   logic [QSZ_W-1:0] qcfg_size;
   logic [31:0] qcfg_attr;
   unv_qop_e qcfg_op;
-  qcfg_state_e qcfg_state;
+  logic qcfg_busy;
   logic qcfg_done;
   logic qcfg_error;
-  logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
-  admin_state_e admin_state;
+  logic qcfg_done_pulse;
+  logic [15:0] nq_sq;
+  logic [15:0] nq_cq;
+  logic [31:0] aec;
+  logic [2:0] aen_pending;
   logic [15:0] stale_count;
   logic [15:0] hwrite_err_count;
   logic [31:0] err_addr;
@@ -137,20 +107,22 @@ module unv_fw
   logic [NUM_NS-1:0][63:0] ns_size;
   logic [NUM_NS-1:0][5:0] ns_format;
 
+  // ERROR LOG STATE
+  logic errlog_pop;
+  logic [4:0] errlog_count;
+  logic errlog_overflow;
+  logic [31:0] errlog_total;
+  logic errlog_head_valid;
+  logic [QID_W-1:0] errlog_head_sqid;
+  logic [15:0] errlog_head_cid;
+  unv_status_t errlog_head_status;
+  logic [15:0] errlog_head_location;
+  logic [NSID_W-1:0] errlog_head_nsid;
+  logic [LBA_W-1:0] errlog_head_slba;
+
+  logic [31:0] aen_dw0;
+
   // EVENT STATE
-  logic stale_pending;
-  logic [31:0] stale_data;
-  logic enable_pending;
-  logic disable_pending;
-  logic shutdown_pending;
-  logic reset_pending;
-  logic reset_was_nssr;
-  logic run_q;
-  logic shutdown_q;
-  logic local_valid;
-  unv_evt_e local_kind;
-  logic [31:0] local_data;
-  logic local_ready;
   logic evt_pop;
   logic [15:0] evt_count;
   logic evt_overflow;
@@ -167,129 +139,39 @@ module unv_fw
   logic [QID_W-1:0] mbox_head_sqid;
   unv_sqe_t mbox_head_sqe;
 
-  function automatic logic [31:0] merge_bytes(
-      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
-      merged[lane*8+:8] = strobes[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
+  // LBA formats: metadata size in 15:0 and the log2 of the block size in 23:16
+  function automatic logic [31:0] lbaf_word(input logic [1:0] index);
+    return {8'd0, index[1] ? 8'd12 : 8'd9, 8'd0, index[0] ? 8'd8 : 8'd0};
   endfunction
 
-  // AXI4-LITE CHANNELS
-  assign s_fw_awready = !aw_held;
-  assign s_fw_wready = !w_held;
-  assign s_fw_arready = !ar_held;
-  assign s_fw_bresp = 2'b00;
-  assign s_fw_rresp = 2'b00;
-  assign s_fw_bvalid = (bus_state == BUS_BRESP);
-  assign s_fw_rvalid = (bus_state == BUS_RRESP);
-  assign s_fw_rdata = read_data;
-
-  assign in_window_ar = (ar_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
-  assign in_window_aw = (aw_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
-  assign start_read = (bus_state == BUS_IDLE) && ar_held;
-  assign start_write = (bus_state == BUS_IDLE) && !ar_held && aw_held && w_held;
-  assign reg_write = start_write && !in_window_aw;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held <= 1'b0;
-      ar_held <= 1'b0;
-      bus_state <= BUS_IDLE;
-      bus_is_read <= 1'b0;
-    end else begin
-      if (s_fw_awvalid && s_fw_awready) begin
-        aw_held <= 1'b1;
-      end
-      if (s_fw_wvalid && s_fw_wready) begin
-        w_held <= 1'b1;
-      end
-      if (s_fw_arvalid && s_fw_arready) begin
-        ar_held <= 1'b1;
-      end
-
-      case (bus_state)
-        BUS_IDLE: begin
-          if (start_read) begin
-            ar_held <= 1'b0;
-            bus_is_read <= 1'b1;
-            bus_state <= in_window_ar ? BUS_WIN_READ : BUS_RRESP;
-          end else if (start_write) begin
-            aw_held <= 1'b0;
-            w_held <= 1'b0;
-            bus_is_read <= 1'b0;
-            if (!in_window_aw) begin
-              bus_state <= BUS_BRESP;
-            end else if (w_strb == '1) begin
-              bus_state <= BUS_WIN_WRITE;
-            end else begin
-              bus_state <= BUS_WIN_READ;
-            end
-          end
-        end
-        BUS_WIN_READ: begin
-          if (win.ready) begin
-            bus_state <= BUS_WIN_WAIT;
-          end
-        end
-        BUS_WIN_WAIT: begin
-          if (win.rsp_valid) begin
-            bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
-          end
-        end
-        BUS_WIN_WRITE: begin
-          if (win.ready) begin
-            bus_state <= BUS_BRESP;
-          end
-        end
-        BUS_BRESP: begin
-          if (s_fw_bready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-        default: begin
-          if (s_fw_rready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_fw_awvalid && s_fw_awready) begin
-      aw_addr <= s_fw_awaddr[FW_ADDR_W-1:2];
-    end
-    if (s_fw_wvalid && s_fw_wready) begin
-      w_data <= s_fw_wdata;
-      w_strb <= s_fw_wstrb;
-    end
-    if (s_fw_arvalid && s_fw_arready) begin
-      ar_addr <= s_fw_araddr;
-    end
-    if (start_read) begin
-      win_offset <= ar_addr[11:2];
-      read_data  <= reg_rdata;
-    end else if (start_write) begin
-      win_offset <= aw_addr[11:2];
-      bus_wdata  <= w_data;
-    end
-    if ((bus_state == BUS_WIN_WAIT) && win.rsp_valid) begin
-      if (bus_is_read) begin
-        read_data <= win.rsp_rdata;
-      end else begin
-        bus_wdata <= merge_bytes(win.rsp_rdata, bus_wdata, w_strb);
-      end
-    end
-  end
-
-  // FIRMWARE CHUNK WINDOW
-  assign win.valid = (bus_state == BUS_WIN_READ) || (bus_state == BUS_WIN_WRITE);
-  assign win.we = (bus_state == BUS_WIN_WRITE);
-  assign win.addr = {FW_CHUNK, win_offset, 2'b00};
-  assign win.wdata = bus_wdata;
+  unv_fw_bus u_bus (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_fw_awaddr (s_fw_awaddr),
+      .s_fw_awvalid(s_fw_awvalid),
+      .s_fw_awready(s_fw_awready),
+      .s_fw_wdata  (s_fw_wdata),
+      .s_fw_wstrb  (s_fw_wstrb),
+      .s_fw_wvalid (s_fw_wvalid),
+      .s_fw_wready (s_fw_wready),
+      .s_fw_bresp  (s_fw_bresp),
+      .s_fw_bvalid (s_fw_bvalid),
+      .s_fw_bready (s_fw_bready),
+      .s_fw_araddr (s_fw_araddr),
+      .s_fw_arvalid(s_fw_arvalid),
+      .s_fw_arready(s_fw_arready),
+      .s_fw_rdata  (s_fw_rdata),
+      .s_fw_rresp  (s_fw_rresp),
+      .s_fw_rvalid (s_fw_rvalid),
+      .s_fw_rready (s_fw_rready),
+      .win         (win),
+      .reg_rdata   (reg_rdata),
+      .ar_addr     (ar_addr),
+      .aw_addr     (aw_addr),
+      .w_data      (w_data),
+      .w_strb      (w_strb),
+      .reg_write   (reg_write)
+  );
 
   // Word of the coalescing-disable bits, counted from FEAT_CD
   logic [2:0] cd_read_word;
@@ -307,11 +189,14 @@ module unv_fw
           2'd0: reg_rdata = ns_size[ar_addr[8:4]][31:0];
           2'd1: reg_rdata = ns_size[ar_addr[8:4]][63:32];
           2'd2: reg_rdata = 32'(ns_format[ar_addr[8:4]]);
+          2'd3: reg_rdata = {30'd0, ns_format[ar_addr[8:4]][1], ns_format[ar_addr[8:4]][2]};
           default: reg_rdata = '0;
         endcase
       end
     end else if ((ar_addr >= FW_MBOX_SQE) && (ar_addr < FW_CPL_HANDLE)) begin
       reg_rdata = mbox_head_sqe[ar_addr[5:2]*32+:32];
+    end else if (ar_addr[FW_ADDR_W-1:4] == FW_LBAF[FW_ADDR_W-1:4]) begin
+      reg_rdata = lbaf_word(ar_addr[3:2]);
     end else if ((ar_addr >= FW_FEAT_CD) && (ar_addr < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
       reg_rdata = coal_dis[cd_read_word];
     end else begin
@@ -348,7 +233,7 @@ module unv_fw
         FW_QCFG_SIZE: reg_rdata = 32'(qcfg_size);
         FW_QCFG_ATTR: reg_rdata = qcfg_attr;
         FW_QCFG_CMD: reg_rdata = 32'(qcfg_op);
-        FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_state != QCFG_IDLE};
+        FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_busy};
         FW_EVT_STATUS: reg_rdata = {evt_overflow, 15'd0, evt_count};
         FW_EVT_DATA0: reg_rdata = {evt_head_valid, 15'd0, evt_head_qid, evt_head_kind};
         FW_EVT_DATA1: reg_rdata = evt_head_data;
@@ -362,6 +247,17 @@ module unv_fw
         FW_BUILD: begin
           reg_rdata = {16'(NUM_CTX), 8'(NUM_IOQ), 5'd0, WRR_EN, PI_EN, SGL_EN};
         end
+        FW_FEAT_NQ: reg_rdata = {nq_cq, nq_sq};
+        FW_FEAT_AEC: reg_rdata = aec;
+        FW_ERRLOG_STATUS: reg_rdata = {errlog_overflow, 26'd0, errlog_count};
+        FW_ERRLOG_ID: reg_rdata = {errlog_head_valid, 7'd0, errlog_head_sqid, errlog_head_cid};
+        FW_ERRLOG_STATUS_LOC: reg_rdata = {errlog_head_location, 1'b0, errlog_head_status};
+        FW_ERRLOG_LBA_LO: reg_rdata = errlog_head_slba[31:0];
+        FW_ERRLOG_LBA_HI: reg_rdata = errlog_head_slba[63:32];
+        FW_ERRLOG_NSID: reg_rdata = errlog_head_nsid;
+        FW_ERRLOG_TOTAL: reg_rdata = errlog_total;
+        FW_AEN_PENDING: reg_rdata = 32'(aen_pending);
+        FW_AEN_DW0: reg_rdata = aen_dw0;
         default: reg_rdata = '0;
       endcase
     end
@@ -382,7 +278,7 @@ module unv_fw
   assign write_hit = reg_write && (w_strb != '0);
   assign cpl_post = write_hit && (write_word == FW_CPL_STATUS);
   assign xfer_start = write_hit && (write_word == FW_XFER_CTRL);
-  assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD) && (qcfg_state == QCFG_IDLE);
+  assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD);
   assign mbox_pop = write_hit && (write_word == FW_MBOX_POP) && w_data[0];
   assign evt_pop = write_hit && (write_word == FW_EVT_POP) && w_data[0];
   assign cpl_hdl.gen = cpl_handle[19:16];
@@ -411,6 +307,9 @@ module unv_fw
       coal_dis <= '0;
       wr_quota <= WR_QUOTA_RESET;
       rd_quota <= RD_QUOTA_RESET;
+      nq_sq <= NQ_RESET;
+      nq_cq <= NQ_RESET;
+      aec <= '0;
     end else if (write_hit) begin
       if (write_word == FW_FEAT_ARB) begin
         arb_burst <= w_strb[0] ? w_data[2:0] : arb_burst;
@@ -427,6 +326,13 @@ module unv_fw
       end
       if ((write_word >= FW_FEAT_CD) && (write_word < FW_FEAT_CD + 16'(CD_WORDS * 4))) begin
         coal_dis[cd_write_word] <= merge_bytes(coal_dis[cd_write_word], w_data, w_strb);
+      end
+      if (write_word == FW_FEAT_NQ) begin
+        nq_sq <= 16'(merge_bytes({16'd0, nq_sq}, w_data, w_strb));
+        nq_cq <= 16'(merge_bytes({16'd0, nq_cq}, {16'd0, w_data[31:16]}, {2'b00, w_strb[3:2]}));
+      end
+      if (write_word == FW_FEAT_AEC) begin
+        aec <= merge_bytes(aec, w_data, w_strb);
       end
       if (write_word == FW_BUF_QUOTA) begin
         wr_quota <= w_strb[0] ? w_data[CHUNK_W:0] : wr_quota;
@@ -586,133 +492,54 @@ module unv_fw
   end
 
   // QUEUE CONFIGURATION AND ADMIN LOAD
-  logic admin_busy;
-  logic qcfg_valid_fw;
-  logic qid_ok;
-  logic qcfg_args_ok;
-  unv_qop_e qcfg_new_op;
+  unv_fw_qcfg #(
+      .NQ(NQ)
+  ) u_qcfg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl      (ctrl),
+      .qcfg      (qcfg),
+      .qstate    (qstate),
+      .start     (qcfg_start),
+      .start_op  (w_data[2:0]),
+      .qid       (qcfg_qid),
+      .base      (qcfg_base),
+      .size      (qcfg_size),
+      .cqid      (qcfg_attr[7:0]),
+      .prio      (qcfg_attr[9:8]),
+      .vector    (qcfg_attr[23:16]),
+      .ien       (qcfg_attr[24]),
+      .nq_sq     (nq_sq),
+      .nq_cq     (nq_cq),
+      .busy      (qcfg_busy),
+      .done      (qcfg_done),
+      .error     (qcfg_error),
+      .op        (qcfg_op),
+      .done_pulse(qcfg_done_pulse)
+  );
 
-  assign admin_busy = (admin_state != ADMIN_IDLE);
-  assign qid_ok = (qcfg_qid != '0) && (int'(qcfg_qid) < NQ);
-  assign qcfg_new_op = unv_qop_e'(w_data[2:0]);
+  // ERROR LOG
+  assign errlog_pop = write_hit && (write_word == FW_ERRLOG_POP) && w_data[0];
 
-  // Creates need the entry sizes of CC and a page-aligned base
-  always_comb begin
-    qcfg_args_ok = qid_ok;
-    if (qcfg_new_op == QOP_CREATE_SQ) begin
-      qcfg_args_ok = qid_ok && (ctrl.iosqes == 4'd6) && (qcfg_base[11:0] == '0);
-    end else if (qcfg_new_op == QOP_CREATE_CQ) begin
-      qcfg_args_ok = qid_ok && (ctrl.iocqes == 4'd4) && (qcfg_base[11:0] == '0);
-    end
-  end
-  assign qcfg_valid_fw = (qcfg_state == QCFG_ISSUE) && !admin_busy;
-
-  always_comb begin
-    qcfg.valid = admin_busy || qcfg_valid_fw;
-    qcfg.op = qcfg_op;
-    qcfg.qid = qcfg_qid;
-    qcfg.base = qcfg_base;
-    qcfg.qsize = qcfg_size;
-    qcfg.cqid = qcfg_attr[7:0];
-    qcfg.prio = qcfg_attr[9:8];
-    qcfg.vector = qcfg_attr[23:16];
-    qcfg.ien = qcfg_attr[24];
-    if (admin_state == ADMIN_SQ) begin
-      qcfg.op = QOP_CREATE_SQ;
-      qcfg.qid = '0;
-      qcfg.base = ctrl.asq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_asqs);
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
-    end else if (admin_state == ADMIN_CQ) begin
-      qcfg.op = QOP_CREATE_CQ;
-      qcfg.qid = '0;
-      qcfg.base = ctrl.acq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_acqs);
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      admin_state <= ADMIN_IDLE;
-      ctrl.admin_load_done <= 1'b0;
-    end else begin
-      ctrl.admin_load_done <= 1'b0;
-      case (admin_state)
-        ADMIN_IDLE: begin
-          if (ctrl.admin_load) begin
-            admin_state <= ADMIN_SQ;
-          end
-        end
-        ADMIN_SQ: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_CQ;
-          end
-        end
-        default: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_IDLE;
-            ctrl.admin_load_done <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
-      qcfg_state <= QCFG_IDLE;
-      qcfg_op <= QOP_NONE;
-      qcfg_done <= 1'b0;
-      qcfg_error <= 1'b0;
-      settle_count <= '0;
-    end else begin
-      case (qcfg_state)
-        QCFG_IDLE: begin
-          if (qcfg_start) begin
-            qcfg_op <= qcfg_new_op;
-            qcfg_done <= 1'b0;
-            qcfg_error <= 1'b0;
-            if (!qcfg_args_ok || (qcfg_new_op == QOP_NONE) || (w_data[2:0] > QOP_DELETE_CQ)) begin
-              qcfg_done  <= 1'b1;
-              qcfg_error <= 1'b1;
-            end else begin
-              qcfg_state <= QCFG_ISSUE;
-            end
-          end
-        end
-        QCFG_ISSUE: begin
-          if (qcfg_valid_fw && qcfg.ready) begin
-            settle_count <= '0;
-            if (qcfg_op == QOP_DELETE_SQ) begin
-              qcfg_state <= QCFG_SETTLE;
-            end else begin
-              qcfg_state <= QCFG_IDLE;
-              qcfg_done  <= 1'b1;
-            end
-          end
-        end
-        QCFG_SETTLE: begin
-          settle_count <= settle_count + 1'b1;
-          if (int'(settle_count) == SETTLE_CYCLES - 1) begin
-            qcfg_state <= QCFG_DRAIN;
-          end
-        end
-        default: begin
-          if (!qstate.sq_busy[qcfg_qid]) begin
-            qcfg_state <= QCFG_IDLE;
-            qcfg_done  <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
+  unv_fw_errlog #(
+      .DEPTH(16)
+  ) u_errlog (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .errlog        (errlog),
+      .pop           (errlog_pop),
+      .overflow_clear(write_hit && (write_word == FW_ERRLOG_STATUS) && w_strb[3] && w_data[31]),
+      .count         (errlog_count),
+      .overflow      (errlog_overflow),
+      .total         (errlog_total),
+      .head_valid    (errlog_head_valid),
+      .head_sqid     (errlog_head_sqid),
+      .head_cid      (errlog_head_cid),
+      .head_status   (errlog_head_status),
+      .head_location (errlog_head_location),
+      .head_nsid     (errlog_head_nsid),
+      .head_slba     (errlog_head_slba)
+  );
 
   // MAILBOX
   unv_fw_mbox #(
@@ -731,100 +558,35 @@ module unv_fw
       .head_sqe   (mbox_head_sqe)
   );
 
-  // LOCAL EVENTS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stale_pending <= 1'b0;
-      stale_data <= '0;
-      enable_pending <= 1'b0;
-      disable_pending <= 1'b0;
-      shutdown_pending <= 1'b0;
-      reset_pending <= 1'b0;
-      reset_was_nssr <= 1'b0;
-      run_q <= 1'b0;
-      shutdown_q <= 1'b0;
-      stale_count <= '0;
-      hwrite_err_count <= '0;
-      err_addr <= '0;
-    end else begin
-      run_q <= ctrl.run;
-      shutdown_q <= ctrl.shutdown;
-      if (ctrl.run && !run_q) begin
-        enable_pending <= 1'b1;
-      end
-      if (!ctrl.run && run_q) begin
-        disable_pending <= 1'b1;
-      end
-      if (ctrl.shutdown && !shutdown_q) begin
-        shutdown_pending <= 1'b1;
-      end
-      if (func_clear_start) begin
-        reset_pending  <= 1'b1;
-        reset_was_nssr <= ctrl.csts[CSTS_NSSRO];
-      end
-      if ((cpl_post && !fwcpl.valid && cpl_stale) || (xfer_start && !xfer_busy && xfer_stale)) begin
-        stale_pending <= 1'b1;
-        stale_data <= cpl_post ? cpl_handle : xfer_handle;
-        stale_count <= stale_count + 1'b1;
-      end
-
-      if (local_valid && local_ready) begin
-        case (local_kind)
-          EVT_STALE: stale_pending <= 1'b0;
-          EVT_CC_ENABLE: enable_pending <= 1'b0;
-          EVT_CC_DISABLE: disable_pending <= 1'b0;
-          EVT_SHUTDOWN: shutdown_pending <= 1'b0;
-          default: reset_pending <= 1'b0;
-        endcase
-      end
-
-      if (dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR)) begin
-        hwrite_err_count <= hwrite_err_count + 1'b1;
-        err_addr <= dma_evt.data;
-      end
-    end
-  end
-
-  always_comb begin
-    local_valid = 1'b1;
-    local_kind  = EVT_NONE;
-    local_data  = '0;
-    if (stale_pending) begin
-      local_kind = EVT_STALE;
-      local_data = stale_data;
-    end else if (enable_pending) begin
-      local_kind = EVT_CC_ENABLE;
-    end else if (disable_pending) begin
-      local_kind = EVT_CC_DISABLE;
-    end else if (shutdown_pending) begin
-      local_kind = EVT_SHUTDOWN;
-    end else if (reset_pending) begin
-      local_kind = reset_was_nssr ? EVT_NSSR : EVT_FLR;
-    end else begin
-      local_valid = 1'b0;
-    end
-  end
-
-  unv_fw_evtq #(
+  // EVENTS
+  unv_fw_events #(
       .DEPTH(16)
-  ) u_evtq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .db_evt     (db_evt),
-      .fetch_evt  (fetch_evt),
-      .dma_evt    (dma_evt),
-      .local_valid(local_valid),
-      .local_kind (local_kind),
-      .local_qid  ('0),
-      .local_data (local_data),
-      .local_ready(local_ready),
-      .pop        (evt_pop),
-      .count      (evt_count),
-      .overflow   (evt_overflow),
-      .head_valid (evt_head_valid),
-      .head_kind  (evt_head_kind),
-      .head_qid   (evt_head_qid),
-      .head_data  (evt_head_data)
+  ) u_events (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (ctrl.run),
+      .shutdown        (ctrl.shutdown),
+      .csts            (ctrl.csts),
+      .func_clear_start(func_clear_start),
+      .stale_valid     ((cpl_post && !fwcpl.valid && cpl_stale)
+                        || (xfer_start && !xfer_busy && xfer_stale)),
+      .stale_handle    (cpl_post ? cpl_handle : xfer_handle),
+      .db_evt          (db_evt),
+      .fetch_evt       (fetch_evt),
+      .dma_evt         (dma_evt),
+      .pop             (evt_pop),
+      .aen_clear       ((write_hit && (write_word == FW_AEN_PENDING) && w_strb[0]) ? w_data[2:0] : '0),
+      .count           (evt_count),
+      .overflow        (evt_overflow),
+      .head_valid      (evt_head_valid),
+      .head_kind       (evt_head_kind),
+      .head_qid        (evt_head_qid),
+      .head_data       (evt_head_data),
+      .aen_pending     (aen_pending),
+      .aen_dw0         (aen_dw0),
+      .stale_count     (stale_count),
+      .hwrite_err_count(hwrite_err_count),
+      .err_addr        (err_addr)
   );
 
   // INTERRUPT AND CFS
@@ -840,9 +602,7 @@ module unv_fw
       if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
         irq_sticky[FW_IRQ_XFER] <= 1'b1;
       end
-      if ((qcfg_start && !qcfg_args_ok) || ((qcfg_state == QCFG_ISSUE) && qcfg_valid_fw && qcfg.ready &&
-                                      (qcfg_op != QOP_DELETE_SQ)) ||
-          ((qcfg_state == QCFG_DRAIN) && !qstate.sq_busy[qcfg_qid])) begin
+      if (qcfg_done_pulse) begin
         irq_sticky[FW_IRQ_QCFG] <= 1'b1;
       end
       if (ctrl.clear) begin
@@ -858,6 +618,8 @@ module unv_fw
     irq_status = irq_sticky;
     irq_status[FW_IRQ_MBOX] = (mbox_count != '0);
     irq_status[FW_IRQ_EVENT] = (evt_count != '0);
+    irq_status[FW_IRQ_ERRLOG] = (errlog_count != '0);
+    irq_status[FW_IRQ_AEN] = (aen_pending != '0);
   end
 
   assign ctrl.fw_cfs = cfs_set;
