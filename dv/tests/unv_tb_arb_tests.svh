@@ -190,6 +190,6 @@ task automatic run_arb_test(input string name);
     "rst_pulse_fetch": test_rst_pulse_fetch();
     "wrr_weights": test_wrr_weights();
     "urgent_bound": test_urgent_bound();
-    default: $fatal(1, "unknown test '%s'", name);
+    default: run_data_test(name);
   endcase
 endtask

@@ -350,6 +350,9 @@ task automatic measure(input string name, input longint unsigned start[$],
     return;
   end
   $display("MEASURE %s %0d target %0d", name, stop[0] - start[0], target);
+  if (stop[0] - start[0] > target)
+    tb_fail($sformatf("MEASURE %s: %0d cycles, above the target of %0d", name, stop[0] - start[0],
+                      target));
 endtask
 
 task automatic test_latency();
