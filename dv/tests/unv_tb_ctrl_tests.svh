@@ -15,6 +15,7 @@ int fetch_log_sq[$];
 int unsigned fetch_log_count[$];
 longint unsigned fetch_log_cycle[$];
 int unsigned fetch_reads_out = 0;
+longint unsigned ar_stall_cycles = 0;  // cycles with ARREADY low
 
 always @(posedge clk) begin
   if (rst_n && model != null && host_arvalid && host_arready && host_arid >= ARID_FETCH_BASE &&
@@ -28,7 +29,18 @@ always @(posedge clk) begin
       host_rid < ARID_LIST_BASE && fetch_reads_out != 0)
     fetch_reads_out--;
   if (!rst_n) fetch_reads_out = 0;
+  if (!host_arready) ar_stall_cycles++;
 end
+
+// A fetch granted before CC.SHN still reads its SQEs. Its read address is offered by the 20th
+// cycle after the CC.SHN data beat, one cycle later for every cycle that ARREADY is low.
+localparam int unsigned CTRL_SHUTDOWN_FETCH_CYCLES = 20;
+longint unsigned fetch_log_stalls[$];
+
+always @(posedge clk)
+  if (rst_n && model != null && host_arvalid && host_arready && host_arid >= ARID_FETCH_BASE &&
+      host_arid < ARID_LIST_BASE)
+    fetch_log_stalls.push_back(ar_stall_cycles);
 
 // ENVIRONMENT RESPONSE TIMES
 // The terms of the drain bound as this run's environment gives them: R from a read address
@@ -403,19 +415,23 @@ task automatic test_reset_load(input string kind);
       int unsigned fetches_before;
       int unsigned flushes_before;
       int unsigned late_fetches;
+      longint unsigned stalls_at_start;
       flushes_before = ftl_open_at_flush.size();
+      fetches_before = fetch_log_cycle.size();
       bar0.write32(BAR0_CC, cc_value(1'b1, kind == "shn_normal" ? 2'b01 : 2'b10));
       start = bar0.last_write_cycle;
+      // the cycles from the data beat to here count as ARREADY low, which errs towards a pass
+      stalls_at_start = ar_stall_cycles - (cycle - start);
       bar0.read32(BAR0_CSTS, csts);
       if (csts[CSTS_SHST_LSB+:2] == 2'b00)
         tb_fail($sformatf("%s: CSTS.SHST reads 00b right after the CC.SHN write", kind));
-      fetches_before = fetch_log_cycle.size();
       // the submitters stop, and every command fetched before the shutdown must complete
       disable fork;
       wait_shutdown_done(csts);
       late_fetches = 0;
-      for (int i = 0; i < fetch_log_cycle.size(); i++)
-        if (fetch_log_cycle[i] > start + CTRL_QUIESCE_CYCLES) begin
+      for (int i = fetches_before; i < fetch_log_cycle.size(); i++)
+        if (fetch_log_cycle[i] > start + CTRL_SHUTDOWN_FETCH_CYCLES +
+                                     (fetch_log_stalls[i] - stalls_at_start)) begin
           late_fetches++;
           if (late_fetches <= 3)
             $display("[%0d] SQE fetch of SQ %0d, %0d SQEs, %0d cycles after the CC.SHN write",
@@ -1236,8 +1252,8 @@ endfunction
 
 // A pair between plain overlapping writes of the same SQ, before and after it
 task automatic test_fused_with_writes();
-  unv_tb_cmd before;
-  unv_tb_cmd after;
+  unv_tb_cmd earlier;
+  unv_tb_cmd later;
   unv_tb_cmd compare;
   unv_tb_cmd write;
   bring_up(2, 16);
@@ -1250,8 +1266,8 @@ task automatic test_fused_with_writes();
     int index;
     base = 64'd3000 + 64'd64 * round;
     start = cycle;
-    // the write before goes on the other SQ in odd rounds, and reaches the FTL first
-    io(before, OPC_WRITE, 1 + round % 2, 1, base + 2, 8);
+    // the write earlier goes on the other SQ in odd rounds, and reaches the FTL first
+    io(earlier, OPC_WRITE, 1 + round % 2, 1, base + 2, 8);
     if (round % 2 != 0) begin
       while (ftl_command_after(base + 2, FTL_WRITE, start) < 0 && cycle - start < 20000) @(posedge clk);
     end
@@ -1260,23 +1276,23 @@ task automatic test_fused_with_writes();
     submit(compare, 1'b0);
     submit(write, 1'b0);
     write_landed(write);
-    io(after, OPC_WRITE, 1, 1, base + 4, 8);
+    io(later, OPC_WRITE, 1, 1, base + 4, 8);
     drain();
 
     index = ftl_command_after(base, FTL_COMPARE, start);
     if (index < 0) tb_fail($sformatf("round %0d: the fused Compare never reached the FTL", round));
     else begin
-      int before_index;
+      int earlier_index;
       int write_index;
-      int after_index;
-      before_index = ftl_command_after(base + 2, FTL_WRITE, start);
+      int later_index;
+      earlier_index = ftl_command_after(base + 2, FTL_WRITE, start);
       write_index = ftl_command_after(base, FTL_WRITE, start);
-      after_index = ftl_command_after(base + 4, FTL_WRITE, start);
-      if (ftl_log_cycle[index] < ftl_completion_after(ftl_log_tag[before_index], ftl_log_cycle[before_index]))
-        tb_fail($sformatf("round %0d: the fused Compare was issued before the earlier overlapping write completed",
+      later_index = ftl_command_after(base + 4, FTL_WRITE, start);
+      if (ftl_log_cycle[index] < ftl_completion_after(ftl_log_tag[earlier_index], ftl_log_cycle[earlier_index]))
+        tb_fail($sformatf("round %0d: the fused Compare was issued earlier the earlier overlapping write completed",
                           round));
-      if (ftl_log_cycle[after_index] < ftl_completion_after(ftl_log_tag[write_index], ftl_log_cycle[write_index]))
-        tb_fail($sformatf("round %0d: the later overlapping write was issued before the fused Write completed",
+      if (ftl_log_cycle[later_index] < ftl_completion_after(ftl_log_tag[write_index], ftl_log_cycle[write_index]))
+        tb_fail($sformatf("round %0d: the later overlapping write was issued earlier the fused Write completed",
                           round));
     end
   end
@@ -1872,6 +1888,7 @@ task automatic test_lba_formats();
   for (int unsigned nsid = 1; nsid <= NS_MAX; nsid++)
     if (!model.ns[nsid].ms8) begin
       io(cmd, OPC_WRITE, 1, nsid, 64'h1000 + nsid - 4, 4);
+      wait_done(cmd);
       io(cmd, OPC_READ, 1, nsid, 64'h1000 + nsid - 4, 4);
       io(cmd, OPC_READ, 1, nsid, 64'h1000 + nsid - 1, 2);
     end
