@@ -306,20 +306,22 @@ task automatic watch_drain(input longint unsigned drain_start);
 endtask
 
 task automatic check_drain(input string name, input longint unsigned drain_start,
-                           input longint unsigned drain_end, input int unsigned aborts_before);
+                           input longint unsigned drain_end, input int unsigned aborts_before,
+                           input int unsigned restarted_clears = 0);
+  longint unsigned bound;
+  bound = drain_bound() + restarted_clears * CTRL_CLEAR_CYCLES;
   request_watch_from = 64'hFFFF_FFFF_FFFF_FFFF;
   clear_watch = 1'b0;
   $display("MEASURE %s_drain %0d bound %0d (R %0d, W %0d, P %0d, A %0d)", name,
-           drain_end - drain_start, drain_bound(), worst_read, worst_write, worst_packet,
-           worst_abort);
+           drain_end - drain_start, bound, worst_read, worst_write, worst_packet, worst_abort);
   if (late_reads != 0 || late_writes != 0)
     tb_fail($sformatf("%s: %0d host reads and %0d host writes requested after the drain started",
                       name, late_reads, late_writes));
   if (abort_requests == aborts_before)
     tb_fail($sformatf("%s: the drain ran no FTL abort handshake", name));
-  if (drain_end - drain_start > drain_bound())
+  if (drain_end - drain_start > bound)
     tb_fail($sformatf("%s: the reset ended %0d cycles after it started, past the drain bound %0d",
-                      name, drain_end - drain_start, drain_bound()));
+                      name, drain_end - drain_start, bound));
   if (clear_transfers != 0)
     tb_fail($sformatf("%s: %0d FTL transfers between the abort acknowledge and the end of the reset",
                       name, clear_transfers));
@@ -695,7 +697,7 @@ task automatic test_cc_disable_1000();
 endtask
 
 // RESETS THAT MEET
-// kind: flr_in_nssr, rst_in_cc, cc_reenable
+// kind: flr_in_nssr, flr_in_nssr_clear, rst_in_cc, rst_in_cc_clear, cc_reenable
 task automatic test_reset_meet(input string kind);
   bit [31:0] generation;
   bit [31:0] value;
@@ -717,35 +719,35 @@ task automatic test_reset_meet(input string kind);
   delay = $urandom_range(20, 400);
 
   case (kind)
-    "flr_in_nssr": begin
+    "flr_in_nssr", "flr_in_nssr_clear": begin
       int unsigned pulses;
-      int unsigned events_before;
-      int unsigned nssr_events;
-      int unsigned flr_events;
       pulses = flr_done_pulses;
       bar0.write32(BAR0_NSSR, NSSR_MAGIC);
       start = bar0.last_write_cycle;
       watch_drain(start);
-      // the FLR arrives while the NSSR drains, before its clear
-      wait_cycles(delay);
+      // the FLR arrives while the NSSR drains, or during its clear, which then restarts
+      if (kind == "flr_in_nssr_clear") begin
+        while (!abort_ack_seen && cycle - start < 200000) @(posedge clk);
+        wait_cycles(delay);
+      end else wait_cycles(delay);
       ep_flr_req <= 1'b1;
       while (flr_done_pulses == pulses && cycle - start < 200000) @(posedge clk);
       ep_flr_req <= 1'b0;
       finish = flr_done_cycle;
-      if (flr_done_pulses == pulses) tb_fail("flr_in_nssr: ep_flr_done never pulsed");
+      if (flr_done_pulses == pulses) tb_fail($sformatf("%s: ep_flr_done never pulsed", kind));
       first_cycle_accesses(kind, 32'd0);
       // one sequence that ends as a function-level reset; a restarted clear adds one clear
-      check_drain(kind, start, finish, aborts_before);
+      check_drain(kind, start, finish, aborts_before, kind == "flr_in_nssr_clear");
       if (abort_requests != aborts_before + 1)
-        tb_fail($sformatf("flr_in_nssr: %0d FTL abort handshakes, expected one",
+        tb_fail($sformatf("%s: %0d FTL abort handshakes, expected one", kind,
                           abort_requests - aborts_before));
       disable fork;
       fw.read(FW_GEN, value);
       if (value[GEN_W-1:0] == generation[GEN_W-1:0])
-        tb_fail("flr_in_nssr: the reset generation did not advance");
+        tb_fail($sformatf("%s: the reset generation did not advance", kind));
       bar0.read32(BAR0_CSTS, value);
       if (value[CSTS_RDY] || !value[CSTS_NSSRO])
-        tb_fail($sformatf("flr_in_nssr: CSTS reads %h, expected RDY clear and NSSRO set", value));
+        tb_fail($sformatf("%s: CSTS reads %h, expected RDY clear and NSSRO set", kind, value));
       check_admin_registers(kind, 1'b0, aqa, asq, acq);
       host_forgets();
       ep_msix_en <= 1'b0;
@@ -753,14 +755,18 @@ task automatic test_reset_meet(input string kind);
       traffic_after_reset(1'b1);
     end
 
-    "rst_in_cc": begin
+    "rst_in_cc", "rst_in_cc_clear": begin
       bit [31:0] vs;
       bit [31:0] version;
       bar0.write32(BAR0_CC, cc_value(1'b0));
       start = bar0.last_write_cycle;
       watch_drain(start);
       // rst_n during the drain or the clear of the CC.EN reset
-      wait_cycles($urandom_range(0, 1) ? delay : 1500 + delay);
+      if (kind == "rst_in_cc_clear") begin
+        while (!abort_ack_seen && cycle - start < 200000) @(posedge clk);
+        if (!abort_ack_seen) tb_fail("rst_in_cc_clear: the drain never reached the abort acknowledge");
+      end
+      wait_cycles(delay);
       rst_n <= 1'b0;
       @(posedge clk);
       disable fork;
@@ -771,17 +777,17 @@ task automatic test_reset_meet(input string kind);
       fw.service_on = 1'b0;
       wait_cycles(4);
       if (late_reads != 0 || late_writes != 0)
-        tb_fail($sformatf("rst_in_cc: %0d host reads and %0d host writes requested after the drain started",
-                          late_reads, late_writes));
+        tb_fail($sformatf("%s: %0d host reads and %0d host writes requested after the drain started",
+                          kind, late_reads, late_writes));
       host_forgets();
       rst_n <= 1'b1;
       fork
         bar0.read32_now(BAR0_VS, vs);
         fw.read(FW_VERSION, version);
       join
-      if (vs != NVME_VS_2_0) tb_fail($sformatf("rst_in_cc: VS right after the reset reads %h", vs));
+      if (vs != NVME_VS_2_0) tb_fail($sformatf("%s: VS right after the reset reads %h", kind, vs));
       if (version != FW_VERSION_VALUE)
-        tb_fail($sformatf("rst_in_cc: VERSION right after the reset reads %h", version));
+        tb_fail($sformatf("%s: VERSION right after the reset reads %h", kind, version));
       check_admin_registers(kind, 1'b0, aqa, asq, acq);
       traffic_after_reset(1'b1);
     end
@@ -1899,7 +1905,8 @@ endtask
 function automatic bit is_ctrl_test(input string name);
   return name inside {"reset_load_cc", "reset_load_shn_normal", "reset_load_shn_abrupt",
                       "reset_load_nssr", "reset_load_flr", "reset_load_rst", "cc_disable_1000",
-                      "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable", "wrr_class_shares",
+                      "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable",
+                      "reset_flr_in_nssr_clear", "reset_rst_in_cc_clear", "wrr_class_shares",
                       "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled",
                       "fused_two_pairs", "fused_with_writes", "fused_errors", "fused_lock_full",
                       "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
@@ -1919,6 +1926,8 @@ task automatic run_ctrl_test(input string name);
     "reset_flr_in_nssr": test_reset_meet("flr_in_nssr");
     "reset_rst_in_cc": test_reset_meet("rst_in_cc");
     "reset_cc_reenable": test_reset_meet("cc_reenable");
+    "reset_flr_in_nssr_clear": test_reset_meet("flr_in_nssr_clear");
+    "reset_rst_in_cc_clear": test_reset_meet("rst_in_cc_clear");
     "wrr_class_shares": test_wrr_class_shares();
     "urgent_bound_0": test_urgent_bound_under_load(0);
     "urgent_bound_1": test_urgent_bound_under_load(1);
