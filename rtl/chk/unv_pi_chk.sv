@@ -8,6 +8,7 @@ module unv_pi_chk
     input logic                   rst_n,
     input logic                   clear,
     input logic                   discard,
+    input logic                   quiesce,
     input logic                   pi_busy,
     // buffer ports
     input logic                   rd_valid,
@@ -139,6 +140,16 @@ module unv_pi_chk
   assert property (wr_tvalid && in_packet |-> wr_tid == packet_tid)
   else $error("FTL write packet of tag %0d interrupted by tag %0d", packet_tid, wr_tid);
 
+  // A first beat offered before the drain is held, as AXI4-Stream requires, and no other
+  // packet starts once it has begun
+  a_drain_no_new_packet :
+  assert property (quiesce && $past(
+      quiesce
+  ) && wr_tvalid && !in_packet |-> $past(
+      wr_tvalid && !wr_tready
+  ))
+  else $error("FTL write packet offered during quiesce");
+
   a_busy_tracks :
   assert property (pi_busy == in_packet)
   else $error("pi_busy does not follow the open FTL write packet");
@@ -151,6 +162,10 @@ module unv_pi_chk
   a_chunk_first :
   assert property (rd_tvalid && rd_tready && !discard |-> open)
   else $error("FTL read beat taken without a chunk");
+
+  a_no_take_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !rd_tready)
+  else $error("FTL read beat taken during rst_n");
 
   a_discard_takes :
   assert property (discard |-> rd_tready)
