@@ -1876,15 +1876,18 @@ task automatic test_lba_formats();
     model.set_ns(nsid, 64'h1000 + nsid, lba4k, ms8);
     fw.set_namespace(nsid);
   end
+  // the format word reads back as written, and the fourth dword gives the LBAF index
   for (int unsigned nsid = 1; nsid <= NS_MAX; nsid++) begin
     bit [31:0] value;
+    bit [1:0] index;
+    index = {model.ns[nsid].lba4k, model.ns[nsid].ms8};
     fw.read(FW_NS_TABLE + 16 * (nsid - 1) + 8, value);
-    if (value[9:8] != {model.ns[nsid].lba4k, model.ns[nsid].ms8})
-      tb_fail($sformatf("namespace %0d: format reads %h, LBAF index %0d, expected %0d", nsid, value,
-                        value[9:8], {model.ns[nsid].lba4k, model.ns[nsid].ms8}));
-    if (value[5:0] != model.ns[nsid].format_word())
+    if (value != model.ns[nsid].format_word())
       tb_fail($sformatf("namespace %0d: format reads %h, expected %h", nsid, value,
                         model.ns[nsid].format_word()));
+    fw.read(FW_NS_TABLE + 16 * (nsid - 1) + 12, value);
+    if (value != {30'd0, index})
+      tb_fail($sformatf("namespace %0d: LBAF index dword reads %h, expected %0d", nsid, value, index));
   end
   enable_controller();
   setup_msix(2);

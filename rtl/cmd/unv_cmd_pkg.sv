@@ -19,6 +19,14 @@ package unv_cmd_pkg;
     unv_picfg_t       picfg;
   } unv_cmd_wcmd_t;
 
+  // Write unit as the chunk table keeps it for its trip to the FTL
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [BLK_IN_UNIT_W:0] nblk;
+    logic                   lba4k;
+    logic                   pi_en;
+    unv_picfg_t             picfg;  // reference tag of the unit's first block
+  } unv_cmd_unit_t;
   // Fused pairs and abort
   localparam int unsigned LOCK_ENTRIES = 4;
   localparam int unsigned PAIR_ENTRIES = 4;
@@ -90,11 +98,10 @@ package unv_cmd_pkg;
 
   // Read block report from the PI unit
   typedef struct packed {
-    logic [CTX_W-1:0]         ctx;
-    logic [CHUNK_W-1:0]       chunk;
-    logic [BLK_IN_UNIT_W-1:0] idx;
-    logic                     last;
-    unv_status_t              status;
+    logic [CTX_W-1:0]   ctx;
+    logic [CHUNK_W-1:0] chunk;
+    logic               last;
+    unv_status_t        status;
   } unv_cmd_blk_t;
 
 endpackage
