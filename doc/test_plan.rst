@@ -100,8 +100,13 @@ Top level
        flight), ``reset_load_cc``, ``reset_load_shn_normal``, ``reset_load_shn_abrupt``,
        ``reset_load_nssr``, ``reset_load_flr`` and ``reset_load_rst`` (each reset alone,
        with reads and writes from 512 B to 128 KiB on 16 queues and data moving both ways),
-       ``reset_flr_in_nssr``, ``reset_rst_in_cc`` and ``reset_cc_reenable`` (a reset during
-       another reset's drain or clear)
+       ``reset_flr_in_nssr``, ``reset_flr_in_nssr_clear``, ``reset_rst_in_cc``,
+       ``reset_rst_in_cc_clear`` and ``reset_cc_reenable`` (a reset during another reset's
+       drain or clear). Each checks that no host address is offered from the third cycle of
+       the drain, that the reset ends within the drain bound computed from the longest read,
+       write, packet and abort times the run saw, the admin queue registers, a stray FTL
+       completion and read beat offered during the clear and not taken, BAR0 and firmware
+       reads right after the end, and traffic against the model afterwards.
    * - fused commands
      - ``fused_two_pairs`` (overlapping pairs on two SQs, exactly one Compare matches and the
        other is issued after the winning Write completes), ``fused_with_writes`` (plain
