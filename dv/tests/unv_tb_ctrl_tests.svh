@@ -158,6 +158,11 @@ task automatic offer_stray_beats();
   stray_on = 1'b1;
   wait_cycles(CTRL_CONTEXTS);
   stray_on = 1'b0;
+  // Withdraw the beats before releasing them: one simulator keeps a released value until the
+  // FTL model next assigns it, and the model lowers VALID only after a handshake.
+  force ftl_cpl_valid = 1'b0;
+  force ftl_rd_tvalid = 1'b0;
+  @(posedge clk);
   release ftl_cpl_valid;
   release ftl_cpl_tag;
   release ftl_cpl_status;
