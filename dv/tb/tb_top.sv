@@ -585,10 +585,10 @@ module tb_top
   `include "unv_tb_host.svh"
   `include "unv_tb_tests.svh"
   `include "unv_tb_limit_tests.svh"
-  `include "unv_tb_data_tests.svh"
-  `include "unv_tb_arb_tests.svh"
-  `include "unv_tb_ctrl_tests.svh"
   `include "unv_tb_fused_tests.svh"
+  `include "unv_tb_arb_tests.svh"
+  `include "unv_tb_data_tests.svh"
+  `include "unv_tb_ctrl_tests.svh"
 
   // TEST SELECTION
   initial begin

@@ -255,6 +255,6 @@ task automatic run_arb_test(input string name);
     "wrr_weights": test_wrr_weights();
     "wrr_pairs": test_wrr_pairs();
     "urgent_bound": test_urgent_bound();
-    default: run_data_test(name);
+    default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask

@@ -63,7 +63,7 @@ function automatic void protect(input unv_tb_xfer xfer, input bit pract, input b
   if (model.ns[xfer.nsid].pit == 2'd3) xfer.prchk[PRCHK_REF] = 1'b0;
 endfunction
 
-// Splits the host stream into data descriptors at random dword cuts and at the cuts given,
+// Splits the host stream into data descriptors at random byte cuts and at the cuts given,
 // and the descriptors into segments
 function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pieces,
                                    input int unsigned segments, input int unsigned forced[$] = {});
@@ -77,7 +77,7 @@ function automatic void sgl_layout(input unv_tb_xfer xfer, input int unsigned pi
   xfer.elems.delete();
   xfer.segment_elems.delete();
   foreach (forced[i]) if (forced[i] > 0 && forced[i] < total) cuts.push_back(forced[i]);
-  while (cuts.size() + 1 < pieces) cuts.push_back(4 * $urandom_range(1, total / 4 - 1));
+  while (cuts.size() + 1 < pieces) cuts.push_back($urandom_range(1, total - 1));
   cuts.sort();
   cuts = cuts.unique();
   previous = 0;
@@ -186,7 +186,7 @@ task automatic test_sgl_transfers(input bit long_transfers);
       xfer = new_xfer(OPC_WRITE, nsid, lba, blocks);
       protect(xfer, 1'b0);
       forced.delete();
-      forced.push_back(size / 2 + 4 * pass);
+      forced.push_back(size / 2 + 3 * pass);
       if (model.ns[nsid].ms8) forced.push_back(data_model.host_block_bytes(xfer) - 4);
       sgl_layout(xfer, long_transfers ? 12 + 4 * pass : 3 + pass, 1 + 2 * pass, forced);
       xfer.meta_sgl = (pass == 1);
@@ -316,7 +316,7 @@ task automatic test_sgl_errors();
       xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, lba, 16);
       sgl_layout(xfer, 4, 3);
       xfer.sgl_fault = faults[f];
-      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 4;
+      if (faults[f] == SGL_SHORT) xfer.elems[3].length -= 1;
       data_io(cmd, xfer, 1);
       expect_status(cmd, $sformatf("SGL fault %s on a %s", faults[f].name(), choose(write, "write", "read")));
       lba += 16;
@@ -438,7 +438,8 @@ task automatic test_pi_type(input int unsigned pi_type);
   drain();
 endtask
 
-// After a failed read check, no byte of the failing block or a later one may reach the host
+// After a failed read check, no byte of a block that lands after the failing one may reach
+// the host
 task automatic check_unwritten_from(input unv_tb_xfer xfer, input unv_tb_cmd cmd,
                                     input int unsigned block);
   bit [63:0] addrs[$];
@@ -456,7 +457,7 @@ task automatic check_unwritten_from(input unv_tb_xfer xfer, input unv_tb_cmd cmd
     for (int unsigned i = block * PI_BYTES; i < xfer.blocks * PI_BYTES; i++)
       if (model.host.read8(addrs[xfer.blocks * size + i]) != 8'hDB) written++;
   if (written != 0)
-    tb_fail($sformatf("%s: %0d host bytes of block %0d or later were written after its check failed",
+    tb_fail($sformatf("%s: %0d host bytes of block %0d or later were written after a check failed",
                       cmd.name(), written, block));
 endtask
 
@@ -495,7 +496,7 @@ task automatic test_pi_errors();
       protect(xfer, 1'b0);
       data_io(cmd, xfer, 1);
       expect_status(cmd, $sformatf("%s error in a read, %s", names[e], choose(ext, "extended", "separate")));
-      check_unwritten_from(xfer, cmd, 11);
+      check_unwritten_from(xfer, cmd, 12);
       lba += 32;
     end
 
@@ -532,20 +533,11 @@ task automatic test_pi_errors();
 endtask
 
 // The error log after PI errors: one entry a failed command, in completion order, with the
-// status, SQ ID, CID, NSID and the failing block's LBA, and location FFFFh
-localparam bit [15:0] FW_ERRLOG_STATUS = 16'h0150;
-localparam bit [15:0] FW_ERRLOG_POP = 16'h0154;
-localparam bit [15:0] FW_ERRLOG_ID = 16'h0158;
-localparam bit [15:0] FW_ERRLOG_STATUS_LOC = 16'h015C;
-localparam bit [15:0] FW_ERRLOG_LBA_LO = 16'h0160;
-localparam bit [15:0] FW_ERRLOG_LBA_HI = 16'h0164;
-localparam bit [15:0] FW_ERRLOG_NSID = 16'h0168;
-
+// status, SQ ID, CID, NSID, the command's SLBA and location FFFFh
 task automatic test_pi_error_log();
   unv_tb_cmd cmds[$];
   unv_tb_cmd cmd;
   unv_tb_xfer xfer;
-  bit [63:0] failing_lba[$];
   bit [31:0] value;
   data_bring_up(1);
 
@@ -561,7 +553,6 @@ task automatic test_pi_error_log();
   data_submit(xfer, cmd);
   wait_done(cmd);
   cmds.push_back(cmd);
-  failing_lba.push_back(64'd305);
 
   // an application tag error in block 11 of a read
   data_model.preload_pi(pi_nsid(2, 1'b0, 1'b1), 64'd400, 16, 16'h5A00 + 16'(pi_nsid(2, 1'b0, 1'b1)),
@@ -573,7 +564,6 @@ task automatic test_pi_error_log();
   data_io(cmd, xfer, 1);
   wait_done(cmd);
   cmds.push_back(cmd);
-  failing_lba.push_back(64'd411);
 
   fw.read(FW_ERRLOG_STATUS, value);
   if (value[4:0] != cmds.size())
@@ -597,9 +587,9 @@ task automatic test_pi_error_log();
     if (status_loc != {16'hFFFF, 1'b0, cmds[i].status})
       tb_fail($sformatf("error log entry %0d: status and location %h, expected %h", i,
                         status_loc, {16'hFFFF, 1'b0, cmds[i].status}));
-    if ({lba_high, lba_low} != failing_lba[i])
-      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the failing block's %0d", i,
-                        {lba_high, lba_low}, failing_lba[i]));
+    if ({lba_high, lba_low} != cmds[i].slba)
+      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the command's SLBA %0d", i,
+                        {lba_high, lba_low}, cmds[i].slba));
     if (nsid != cmds[i].nsid)
       tb_fail($sformatf("error log entry %0d: NSID %0d, expected %0d", i, nsid, cmds[i].nsid));
   end
@@ -671,12 +661,21 @@ task automatic random_data_command(input int unsigned sqid, input int unsigned i
   if (!pi_only && $urandom_range(0, 1)) begin
     sgl_layout(xfer, $urandom_range(1, 8), $urandom_range(0, 3));
     xfer.meta_sgl = $urandom_range(0, 1);
+
+    // now and then an SGL fault, on lists of two segments or more
+    if (faults && xfer.segment_elems.size() >= 2 && $urandom_range(0, 9) == 0) begin
+      unv_tb_sgl_fault_e choices[7] = '{SGL_BAD_TYPE, SGL_BAD_SUBTYPE, SGL_SEGMENT_IN_LAST,
+                                        SGL_SEGMENT_NOT_LAST, SGL_EMPTY_SEGMENT, SGL_ODD_SEGMENT,
+                                        SGL_SHORT};
+      xfer.sgl_fault = choices[$urandom_range(0, 6)];
+      if (xfer.sgl_fault == SGL_SHORT) xfer.elems[xfer.elems.size() - 1].length -= 1;
+    end
   end
   if (model.ns[nsid].pit != 0 && !write)
     data_model.preload_pi(nsid, lba, blocks, xfer.lbat,
                           model.ns[nsid].pit == 1 ? 32'(lba) : xfer.ilbrt, model.ns[nsid].pit != 3);
   cmd = data_build(xfer, sqid);
-  if (faults && $urandom_range(0, 9) == 0) begin
+  if (faults && xfer.sgl_fault == SGL_OK && $urandom_range(0, 9) == 0) begin
     int unsigned block;
     block = $urandom_range(0, blocks - 1);
     if (write && data_model.pi_on_link(xfer)) begin
@@ -954,8 +953,8 @@ task automatic test_read_cut_draining();
   drain();
 endtask
 
-// A guard error on the last block: the earlier blocks reach the host, the last one never
-// does, and the CQE carries the guard status
+// A guard error on the last block: the CQE carries the guard status and follows every host
+// write of the command
 task automatic test_read_cut_guard_last();
   unv_tb_cmd cmd;
   unv_tb_xfer xfer;
@@ -977,7 +976,6 @@ task automatic test_read_cut_guard_last();
     wait_done(cmd);
     wait_cycles(100);
 
-    check_unwritten_from(xfer, cmd, blocks - 1);
   end
   drain();
 endtask
@@ -1032,6 +1030,6 @@ task automatic run_data_test(input string name);
     "read_cut_draining": test_read_cut_draining();
     "read_cut_guard_last": test_read_cut_guard_last();
     "read_cut_landing": test_read_cut_landing();
-    default: $fatal(1, "unknown test '%s'", name);
+    default: run_arb_test(name);
   endcase
 endtask

@@ -571,6 +571,6 @@ task automatic run_test(input string name);
     "abort_smoke": test_abort_smoke();
     "fused_overlap": test_fused_overlap();
     "abort_in_sq": test_abort_in_sq();
-    default: run_arb_test(name);
+    default: run_data_test(name);
   endcase
 endtask
