@@ -89,6 +89,45 @@ Top level
        full rate, PI type 1 on 512 B + 8 B (or none). Data bytes each way are counted over
        40,000 cycles after 6,000 of warm-up, PI not counted, and each figure must reach
        13.5 GB/s.
+   * - arbitration
+     - ``wrr_class_shares`` (high, medium and low backlogged with Flush commands while slow SQE
+       reads pace the controller; over 40 rounds each class gets its weight in fetch reads
+       within one grant), ``urgent_bound_0``, ``urgent_bound_1`` and ``urgent_bound_3`` (all
+       128 I/O SQs 64 deep, weighted commands held at the FTL so that contexts and landing
+       space run short, the urgent doorbell rung at random points with 0, 1 or 3 other
+       urgent SQs non-empty; each fetch is held to the cycle bound of the urgent bound and
+       the worst figure is printed), ``wrr_disabled`` (a build with ``WRR_EN`` 0 reads CAP.AMS
+       0 and refuses CC.AMS 001b with CSTS.CFS)
+   * - resets under full load
+     - ``cc_disable_1000`` (CC.EN cleared with 1,000 commands and at least 128 host reads in
+       flight), ``reset_load_cc``, ``reset_load_shn_normal``, ``reset_load_shn_abrupt``,
+       ``reset_load_nssr``, ``reset_load_flr`` and ``reset_load_rst`` (each reset alone,
+       with reads and writes from 512 B to 128 KiB on 16 queues and data moving both ways),
+       ``reset_flr_in_nssr``, ``reset_flr_in_nssr_clear``, ``reset_rst_in_cc``,
+       ``reset_rst_in_cc_clear`` and ``reset_cc_reenable`` (a reset during another reset's
+       drain or clear). Each checks that no host address is offered from the third cycle of
+       the drain, that the reset ends within the drain bound computed from the longest read,
+       write, packet and abort times the run saw, the admin queue registers, a stray FTL
+       completion and read beat offered during the clear and not taken, BAR0 and firmware
+       reads right after the end, and traffic against the model afterwards.
+   * - fused commands
+     - ``fused_two_pairs`` (overlapping pairs on two SQs, exactly one Compare matches and the
+       other is issued after the winning Write completes), ``fused_with_writes`` (plain
+       overlapping writes before and after a pair, in FTL order), ``fused_errors`` (a failed
+       Compare, a missing or lone half, FUSE 11b, halves that differ), ``fused_lock_full``
+       (eight pairs against four lock entries with slow FTL completions), ``fused_reset``
+       (CC.EN cleared with pairs waiting, then the same ranges again)
+   * - abort
+     - ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already
+       issued, a completed CID reused, SQ 0 and a missing SQ), ``abort_slots`` (four Aborts
+       waiting and a fifth refused)
+   * - firmware registers
+     - ``error_log`` (one error of each kind in the error log, the Error Information log page
+       through the firmware model, and the overflow), ``aen_sources`` (each hardware event
+       source in AEN_PENDING and AEN_DW0, and an AER completed with it), ``features``
+       (Number of Queues, Arbitration, Interrupt Coalescing, Interrupt Vector Configuration
+       and Asynchronous Event Configuration through Set and Get Features, and their reset
+       values), ``lba_formats`` (the LBA format table and 32 namespaces)
 
 Units
 -----
@@ -102,10 +141,4 @@ Planned
 
 These tests wait for features that are not built yet or for more environment:
 
-- Two overlapping fused Compare and Write pairs on two SQs: the second pair's Compare sees
-  the first pair's write and fails, and neither pair deadlocks.
-- An Abort armed while its command is finishing: the Abort reports that nothing was
-  aborted, the slot disarms, and a later command that reuses the CID runs.
 - Interrupt coalescing by threshold and time, MSI and INTx at the top level.
-- The urgent arbitration bound with 128 queues 64 deep and 0, 1 and 3 other urgent queues.
-- CC.EN cleared with 1,000 commands and 128 reads in flight.

@@ -588,6 +588,7 @@ module tb_top
   `include "unv_tb_fused_tests.svh"
   `include "unv_tb_arb_tests.svh"
   `include "unv_tb_data_tests.svh"
+  `include "unv_tb_ctrl_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -602,7 +603,8 @@ module tb_top
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    run_test(test_name);
+    if (is_ctrl_test(test_name)) run_ctrl_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 
