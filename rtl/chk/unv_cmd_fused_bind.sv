@@ -33,6 +33,7 @@ bind unv_cmd_abort unv_cmd_abort_chk #(
 bind unv_cmd_issue unv_cmd_issue_chk issue_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .clear           (clear),
     .issue_load      (issue_load),
     .issue_hold      (issue_hold),
     .hold_issue      (hold_issue),

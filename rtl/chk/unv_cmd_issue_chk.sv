@@ -5,6 +5,7 @@ module unv_cmd_issue_chk
 (
     input logic              clk,
     input logic              rst_n,
+    input logic              clear,
     input logic              issue_load,
     input logic              issue_hold,
     input logic              hold_issue,
@@ -36,7 +37,8 @@ module unv_cmd_issue_chk
   assert property (issue_hold |-> hold_await);
   assert property (!(issue_load && hold_issue));
 
-  assert property (fail_valid && !fail_ready |=> fail_valid && $stable(
+  // A controller reset drops a waiting answer
+  assert property (fail_valid && !fail_ready && !clear |=> fail_valid && $stable(
       fail_ctx
   ) && $stable(
       fail_status
