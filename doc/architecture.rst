@@ -241,6 +241,9 @@ unv_cmd
   and a read unit stage (``unv_cmd_runit``) turns each open into the unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
   from the context RAM), or drains the unit without one once the command has failed. A read
   chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
+  The segment request port takes a waiting write unit ahead of the read units. Read units
+  ask for segments as soon as their chunks are allocated, long before the data lands, and
+  the host reads of the write units would otherwise queue behind that backlog.
 
   The gate keeps its per-context flags in flops. A write, and a read that has failed, opens
   when the FTL has completed and nothing of the context is left in the data path. A read
@@ -287,6 +290,7 @@ unv_xlat
   made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
   request whose walker waits on a 1 us list or segment read holds up only the later
   requests of its own context. A request never passes an older one of its own context.
+  The last parked place is kept for host-to-controller requests.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
   Every list or segment read is sized a cycle before it is asked for, so no dispatch decision
@@ -316,13 +320,20 @@ unv_xlat
   descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
   used up, and writes the rest of a partly used descriptor back to the walk at the end of
   the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
-  with one error segment after the segments made before it.
+  with one error segment after the segments made before it. The generator takes a request
+  only while unv_dma's segment queue for its direction has room for a whole unit, so a
+  direction whose segments are waiting never holds the generator against the other one.
 
 unv_dma
+  Segments arrive in one 32-entry queue for each direction. Each queue tells unv_xlat
+  whether it has room for the 20 segments of an extended-LBA unit.
+
   The read side joins host-contiguous segments into one read of up to the max read request
-  size and lands beats through per-tag leftover bytes, so whole buffer words are written. Its
-  16 request slots are taken in ring order, and each reports once all of its tags have landed,
-  so a read waiting on a slow host delays only its own report. A fetch or list read held for
+  size and lands beats through per-tag leftover bytes, so whole buffer words are written.
+  A read being joined stays open while the splitter waits for a free tag, so a short tag
+  pool does not cut reads short. Its 16 request slots are taken in ring order, and each
+  reports once all of its tags have landed, so a read waiting on a slow host delays only its
+  own report. A fetch or list read held for
   the AR channel does not count as busy for the reset drain, and the clear drops it. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
   payload size. Up to 63 writes may await their B response. The read address channel and the
@@ -343,7 +354,7 @@ unv_dma
   lands whatever the host side does. Every stored segment is therefore released or dropped
   once its own packet has landed, the store waits on nothing but the read stream, and read
   chunks still drain to posted writes, so the buffer's argument against deadlock holds. A
-  full store only holds up the segment port, and with it the write units behind it.
+  full store only holds up the controller-to-host segment queue.
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round

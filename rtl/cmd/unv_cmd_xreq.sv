@@ -131,12 +131,14 @@ module unv_cmd_xreq
 
 
   // SEGMENT REQUEST PORT
-  // Read blocks first: they hold chunks that the FTL read stream is waiting on.
+  // Write units first. There is at most one waiting at a time, while read blocks ask for every
+  // allocated read chunk long before its data lands, so the host reads would otherwise queue
+  // behind that backlog.
   logic xreq_load;
 
   assign xreq_load   = !xreq_valid || xreq_ready;
-  assign rpend_taken = xreq_load && rpend_valid;
-  assign wpend_taken = xreq_load && !rpend_valid && wpend_valid;
+  assign wpend_taken = xreq_load && wpend_valid;
+  assign rpend_taken = xreq_load && !wpend_valid && rpend_valid;
   assign fpend_taken = xreq_load && !rpend_valid && !wpend_valid && fpend_valid;
 
   always_ff @(posedge clk) begin
@@ -148,10 +150,10 @@ module unv_cmd_xreq
   end
 
   always_ff @(posedge clk) begin
-    if (rpend_taken) begin
-      xreq_out <= rpend;
-    end else if (wpend_taken) begin
+    if (wpend_taken) begin
       xreq_out <= wpend;
+    end else if (rpend_taken) begin
+      xreq_out <= rpend;
     end else if (fpend_taken) begin
       xreq_out <= fpend;
     end

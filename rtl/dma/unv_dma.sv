@@ -54,6 +54,8 @@ module unv_dma
 
   localparam logic [2:0] SizeBeat = 3'd5;  // 32 bytes a beat
   localparam logic [1:0] BurstIncr = 2'b01;
+  localparam int unsigned SegDepth = 32;
+  localparam int unsigned UnitSegs = 20;  // an extended-LBA unit with its page cuts
 
   logic clear;
   logic hold_new;
@@ -64,7 +66,6 @@ module unv_dma
   // SEGMENT INPUT
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
-    unv_dir_e           dir;
     logic [HADDR_W-1:0] haddr;
     logic [XLEN_W-1:0]  len;
     unv_seg_target_e    target;
@@ -76,16 +77,19 @@ module unv_dma
   } seg_t;
 
   seg_t seg_in;
-  seg_t seg_head;
-  logic seg_full;
-  logic seg_empty;
-  logic seg_pop;
+  seg_t rd_seg;
+  seg_t wr_seg;
+  logic rd_seg_full;
+  logic rd_seg_empty;
+  logic wr_seg_full;
+  logic wr_seg_empty;
+  logic [$clog2(SegDepth+1)-1:0] rd_seg_count;
+  logic [$clog2(SegDepth+1)-1:0] wr_seg_count;
   logic rd_seg_ready;
   logic wr_seg_ready;
 
   assign seg_in = '{
           ctx: seg.ctx,
-          dir: seg.dir,
           haddr: seg.haddr,
           len: seg.len,
           target: seg.target,
@@ -95,27 +99,58 @@ module unv_dma
           err: seg.err,
           status: seg.status
       };
-  assign seg.ready = !seg_full && !clear;
+
+  // Each direction has its own queue, so segments of one never wait behind the other's.
+  // unv_xlat starts a request only while its direction's queue has room for a whole unit.
+  // Otherwise the generator would sit on a full queue, which happens when read data waits for
+  // the FTL or host reads wait for tags, and hold up the other direction.
+  assign seg.ready = !clear && ((seg.dir == DIR_H2C) ? !rd_seg_full : !wr_seg_full);
 
   unv_fifo #(
       .WIDTH($bits(seg_t)),
-      .DEPTH(2)
-  ) u_seg_fifo (
+      .DEPTH(SegDepth)
+  ) u_rd_seg_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .flush(clear),
-      .push(seg.valid && seg.ready),
+      .push(seg.valid && seg.ready && (seg.dir == DIR_H2C)),
       .push_data(seg_in),
-      .pop(seg_pop),
-      .head(seg_head),
-      .empty(seg_empty),
-      .full(seg_full),
-      .count(),
+      .pop(!rd_seg_empty && rd_seg_ready),
+      .head(rd_seg),
+      .empty(rd_seg_empty),
+      .full(rd_seg_full),
+      .count(rd_seg_count),
       .entries(),
       .entry_valid()
   );
 
-  assign seg_pop = !seg_empty && ((seg_head.dir == DIR_H2C) ? rd_seg_ready : wr_seg_ready);
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seg.h2c_room <= 1'b0;
+      seg.c2h_room <= 1'b0;
+    end else begin
+      seg.h2c_room <= (rd_seg_count <= ($clog2(SegDepth + 1))'(SegDepth - UnitSegs));
+      seg.c2h_room <= (wr_seg_count <= ($clog2(SegDepth + 1))'(SegDepth - UnitSegs));
+    end
+  end
+
+  unv_fifo #(
+      .WIDTH($bits(seg_t)),
+      .DEPTH(SegDepth)
+  ) u_wr_seg_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(clear),
+      .push(seg.valid && seg.ready && (seg.dir != DIR_H2C)),
+      .push_data(seg_in),
+      .pop(!wr_seg_empty && wr_seg_ready),
+      .head(wr_seg),
+      .empty(wr_seg_empty),
+      .full(wr_seg_full),
+      .count(wr_seg_count),
+      .entries(),
+      .entry_valid()
+  );
 
   // READ SIDE
   logic rd_done_valid;
@@ -133,17 +168,17 @@ module unv_dma
       .clear       (clear),
       .hold_new    (hold_new),
       .max_read_req(ep_max_read_req),
-      .seg_valid   (!seg_empty && (seg_head.dir == DIR_H2C)),
+      .seg_valid   (!rd_seg_empty),
       .seg_ready   (rd_seg_ready),
-      .seg_ctx     (seg_head.ctx),
-      .seg_haddr   (seg_head.haddr),
-      .seg_len     (seg_head.len),
-      .seg_target  (seg_head.target),
-      .seg_chunk   (seg_head.chunk),
-      .seg_boff    (seg_head.boff),
-      .seg_last    (seg_head.last),
-      .seg_err     (seg_head.err),
-      .seg_status  (seg_head.status),
+      .seg_ctx     (rd_seg.ctx),
+      .seg_haddr   (rd_seg.haddr),
+      .seg_len     (rd_seg.len),
+      .seg_target  (rd_seg.target),
+      .seg_chunk   (rd_seg.chunk),
+      .seg_boff    (rd_seg.boff),
+      .seg_last    (rd_seg.last),
+      .seg_err     (rd_seg.err),
+      .seg_status  (rd_seg.status),
       .done_valid  (rd_done_valid),
       .done_ready  (rd_done_ready),
       .done_ctx    (rd_done_ctx),
@@ -202,17 +237,17 @@ module unv_dma
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .in_valid  (!seg_empty && (seg_head.dir == DIR_C2H)),
+      .in_valid  (!wr_seg_empty),
       .in_ready  (wr_seg_ready),
-      .in_ctx    (seg_head.ctx),
-      .in_haddr  (seg_head.haddr),
-      .in_len    (seg_head.len),
-      .in_target (seg_head.target),
-      .in_chunk  (seg_head.chunk),
-      .in_boff   (seg_head.boff),
-      .in_last   (seg_head.last),
-      .in_err    (seg_head.err),
-      .in_status (seg_head.status),
+      .in_ctx    (wr_seg.ctx),
+      .in_haddr  (wr_seg.haddr),
+      .in_len    (wr_seg.len),
+      .in_target (wr_seg.target),
+      .in_chunk  (wr_seg.chunk),
+      .in_boff   (wr_seg.boff),
+      .in_last   (wr_seg.last),
+      .in_err    (wr_seg.err),
+      .in_status (wr_seg.status),
       .blkchk    (blkchk),
       .open_valid(xdone.open_valid),
       .open_ctx  (xdone.open_ctx),

@@ -339,9 +339,12 @@ module unv_dma_rd
   logic flush_idle;
   logic flush_switch;
 
-  // The read ID is the tag of the last piece, which is freed only once the read has ended
+  // The read ID is the tag of the last piece, which is freed only once the read has ended.
+  // An open read stays open while the splitter waits for a tag, since its next piece may join
+  // it. This cannot hold the pool, because an open read has at most JoinMax tags and every
+  // other tag belongs to a read already on the bus.
   assign flush_switch = issue && !can_join && acc_valid;
-  assign flush_idle = acc_valid && !issue && !seg_take && !ar_fifo_full && !clear;
+  assign flush_idle = acc_valid && !cur_active && !seg_take && !ar_fifo_full && !clear;
   assign ar_push = flush_switch || flush_idle;
   assign ar_in = '{
           tag: acc_last,

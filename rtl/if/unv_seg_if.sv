@@ -14,9 +14,11 @@ interface unv_seg_if;
   logic               last;  // last segment of the request
   logic               err;  // request failed, no transfer, status below
   unv_status_t        status;
+  logic               h2c_room;  // a host-to-controller request may start
+  logic               c2h_room;  // a controller-to-host request may start
 
   modport xlat(output valid, ctx, dir, haddr, len, target, chunk, boff, last, err, status,
-               input ready);
+               input ready, h2c_room, c2h_room);
   modport dma(input valid, ctx, dir, haddr, len, target, chunk, boff, last, err, status,
-              output ready);
+              output ready, h2c_room, c2h_room);
 endinterface

@@ -62,7 +62,9 @@ module unv_xlat
   request_t port_request;
   logic port_take;
 
-  assign xreq.ready = (parked_count != ParkW'(NUM_PARKED)) && !clear;
+  // The last parked place is kept for host reads, which controller-to-host requests would fill
+  assign xreq.ready = !clear && ((xreq.dir == DIR_H2C) ? (parked_count != ParkW'(NUM_PARKED)) :
+      (parked_count < ParkW'(NUM_PARKED - 1)));
   assign port_take = xreq.valid && xreq.ready;
 
   logic [4:0] port_shift;
@@ -542,7 +544,8 @@ module unv_xlat
       if (e >= (EngineW + 1)'(NumAll)) begin
         e = e - (EngineW + 1)'(NumAll);
       end
-      if (job_valid[e[EngineW-1:0]]) begin
+      if (job_valid[e[EngineW-1:0]] &&
+          ((job_dir[e[EngineW-1:0]] == DIR_H2C) ? seg.h2c_room : seg.c2h_room)) begin
         job_any  = 1'b1;
         job_pick = e[EngineW-1:0];
       end

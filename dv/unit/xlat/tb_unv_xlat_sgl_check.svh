@@ -69,6 +69,8 @@
 
   always @(posedge clk) begin
     seg.ready <= ($urandom % 4) != 0;
+    seg.h2c_room <= ($urandom % 4) != 0;
+    seg.c2h_room <= ($urandom % 4) != 0;
     if (rst_n && seg.valid && seg.ready) begin
       int unsigned ctx;
       ctx = seg.ctx;
