@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -15,6 +16,7 @@ BUILD_TIMEOUT = 3600
 LOG_LIMIT = 64 << 20  # bytes kept of one run's output
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
+ERROR_LINE = re.compile(r"%Error|%Fatal|\bERROR\b|\bError:|Assertion failed")
 
 # The top-level test process becomes one large coroutine, which takes the C++ compiler over a
 # quarter of an hour at its default optimisation and a few minutes at -O0
@@ -26,7 +28,8 @@ VERILATOR_BUILD = [
 
 
 class Test:
-    def __init__(self, suite, name, top, plusargs, files, random_start=None, params=()):
+    def __init__(self, suite, name, top, plusargs, files, random_start=None, params=(),
+                 simulators=None):
         self.suite = suite
         self.name = name
         self.top = top
@@ -34,6 +37,10 @@ class Test:
         self.files = files
         self.random_start = random_start
         self.params = tuple(params)
+        self.simulators = simulators  # None runs the test in every simulator
+
+    def runs_in(self, sim):
+        return self.simulators is None or sim in self.simulators
 
     @property
     def ident(self):
@@ -98,13 +105,16 @@ def discover(root, problems):
                       if word.startswith("random_start=")]
             overrides = [read_params(word.partition("=")[2]) for word in words[2:]
                          if word.startswith("params=")]
+            only = [word.partition("=")[2].split(",") for word in words[2:]
+                    if word.startswith("simulators=")]
             if (len(words) < 2 or len(starts) > 1 or len(overrides) > 1 or None in overrides
-                    or len(plusargs) + len(starts) + len(overrides) != len(words) - 2):
+                    or len(only) > 1
+                    or len(plusargs) + len(starts) + len(overrides) + len(only) != len(words) - 2):
                 problems.append(f"{listing.relative_to(root)}: cannot read '{entry}'")
                 continue
             tests.append(Test(suite, words[0], words[1], plusargs,
                               str(files.relative_to(root)), starts[0] if starts else None,
-                              overrides[0] if overrides else ()))
+                              overrides[0] if overrides else (), only[0] if only else None))
     return tests
 
 
@@ -149,16 +159,25 @@ class Runner:
         # the run, which counts as a failure.
         verdicts = []
         size = 0
+        errors_seen = False
+        cut = False
         expired = threading.Event()
         with open(log, "a") as handle:
             handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
             handle.flush()
             process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
-                                       stderr=subprocess.STDOUT, text=True, errors="replace")
+                                       stderr=subprocess.STDOUT, text=True, errors="replace",
+                                       start_new_session=True)
+
+            def stop():
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
 
             def expire():
                 expired.set()
-                process.kill()
+                stop()
 
             timer = threading.Timer(timeout, expire)
             timer.start()
@@ -166,11 +185,14 @@ class Runner:
                 if size <= LOG_LIMIT:
                     handle.write(line)
                 size += len(line)
-                if size > LOG_LIMIT and process.poll() is None:
+                if size > LOG_LIMIT and not cut:
                     handle.write(f"\noutput past {LOG_LIMIT >> 20} MiB, run stopped\n")
-                    process.kill()
+                    cut = True
+                    stop()
                 if PASS_LINE.match(line) or FAIL_LINE.match(line):
                     verdicts.append(line)
+                elif not errors_seen and ERROR_LINE.search(line):
+                    errors_seen = True
             code = process.wait()
             timer.cancel()
             if expired.is_set():
@@ -178,6 +200,8 @@ class Runner:
                 code = None
             elif size > LOG_LIMIT:
                 code = code or 1
+                if errors_seen:
+                    verdicts.append("TEST FAILED (errors reported before the output was cut)\n")
         return code, "".join(verdicts), time.monotonic() - start
 
     # Verilator builds once per file list and top, and every test of that pair runs from it
@@ -333,7 +357,8 @@ def main():
     start = time.monotonic()
     groups = {}
     for test in tests:
-        groups.setdefault(test.build_key, []).append(test)
+        if test.runs_in("verilator"):
+            groups.setdefault(test.build_key, []).append(test)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {}
         if "verilator" in order:
@@ -341,7 +366,7 @@ def main():
                 pending[pool.submit(runner.verilator_binary, groups[key][0])] = ("build", key)
         for test in sorted(tests, key=expected_length):
             for sim in order:
-                if sim != "verilator":
+                if sim != "verilator" and test.runs_in(sim):
                     pending[pool.submit(runner.execute, sim, test)] = (sim, test)
         while pending:
             done, _ = concurrent.futures.wait(pending,
@@ -379,6 +404,10 @@ def main():
         print(f"FAIL  {problem}")
     failed += len(problems)
 
+    left_out = [f"{test.ident}:{sim}" for test in tests for sim in order if not test.runs_in(sim)]
+    if left_out:
+        print(f"{len(left_out)} runs not made, their test lines name other simulators: "
+              f"{' '.join(left_out)}")
     if known_failed:
         print(f"{len(known_failed)} known failures: {' '.join(sorted(known_failed))}")
     print(f"{passed} passed, {failed} failed")
