@@ -697,6 +697,11 @@ endtask
 
 // FIRMWARE REGISTER RESET VALUES
 task automatic test_fw_reset_values();
+  logic [31:0] status;
+
+  // Every firmware register but the listed ones resets to zero, XFER_STATUS among them
+  fw.read(FW_XFER_STATUS, status);
+  if (status != '0) tb_fail($sformatf("XFER_STATUS %h after rst_n, expected 0", status));
   check_feature_resets("rst_n");
   bring_up(1, 16);
   traffic(1, 8, 4);
