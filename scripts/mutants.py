@@ -18,6 +18,7 @@ import run_tests  # noqa: E402
 
 UNITS = ["regs", "doorbell", "arb", "fetch", "cmd", "xlat", "dma", "buf", "pi", "cpl", "irq", "fw"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+MAX_WAIVED = 2
 TABLE = Path("dv/mutants/table.csv")
 ENABLED = Path("dv/mutants/enabled.txt")
 RANDOM_SOURCE_SEED = b"unv-mutants"
@@ -280,6 +281,10 @@ def run(args):
         if not test_name:
             results.append((ident, "no test", "the test column is empty"))
             continue
+        # A waived row's reason is in the table's notes
+        if test_name == "waived":
+            results.append((ident, "waived", "see the table's notes"))
+            continue
         test = find_test(root, test_name)
         if test is None:
             results.append((ident, "no test", f"{test_name} is not in any test list"))
@@ -319,8 +324,12 @@ def run(args):
     for ident, status, detail in results:
         print(f"mutant {ident:>3}  {status:11} {detail}")
     killed = sum(1 for _, status, _ in results if status == "killed")
-    print(f"{killed} killed, {len(results) - killed} not killed")
-    return 0 if killed == len(results) else 1
+    waived = sum(1 for _, status, _ in results if status == "waived")
+    print(f"{killed} killed, {waived} waived, {len(results) - killed - waived} not killed")
+    if sum(1 for row in read_table(root / TABLE) if row["test"].strip() == "waived") > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} rows of the table are waived")
+        return 1
+    return 0 if killed + waived == len(results) else 1
 
 
 def main():
