@@ -67,8 +67,10 @@ First review
      - high
      - The FTL read stream and completion port drop every beat from the abort request to the
        acknowledge, and clearing starts after the acknowledge.
-     - proof ``drain_bound`` (bounded, depth 200, with the units' own drain times assumed);
-       ``tests/cc_disable_traffic``
+     - proof ``drain_bound`` (bounded, depth 200, with the units' drain promises assumed and
+       each promise asserted in every top-level test); ``tests/cc_disable_traffic``,
+       ``tests/cc_disable_1000``, ``tests/reset_load_cc``, ``tests/reset_load_nssr``,
+       ``tests/reset_load_flr``, ``tests/reset_load_rst``
    * - DR-8
      - A firmware handle from before a reset lands on a reused context.
      - high
@@ -86,22 +88,27 @@ First review
        base from a hint given at the FTL completion.
      - ``tests/latency`` fails on any figure above 12: 10 cycles for a 4 KiB read at the
        512 B format, 8 at the 4 KiB format, and 7 for a 4 KiB write at both, without PI.
-       No test in this suite runs a PI format at the top level, so the PI figures are not
-       measured here. ``dma/dma_seed1`` to ``dma/dma_seed3`` check the release, the drop
-       after a failed block and the CQE order at unit level.
+       ``tests/latency_formats`` measures the same with PI type 1: 9 cycles at the 4 KiB
+       format, and 14 at the 512 B format, a listed miss. ``tests/read_cut`` and the
+       ``tests/read_cut_*`` tests check the CQE against its data. ``dma/dma_seed1`` to
+       ``dma/dma_seed3`` check the release, the drop after a failed block and the CQE order
+       at unit level.
    * - DR-10
      - Misaligned host reads need two read-modify-writes a beat and overload the banks.
      - high
      - Per-tag leftover bytes in 1R1W register files, and split points on buffer words.
      - ``dma/dma_seed1``, ``dma/dma_seed2``, ``dma/dma_seed3`` (interleaved misaligned
-       tags). The throughput run in extended LBA with PI is not built yet.
+       tags); ``tests/throughput_pi_extended``, which reaches 11.80 GB/s host to
+       controller against 13.5 (a listed miss).
    * - DR-11
      - WRR reads fill the fetch landing buffer, and an urgent doorbell waits about 600
        cycles.
      - medium
      - The admin and urgent reserve holds landing space for one maximal burst as well as tags
        and contexts.
-     - Built in unv_fetch. The urgent bound is not measured yet.
+     - ``tests/urgent_bound_0``, ``tests/urgent_bound_1``, ``tests/urgent_bound_3`` (all 128
+       I/O SQs 64 deep, worst 17, 15 and 37 cycles against 40, 942 and 2,731);
+       ``tests/urgent_bound``
    * - DR-12
      - A separate read for every 8-byte PI piece needs more than the link carries.
      - medium
@@ -162,8 +169,9 @@ Second review
        FTL issue.
      - unit test ``cmd/abort_random``; ``tests/abort_smoke`` (an Abort of a completed
        command whose CID is then reused); ``tests/abort_in_sq`` (a command held in its SQ by
-       a full CQ, and more Aborts than slots); the test of an Abort racing its command's CQE
-       is not written
+       a full CQ, and more Aborts than slots); ``tests/abort_cases`` (a command still in its
+       SQ, one waiting for FTL issue, one already issued, a completed CID reused);
+       ``tests/abort_slots``. An Abort racing its command's CQE is not tested.
    * - R2-6
      - Shutdown never finishes while an Asynchronous Event Request is outstanding.
      - high
