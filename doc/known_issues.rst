@@ -1,3 +1,11 @@
+- CI takes about an hour on 8 cores against the aim of ten minutes, after two attempts (the
+  runner now starts the longest runs first and cuts flooded logs, and an ``-O1`` build of the
+  top-level testbench was abandoned after one compile job ran for 16 CPU minutes). In the last
+  local run the test step took 54 minutes, with 30-minute time-outs of the urgent tests that
+  now run in the simulator only. The top-level Verilator build takes about 25 minutes,
+  because every test task is inlined into one coroutine of 69 MB of C++, and Verilator
+  refuses non-inlined tasks that reach the testbench's objects.
+
 Known issues
 ============
 
@@ -15,6 +23,10 @@ Failing tests and proofs
 - ``tests/throughput_nopi``, ``tests/throughput_pi_separate`` and
   ``tests/throughput_pi_extended`` miss 13.5 GB/s in at least one direction (figures under
   Missed targets).
+- ``tests/wrr_class_shares`` in Verilator reaches its cycle watchdog at 1,000,000 cycles
+  with a Flush still outstanding, while it passes in the simulator. Not analysed.
+- Proof ``cpl_order`` times out at 1,800 s at depth 20 since the completion unit was split
+  into its credit, wait-list and main parts (one run, beside other proofs).
 - Proof ``irq_after_beat``: it checks the plan's stricter wording (an interrupt address only
   after its CQE's data beat). The specification requires the write order of one AXI ID,
   which proof ``irq_order`` shows, and the interrupt address may leave while the CQE's data
@@ -56,6 +68,13 @@ Missed targets
      - 0 ps with the margin held back
      - every unit misses on the whole-design figure (table in the README)
      - ``make synth``
+
+- ``tests/urgent_bound_0``, ``_1`` and ``_3`` and the builds without a feature
+  (``sgl_off``, ``pi_off``, ``wrr_disabled``) run in the simulator only. Each urgent test ran
+  past the runner's 30-minute limit in Verilator (45 s in the simulator), and each build
+  without a feature is one more top-level Verilator build, whose test process compiles as
+  one 69 MB C++ file in about 25 minutes and 3.5 GB. Four such compiles at once ran out of
+  memory. ``tests/urgent_bound``, which measures the same bound with 32 SQs, runs in both.
 
 - Host to controller without PI and with separate metadata, the buffer's landing port refuses
   about a third of the host read beats, so it accepts about 0.56 words a cycle under the full
@@ -180,8 +199,8 @@ Verification:
 - The proofs ``fetch_tail``, ``cpl_order``, ``irq_order``, ``cmd_once``, ``cmd_once_cqe``
   and ``drain_bound`` are bounded only. ``cpl_order`` runs at 2 queues and 4 contexts, below
   the formal size, because at 3 queues it reached only depth 18 in 9 minutes.
-- ``make elab`` passes with warnings that reads of 129-entry queue arrays with 8-bit IDs can
-  pass the end of the array, in unv_arb, unv_fetch, unv_cpl and unv_fw. The IDs are
-  range-checked where they enter the block.
+- ``make elab`` passes with two warnings in unv_xlat, that a read of ``seq`` (5 entries) in
+  ``unv_xlat_desc`` and of ``list_req`` (12 entries) in ``unv_xlat`` can pass the end of the
+  array. The reads of 129-entry queue arrays with 8-bit IDs no longer warn.
 - ``rtl/fetch/unv_fetch.sv`` (642 lines of logic) and ``rtl/cpl/unv_cpl.sv`` (620) are past
   the 600-line guide.
