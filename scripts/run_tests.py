@@ -333,6 +333,13 @@ def main():
     known = read_known(root / args.known)
     runner = Runner(args, root)
 
+    # A simulator name that nothing runs would leave its test unrun without a failure
+    names = set(simulators) | {"verilator"}
+    for test in tests:
+        unknown = sorted(set(test.simulators or ()) - names)
+        if unknown:
+            problems.append(f"{test.ident}: names no simulator known here: {' '.join(unknown)}")
+
     results = []
     run_times = {sim: 0.0 for sim in order}
 
