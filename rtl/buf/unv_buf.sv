@@ -29,6 +29,7 @@ module unv_buf
   localparam int unsigned NumTargets = BUF_BANKS + 1;
   localparam int unsigned PiTarget = BUF_BANKS;
   localparam int unsigned ReadDelay = 3;  // accept to bank read data register
+  localparam int unsigned LandDepth = 4;  // landing words queued per target
 
   typedef enum int unsigned {
     PortLand  = 0,
@@ -123,12 +124,111 @@ module unv_buf
   logic [   PiAddrW-1:0] pi_merge_addr   [         3];
   logic [   HDATA_W-1:0] target_rdata    [NumTargets];
 
+  // LANDING QUEUES
+  // Landing words arrive in no bank order, because host read data interleaves between read
+  // IDs, so each target has a queue of its own and the landing port waits only when the queue
+  // of its word's target is full. A queue takes its bank in a cycle no other port wants, or
+  // ahead of them once it is full or holds a word that another port is waiting for.
+  typedef struct packed {
+    logic [BUF_WADDR_W-1:0] addr;
+    logic [HDATA_W-1:0]     data;
+    logic [HSTRB_W-1:0]     be;
+  } land_entry_t;
+
+  localparam int unsigned LandEntryW = $bits(land_entry_t);
+
+  logic [2:0] land_target;
+  logic [NumTargets-1:0] land_push;
+  logic [NumTargets-1:0] land_pop;
+  logic [NumTargets-1:0] land_empty;
+  logic [NumTargets-1:0] land_full;
+  logic [LandEntryW-1:0] land_head_bits[NumTargets];
+  land_entry_t land_head[NumTargets];
+  logic [LandEntryW-1:0] land_queued[NumTargets][LandDepth];
+  logic [LandDepth-1:0] land_queued_valid[NumTargets];
+  logic [NumTargets-1:0] land_urgent;
+  logic [NumTargets-1:0] land_waited;  // a port waited on this queue last cycle
+  logic [$clog2(LandDepth+1)-1:0] land_count_unused[NumTargets];
+
+  assign land_target   = land_wr.pi ? 3'(PiTarget) : {1'b0, land_wr.addr[1:0]};
+  assign land_wr.ready = !land_full[land_target] && !ctrl.clear;
+
+  for (genvar target = 0; target < NumTargets; target++) begin : g_land
+    assign land_push[target]   = land_wr.valid && land_wr.ready && (land_target == 3'(target));
+    assign land_head[target]   = land_entry_t'(land_head_bits[target]);
+    assign land_urgent[target] = land_full[target] || land_waited[target];
+
+    unv_fifo #(
+        .WIDTH(LandEntryW),
+        .DEPTH(LandDepth)
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (1'b0),
+        .push       (land_push[target]),
+        .push_data  ({land_wr.addr, land_wr.data, land_wr.be}),
+        .pop        (land_pop[target]),
+        .head       (land_head_bits[target]),
+        .empty      (land_empty[target]),
+        .full       (land_full[target]),
+        .count      (land_count_unused[target]),
+        .entries    (land_queued[target]),
+        .entry_valid(land_queued_valid[target])
+    );
+  end
+
+  // Same word as a queued or arriving landing word
+  function automatic logic land_match(logic pi, logic [BUF_WADDR_W-1:0] addr, logic [2:0] target,
+                                      logic [BUF_WADDR_W-1:0] land_addr, logic [2:0] queue_target);
+    if (target != queue_target) return 1'b0;
+    if (pi) return addr[PiAddrW-1:0] == land_addr[PiAddrW-1:0];
+    return addr == land_addr;
+  endfunction
+
+  logic [  NumPorts-1:0] land_hazard;
+  logic [NumTargets-1:0] land_wait;
+
+  always_comb begin
+    land_hazard = '0;
+    land_wait   = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (port != PortLand) begin
+        for (int target = 0; target < NumTargets; target++) begin
+          logic hit;
+          hit = land_push[target] &&
+              land_match(req_pi[port], req_addr[port], req_target[port], land_wr.addr, 3'(target));
+          for (int entry = 0; entry < LandDepth; entry++) begin
+            if (land_queued_valid[target][entry] && land_match(
+                    req_pi[port],
+                    req_addr[port],
+                    req_target[port],
+                    land_queued[target][entry][LandEntryW-1-:BUF_WADDR_W],
+                    3'(target)
+                )) begin
+              hit = 1'b1;
+            end
+          end
+          if (hit) begin
+            land_hazard[port] = 1'b1;
+            if (req[port]) land_wait[target] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) land_waited <= '0;
+    else land_waited <= land_wait;
+  end
+
   // Nothing reaches a word while a partial write to it is between its read and its write-back
   logic [  NumPorts-1:0] hazard;
+  logic [NumTargets-1:0] head_hazard;
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      hazard[port] = 1'b0;
+      hazard[port] = land_hazard[port];
       for (int stage = 0; stage < 3; stage++) begin
         if (req_pi[port]) begin
           if (pi_merge_valid[stage] && (pi_merge_addr[stage] == req_pi_row[port])) begin
@@ -144,24 +244,42 @@ module unv_buf
         end
       end
     end
+    hazard[PortLand] = 1'b0;
+    head_hazard = '0;
+    for (int stage = 0; stage < 3; stage++) begin
+      for (int bank = 0; bank < BUF_BANKS; bank++) begin
+        if (bank_merge_valid[bank][stage] &&
+            (bank_merge_addr[bank][stage] == land_head[bank].addr[2+:BankAddrW])) begin
+          head_hazard[bank] = 1'b1;
+        end
+      end
+      if (pi_merge_valid[stage] &&
+          (pi_merge_addr[stage] == land_head[PiTarget].addr[PiAddrW-1:0])) begin
+        head_hazard[PiTarget] = 1'b1;
+      end
+    end
   end
 
   // ARBITRATION
-  // Round robin per bank. A port waits only for its own bank, so streams of consecutive
-  // words settle into a rotation with no conflicts.
-  logic [NumPorts-1:0] eligible;
-  logic [NumPorts-1:0] target_req  [NumTargets];
-  logic [NumPorts-1:0] target_grant[NumTargets];
-  logic [         2:0] last_grant  [NumTargets];
+  // Round robin per target among the other ports. Streams of consecutive words settle into a
+  // rotation with no conflicts. The landing queue's head takes the target when no other port
+  // does, and ahead of them when the queue is urgent.
+  logic [  NumPorts-1:0] eligible;
+  logic [  NumPorts-1:0] target_req  [NumTargets];
+  logic [  NumPorts-1:0] target_grant[NumTargets];
+  logic [  NumPorts-1:0] rotate_grant[NumTargets];
+  logic [           2:0] last_grant  [NumTargets];
+  logic [NumTargets-1:0] head_ready;
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      eligible[port] = req[port] && !hazard[port] && !ctrl.clear;
+      eligible[port] = (port != PortLand) && req[port] && !hazard[port] && !ctrl.clear;
       for (int target = 0; target < NumTargets; target++) begin
         if (busy[target] && (req_target[port] == 3'(target))) eligible[port] = 1'b0;
       end
     end
     for (int target = 0; target < NumTargets; target++) begin
+      head_ready[target] = !land_empty[target] && !head_hazard[target] && !busy[target];
       for (int port = 0; port < NumPorts; port++) begin
         target_req[target][port] = eligible[port] && (req_target[port] == 3'(target));
       end
@@ -173,19 +291,26 @@ module unv_buf
     for (int target = 0; target < NumTargets; target++) begin
       logic found;
       found = 1'b0;
-      target_grant[target] = '0;
+      rotate_grant[target] = '0;
       for (int port = 0; port < NumPorts; port++) begin
         if (!found && target_req[target][port] && (3'(port) > last_grant[target])) begin
-          target_grant[target][port] = 1'b1;
+          rotate_grant[target][port] = 1'b1;
           found = 1'b1;
         end
       end
       for (int port = 0; port < NumPorts; port++) begin
         if (!found && target_req[target][port]) begin
-          target_grant[target][port] = 1'b1;
+          rotate_grant[target][port] = 1'b1;
           found = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      land_pop[target] = head_ready[target] && (land_urgent[target] || (target_req[target] == '0));
+      target_grant[target] = land_pop[target] ? NumPorts'(1) << PortLand : rotate_grant[target];
     end
   end
 
@@ -194,6 +319,7 @@ module unv_buf
     for (int target = 0; target < NumTargets; target++) begin
       accept = accept | target_grant[target];
     end
+    accept[PortLand] = land_wr.valid && land_wr.ready;
   end
 
   always_ff @(posedge clk) begin
@@ -204,13 +330,12 @@ module unv_buf
     end else begin
       for (int target = 0; target < NumTargets; target++) begin
         for (int port = 0; port < NumPorts; port++) begin
-          if (target_grant[target][port]) last_grant[target] <= 3'(port);
+          if (target_grant[target][port] && (port != PortLand)) last_grant[target] <= 3'(port);
         end
       end
     end
   end
 
-  assign land_wr.ready       = accept[PortLand];
   assign src_rd.req_ready    = accept[PortSrc];
   assign egr_rd.req_ready    = accept[PortEgr];
   assign ing_wr.ready        = accept[PortIng];
@@ -234,8 +359,15 @@ module unv_buf
       op_be[target]    = '0;
       op_wdata[target] = '0;
       if (target < BUF_BANKS) op_row[target] = '0;
+      if (land_pop[target]) begin
+        op_write[target] = 1'b1;
+        op_be[target]    = land_head[target].be;
+        op_wdata[target] = land_head[target].data;
+        if (target < BUF_BANKS) op_row[target] = land_head[target].addr[2+:BankAddrW];
+        else op_pi_row = land_head[target].addr[PiAddrW-1:0];
+      end
       for (int port = 0; port < NumPorts; port++) begin
-        if (target_grant[target][port]) begin
+        if ((port != PortLand) && target_grant[target][port]) begin
           op_write[target] = req_write[port];
           op_be[target]    = req_be[port];
           op_wdata[target] = req_wdata[port];

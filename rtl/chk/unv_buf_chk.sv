@@ -51,6 +51,11 @@ module unv_buf_chk
     input logic [NUM_TARGETS-1:0] busy,
     input logic [NUM_TARGETS-1:0] op_valid,
     input logic [  NUM_PORTS-1:0] target_grant  [NUM_TARGETS],
+    // landing queues
+    input logic [NUM_TARGETS-1:0] land_pop,
+    input logic [NUM_TARGETS-1:0] head_ready,
+    input logic [NUM_TARGETS-1:0] head_hazard,
+    input logic [NUM_TARGETS-1:0] land_urgent,
     // allocation
     input logic                   wr_alloc_valid,
     input logic                   wr_alloc_ready,
@@ -193,6 +198,18 @@ module unv_buf_chk
     assert property (busy[target] |-> !op_valid[target])
     else $error("bank %0d granted during its write-back slot", target);
   end
+
+  a_head_hazard_blocks :
+  assert property ((land_pop & head_hazard) == '0)
+  else $error("a landing word was written while a partial write to its word was in flight");
+
+  a_head_when_ready :
+  assert property ((land_pop & ~head_ready) == '0)
+  else $error("a landing queue was popped while empty or during its bank's write-back slot");
+
+  a_urgent_head_first :
+  assert property ((land_urgent & head_ready & ~land_pop) == '0)
+  else $error("a full or waited-on landing queue lost its bank to another port");
 
   a_hazard_blocks :
   assert property ((accept & hazard) == '0)

@@ -6,6 +6,7 @@ rtl/ram/unv_ram_sp_macro.sv
 rtl/ram/unv_ram_1r1w_macro.sv
 rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
+rtl/common/unv_fifo.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_fwcfg_if.sv
 rtl/if/unv_bufwr_if.sv
@@ -16,6 +17,7 @@ rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf.sv
 rtl/chk/unv_ram_chk.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_buf_chk.sv
 rtl/chk/unv_buf_bind.sv
 

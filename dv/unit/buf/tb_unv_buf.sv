@@ -132,6 +132,28 @@ module tb_unv_buf;
     return word;
   endfunction
 
+  // Landing as at the top level: host read data interleaves between read IDs, so the landing
+  // words come from several 16-word runs at once, a run picked at random for each word
+  localparam int unsigned LandRuns = 8;
+  localparam int unsigned LandRunWords = 16;
+  bit land_scatter = 1'b0;
+  int land_run_base       [LandRuns];
+  int land_run_pos        [LandRuns];
+
+  function automatic int stream_addr(int port);
+    int run;
+    int addr;
+    if (!land_scatter || port != 0) return stream_base[port] + accepted_in_stream[port];
+    run = $urandom_range(LandRuns - 1);
+    if (land_run_pos[run] == LandRunWords) begin
+      land_run_base[run] = stream_base[0] + LandRunWords * $urandom_range(1024 / LandRunWords - 1);
+      land_run_pos[run]  = 0;
+    end
+    addr = land_run_base[run] + land_run_pos[run];
+    land_run_pos[run]++;
+    return addr;
+  endfunction
+
   function automatic logic [HSTRB_W-1:0] random_be();
     if ($urandom_range(99) < write_full_pct) return '1;
     return {$urandom(), $urandom()} & HSTRB_W'('1);
@@ -172,7 +194,7 @@ module tb_unv_buf;
     end else if (stream_mode) begin
       valid = stream_on[port];
       pi    = 1'b0;
-      addr  = BUF_WADDR_W'(stream_base[port] + accepted_in_stream[port]);
+      addr  = BUF_WADDR_W'(stream_addr(port));
       data  = random_word();
       be    = '1;
     end else if ($urandom_range(99) < idle_pct) begin
@@ -542,6 +564,34 @@ module tb_unv_buf;
   endtask
 
 
+  task automatic landing_mix_phase(int cycles);
+    foreach (land_run_pos[run]) land_run_pos[run] = LandRunWords;
+    land_scatter = 1'b1;
+    stream_phase(4'b1111, cycles, 1'b0, "landing mix");
+    land_scatter = 1'b0;
+    for (int port = 0; port < 4; port++) check_rate(port, 0.75);
+  endtask
+
+  // Every landed word is whole, so each read here is checked
+  task automatic read_back(int first, int words);
+    int checks_before;
+    checks_before = checks;
+    manual = 1'b1;
+    for (int word = first; word < first + words; word++) begin
+      @(negedge clk);
+      egr_rd.req_valid = 1'b1;
+      egr_rd.req_pi = 1'b0;
+      egr_rd.req_addr = BUF_WADDR_W'(word);
+      @(posedge clk);
+      while (!egr_rd.req_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    egr_rd.req_valid = 1'b0;
+    manual = 1'b0;
+    settle();
+    $display("%0d landed words read back", checks - checks_before);
+  endtask
+
   function automatic void check_rate(int port, real floor);
     if (stream_rate[port] < floor) begin
       $error("stream %0d sustained %0.3f words a cycle, below %0.2f", port, stream_rate[port],
@@ -607,7 +657,9 @@ module tb_unv_buf;
   initial begin
     int seed;
     int max_cycles;
+    string test_case;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "random";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     void'($urandom(seed));
 
@@ -620,7 +672,11 @@ module tb_unv_buf;
     repeat (2) @(posedge clk);
 
     fork
-      begin
+      if (test_case == "landing_mix") begin
+        landing_mix_phase(20000);
+        read_back(0, 1024);
+        random_phase(2000, 1024, 64, 70, 30);
+      end else begin
         // Dense collisions: a few words in every bank and the PI store
         random_phase(4000, 16, 4, 50, 20);
         random_phase(4000, 8, 2, 20, 10);
