@@ -1,6 +1,7 @@
 // Bound checkers, for simulation and lint only
 rtl/chk/unv_arb_chk.sv
 rtl/chk/unv_buf_chk.sv
+rtl/chk/unv_buf_landq_chk.sv
 rtl/chk/unv_cmd_chk.sv
 rtl/chk/unv_cmd_lock_chk.sv
 rtl/chk/unv_cmd_abort_chk.sv

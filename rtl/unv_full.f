@@ -76,6 +76,7 @@ rtl/dma/unv_dma_wr.sv
 rtl/buf/unv_buf.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf_bank.sv
+rtl/buf/unv_buf_landq.sv
 rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv

@@ -45,14 +45,14 @@ module unv_buf
   logic [   NumPorts-1:0] req;
   logic [   NumPorts-1:0] req_write;
   logic [   NumPorts-1:0] req_pi;
-  logic [BUF_WADDR_W-1:0] req_addr  [NumPorts];
-  logic [    HDATA_W-1:0] req_wdata [NumPorts];
-  logic [    HSTRB_W-1:0] req_be    [NumPorts];
-  logic [            2:0] req_target[NumPorts];
-  logic [  BankAddrW-1:0] req_row   [NumPorts];
-  logic [    PiAddrW-1:0] req_pi_row[NumPorts];
+  logic [BUF_WADDR_W-1:0] req_addr    [NumPorts];
+  logic [    HSTRB_W-1:0] req_be      [NumPorts];
+  logic [            2:0] req_target  [NumPorts];
+  logic [  BankAddrW-1:0] req_row     [NumPorts];
+  logic [    PiAddrW-1:0] req_pi_row  [NumPorts];
   logic [            2:0] win_dword;
   logic [   NumPorts-1:0] accept;
+  logic [   NumPorts-1:0] req_partial;
 
   assign win_dword = win.addr[4:2];
 
@@ -61,35 +61,30 @@ module unv_buf
     req_write[PortLand]  = 1'b1;
     req_pi[PortLand]     = land_wr.pi;
     req_addr[PortLand]   = land_wr.addr;
-    req_wdata[PortLand]  = land_wr.data;
     req_be[PortLand]     = land_wr.be;
 
     req[PortSrc]         = src_rd.req_valid;
     req_write[PortSrc]   = 1'b0;
     req_pi[PortSrc]      = src_rd.req_pi;
     req_addr[PortSrc]    = src_rd.req_addr;
-    req_wdata[PortSrc]   = '0;
     req_be[PortSrc]      = '0;
 
     req[PortEgr]         = egr_rd.req_valid;
     req_write[PortEgr]   = 1'b0;
     req_pi[PortEgr]      = egr_rd.req_pi;
     req_addr[PortEgr]    = egr_rd.req_addr;
-    req_wdata[PortEgr]   = '0;
     req_be[PortEgr]      = '0;
 
     req[PortIng]         = ing_wr.valid;
     req_write[PortIng]   = 1'b1;
     req_pi[PortIng]      = ing_wr.pi;
     req_addr[PortIng]    = ing_wr.addr;
-    req_wdata[PortIng]   = ing_wr.data;
     req_be[PortIng]      = ing_wr.be;
 
     req[PortWin]         = win.valid;
     req_write[PortWin]   = win.we;
     req_pi[PortWin]      = 1'b0;
     req_addr[PortWin]    = win.addr[CHUNK_W+11:5];
-    req_wdata[PortWin]   = {(HDATA_W / FW_DATA_W) {win.wdata}};
     req_be[PortWin]      = HSTRB_W'(4'hF) << {win_dword, 2'b00};
 
     // The FTL streams reach the PI store through ports of their own, so a tuple never
@@ -99,17 +94,16 @@ module unv_buf
     req_write[PortEgrPi] = 1'b0;
     req_pi[PortEgrPi]    = 1'b1;
     req_addr[PortEgrPi]  = egr_pi_rd.req_addr;
-    req_wdata[PortEgrPi] = '0;
     req_be[PortEgrPi]    = '0;
 
     req[PortIngPi]       = ing_pi_wr.valid;
     req_write[PortIngPi] = 1'b1;
     req_pi[PortIngPi]    = 1'b1;
     req_addr[PortIngPi]  = ing_pi_wr.addr;
-    req_wdata[PortIngPi] = ing_pi_wr.data;
     req_be[PortIngPi]    = ing_pi_wr.be;
 
     for (int port = 0; port < NumPorts; port++) begin
+      req_partial[port] = req_write[port] && (req_be[port] != '1);
       req_target[port] = req_pi[port] ? 3'(PiTarget) : {1'b0, req_addr[port][1:0]};
       req_row[port]    = req_addr[port][2+:BankAddrW];
       req_pi_row[port] = req_addr[port][0+:PiAddrW];
@@ -118,66 +112,63 @@ module unv_buf
 
   // BANK STATUS
   logic [NumTargets-1:0] busy;
-  logic [           2:0] bank_merge_valid[ BUF_BANKS];
-  logic [ BankAddrW-1:0] bank_merge_addr [ BUF_BANKS] [3];
-  logic [           2:0] pi_merge_valid;
-  logic [   PiAddrW-1:0] pi_merge_addr   [         3];
-  logic [   HDATA_W-1:0] target_rdata    [NumTargets];
+  logic [2:0] bank_merge_valid[BUF_BANKS];
+  logic [BankAddrW-1:0] bank_merge_addr[BUF_BANKS][3];
+  logic [2:0] pi_merge_valid;
+  logic [PiAddrW-1:0] pi_merge_addr[3];
+  logic [HDATA_W-1:0] target_rdata[NumTargets];
 
   // LANDING QUEUES
   // Landing words arrive in no bank order, because host read data interleaves between read
   // IDs, so each target has a queue of its own and the landing port waits only when the queue
   // of its word's target is full. A queue takes its bank in a cycle no other port wants, or
   // ahead of them once it is full or holds a word that another port is waiting for.
-  typedef struct packed {
-    logic [BUF_WADDR_W-1:0] addr;
-    logic [HDATA_W-1:0]     data;
-    logic [HSTRB_W-1:0]     be;
-  } land_entry_t;
-
-  localparam int unsigned LandEntryW = $bits(land_entry_t);
-
   logic [2:0] land_target;
   logic [NumTargets-1:0] land_push;
   logic [NumTargets-1:0] land_pop;
   logic [NumTargets-1:0] land_empty;
   logic [NumTargets-1:0] land_full;
-  logic [LandEntryW-1:0] land_head_bits[NumTargets];
-  land_entry_t land_head[NumTargets];
-  logic [LandEntryW-1:0] land_queued[NumTargets][LandDepth];
+  logic [BUF_BANKS-1:0] bank_full;
+  logic [BUF_WADDR_W-1:0] head_addr[NumTargets];
+  logic [NumTargets-1:0] head_partial;
+  logic [HDATA_W-1:0] popped_data[NumTargets];
+  logic [HSTRB_W-1:0] popped_be[NumTargets];
+  logic [BUF_WADDR_W-1:0] land_queued[NumTargets][LandDepth];
   logic [LandDepth-1:0] land_queued_valid[NumTargets];
   logic [NumTargets-1:0] land_urgent;
   logic [NumTargets-1:0] land_waited;  // a port waited on this queue last cycle
-  logic [$clog2(LandDepth+1)-1:0] land_count_unused[NumTargets];
 
-  assign land_target   = land_wr.pi ? 3'(PiTarget) : {1'b0, land_wr.addr[1:0]};
-  assign land_wr.ready = !land_full[land_target] && !ctrl.clear;
+  assign land_target = land_wr.pi ? 3'(PiTarget) : {1'b0, land_wr.addr[1:0]};
+  assign bank_full = land_full[BUF_BANKS-1:0];
+  assign land_wr.ready = !ctrl.clear &&
+      (land_wr.pi ? !land_full[PiTarget] : !bank_full[land_wr.addr[1:0]]);
 
   for (genvar target = 0; target < NumTargets; target++) begin : g_land
     assign land_push[target]   = land_wr.valid && land_wr.ready && (land_target == 3'(target));
-    assign land_head[target]   = land_entry_t'(land_head_bits[target]);
     assign land_urgent[target] = land_full[target] || land_waited[target];
 
-    unv_fifo #(
-        .WIDTH(LandEntryW),
+    unv_buf_landq #(
         .DEPTH(LandDepth)
     ) u_queue (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (1'b0),
-        .push       (land_push[target]),
-        .push_data  ({land_wr.addr, land_wr.data, land_wr.be}),
-        .pop        (land_pop[target]),
-        .head       (land_head_bits[target]),
-        .empty      (land_empty[target]),
-        .full       (land_full[target]),
-        .count      (land_count_unused[target]),
-        .entries    (land_queued[target]),
-        .entry_valid(land_queued_valid[target])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push        (land_push[target]),
+        .push_addr   (land_wr.addr),
+        .push_data   (land_wr.data),
+        .push_be     (land_wr.be),
+        .pop         (land_pop[target]),
+        .full        (land_full[target]),
+        .empty       (land_empty[target]),
+        .head_addr   (head_addr[target]),
+        .head_partial(head_partial[target]),
+        .popped_data (popped_data[target]),
+        .popped_be   (popped_be[target]),
+        .queued_addr (land_queued[target]),
+        .queued_valid(land_queued_valid[target])
     );
   end
 
-  // Same word as a queued or arriving landing word
+  // Same word as a queued landing word
   function automatic logic land_match(logic pi, logic [BUF_WADDR_W-1:0] addr, logic [2:0] target,
                                       logic [BUF_WADDR_W-1:0] land_addr, logic [2:0] queue_target);
     if (target != queue_target) return 1'b0;
@@ -195,14 +186,13 @@ module unv_buf
       if (port != PortLand) begin
         for (int target = 0; target < NumTargets; target++) begin
           logic hit;
-          hit = land_push[target] &&
-              land_match(req_pi[port], req_addr[port], req_target[port], land_wr.addr, 3'(target));
+          hit = 1'b0;
           for (int entry = 0; entry < LandDepth; entry++) begin
             if (land_queued_valid[target][entry] && land_match(
                     req_pi[port],
                     req_addr[port],
                     req_target[port],
-                    land_queued[target][entry][LandEntryW-1-:BUF_WADDR_W],
+                    land_queued[target][entry],
                     3'(target)
                 )) begin
               hit = 1'b1;
@@ -249,12 +239,11 @@ module unv_buf
     for (int stage = 0; stage < 3; stage++) begin
       for (int bank = 0; bank < BUF_BANKS; bank++) begin
         if (bank_merge_valid[bank][stage] &&
-            (bank_merge_addr[bank][stage] == land_head[bank].addr[2+:BankAddrW])) begin
+            (bank_merge_addr[bank][stage] == head_addr[bank][2+:BankAddrW])) begin
           head_hazard[bank] = 1'b1;
         end
       end
-      if (pi_merge_valid[stage] &&
-          (pi_merge_addr[stage] == land_head[PiTarget].addr[PiAddrW-1:0])) begin
+      if (pi_merge_valid[stage] && (pi_merge_addr[stage] == head_addr[PiTarget][PiAddrW-1:0])) begin
         head_hazard[PiTarget] = 1'b1;
       end
     end
@@ -263,19 +252,49 @@ module unv_buf
   // ARBITRATION
   // Round robin per target among the other ports. Streams of consecutive words settle into a
   // rotation with no conflicts. The landing queue's head takes the target when no other port
-  // does, and ahead of them when the queue is urgent.
-  logic [  NumPorts-1:0] eligible;
-  logic [  NumPorts-1:0] target_req  [NumTargets];
-  logic [  NumPorts-1:0] target_grant[NumTargets];
-  logic [  NumPorts-1:0] rotate_grant[NumTargets];
-  logic [           2:0] last_grant  [NumTargets];
+  // asks for it, and ahead of them when the queue is urgent.
+  //
+  // The write data is chosen without waiting for the round robin, which comes late because of
+  // the hazard checks. A target's data is the queue head's when it pops, else that of one of
+  // the two other writers that can reach it: the FTL ingress port, and the window on a data
+  // bank or the ingress PI port on the PI store. When both ask, a flag that turns every cycle
+  // picks one, and the other may not write in that cycle.
+  logic [NumPorts-1:0] eligible;
+  logic [NumPorts-1:0] claim[NumTargets];  // requests before hazard checks
+  logic [NumPorts-1:0] target_req[NumTargets];
+  logic [NumPorts-1:0] target_grant[NumTargets];
+  logic [NumPorts-1:0] rotate_grant[NumTargets];
+  logic [2:0] last_grant[NumTargets];
   logic [NumTargets-1:0] head_ready;
+  logic [NumTargets-1:0] ing_claim;
+  logic [NumTargets-1:0] other_claim;
+  logic [NumTargets-1:0] other_first;
+  logic [NumTargets-1:0] ing_data;  // the ingress port's data goes to the target
+
+  // The writer besides the ingress port that can reach a target
+  function automatic int unsigned other_writer(int unsigned target);
+    return (target == PiTarget) ? PortIngPi : PortWin;
+  endfunction
 
   always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        claim[target][port] = (port != PortLand) && req[port] && !ctrl.clear &&
+            (req_target[port] == 3'(target));
+      end
+      ing_claim[target] = claim[target][PortIng] && req_write[PortIng];
+      other_claim[target] = claim[target][other_writer(target)] && req_write[other_writer(target)];
+      ing_data[target] = ing_claim[target] && !(other_claim[target] && other_first[target]);
+    end
     for (int port = 0; port < NumPorts; port++) begin
       eligible[port] = (port != PortLand) && req[port] && !hazard[port] && !ctrl.clear;
       for (int target = 0; target < NumTargets; target++) begin
         if (busy[target] && (req_target[port] == 3'(target))) eligible[port] = 1'b0;
+        if (req_write[port] && (req_target[port] == 3'(target)) &&
+            ((port == PortIng) != ing_data[target]) && (ing_claim[target] || other_claim[target]))
+        begin
+          eligible[port] = 1'b0;
+        end
       end
     end
     for (int target = 0; target < NumTargets; target++) begin
@@ -309,7 +328,7 @@ module unv_buf
 
   always_comb begin
     for (int target = 0; target < NumTargets; target++) begin
-      land_pop[target] = head_ready[target] && (land_urgent[target] || (target_req[target] == '0));
+      land_pop[target] = head_ready[target] && (land_urgent[target] || (claim[target] == '0));
       target_grant[target] = land_pop[target] ? NumPorts'(1) << PortLand : rotate_grant[target];
     end
   end
@@ -324,10 +343,12 @@ module unv_buf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      other_first <= '0;
       for (int target = 0; target < NumTargets; target++) begin
         last_grant[target] <= 3'(NumPorts - 1);
       end
     end else begin
+      other_first <= ~other_first;
       for (int target = 0; target < NumTargets; target++) begin
         for (int port = 0; port < NumPorts; port++) begin
           if (target_grant[target][port] && (port != PortLand)) last_grant[target] <= 3'(port);
@@ -346,31 +367,89 @@ module unv_buf
   // BANK OPERATIONS
   logic [NumTargets-1:0] op_valid;
   logic [NumTargets-1:0] op_write;
-  logic [HSTRB_W-1:0]    op_be   [NumTargets];
-  logic [HDATA_W-1:0]    op_wdata[NumTargets];
-  logic [BankAddrW-1:0]  op_row  [BUF_BANKS];
-  logic [PiAddrW-1:0]    op_pi_row;
+  logic [   HSTRB_W-1:0] op_be      [NumTargets];
+  logic [   HDATA_W-1:0] op_wdata   [NumTargets];
+  logic [ BankAddrW-1:0] op_row     [ BUF_BANKS];
+  logic [   PiAddrW-1:0] op_pi_row;
+  logic [NumTargets-1:0] op_partial;
+
+  // Write data by the early choice, applied a cycle later from flops
+  typedef enum logic [1:0] {
+    WriteHead  = 2'd0,
+    WriteIng   = 2'd1,
+    WriteOther = 2'd2
+  } write_source_e;
+
+  write_source_e [NumTargets-1:0] write_source;
+  write_source_e [NumTargets-1:0] write_source_last;
+  logic          [NumTargets-1:0] write_partial;
+  logic          [   HDATA_W-1:0] ing_data_last;
+  logic          [   HSTRB_W-1:0] ing_be_last;
+  logic          [   HDATA_W-1:0] ing_pi_data_last;
+  logic          [   HSTRB_W-1:0] ing_pi_be_last;
+  logic          [ FW_DATA_W-1:0] win_data_last;
+  logic          [   HSTRB_W-1:0] win_be_last;
+
+  always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      if (land_pop[target]) begin
+        write_source[target]  = WriteHead;
+        write_partial[target] = head_partial[target];
+      end else if (ing_data[target]) begin
+        write_source[target]  = WriteIng;
+        write_partial[target] = req_partial[PortIng];
+      end else begin
+        write_source[target]  = WriteOther;
+        write_partial[target] = req_partial[other_writer(target)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_source_last <= write_source;
+    ing_data_last     <= ing_wr.data;
+    ing_be_last       <= ing_wr.be;
+    ing_pi_data_last  <= ing_pi_wr.data;
+    ing_pi_be_last    <= ing_pi_wr.be;
+    win_data_last     <= win.wdata;
+    win_be_last       <= req_be[PortWin];
+  end
+
+  always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      case (write_source_last[target])
+        WriteHead: begin
+          op_wdata[target] = popped_data[target];
+          op_be[target]    = popped_be[target];
+        end
+        WriteIng: begin
+          op_wdata[target] = ing_data_last;
+          op_be[target]    = ing_be_last;
+        end
+        default: begin
+          if (target == PiTarget) begin
+            op_wdata[target] = ing_pi_data_last;
+            op_be[target]    = ing_pi_be_last;
+          end else begin
+            op_wdata[target] = {(HDATA_W / FW_DATA_W) {win_data_last}};
+            op_be[target]    = win_be_last;
+          end
+        end
+      endcase
+    end
+  end
 
   always_comb begin
     op_pi_row = '0;
     for (int target = 0; target < NumTargets; target++) begin
-      op_valid[target] = |target_grant[target];
-      op_write[target] = 1'b0;
-      op_be[target]    = '0;
-      op_wdata[target] = '0;
-      if (target < BUF_BANKS) op_row[target] = '0;
-      if (land_pop[target]) begin
-        op_write[target] = 1'b1;
-        op_be[target]    = land_head[target].be;
-        op_wdata[target] = land_head[target].data;
-        if (target < BUF_BANKS) op_row[target] = land_head[target].addr[2+:BankAddrW];
-        else op_pi_row = land_head[target].addr[PiAddrW-1:0];
-      end
+      op_valid[target]   = |target_grant[target];
+      op_write[target]   = land_pop[target];
+      op_partial[target] = write_partial[target];
+      if (target < BUF_BANKS) op_row[target] = head_addr[target][2+:BankAddrW];
+      else op_pi_row = head_addr[target][PiAddrW-1:0];
       for (int port = 0; port < NumPorts; port++) begin
-        if ((port != PortLand) && target_grant[target][port]) begin
+        if (rotate_grant[target][port] && !land_pop[target]) begin
           op_write[target] = req_write[port];
-          op_be[target]    = req_be[port];
-          op_wdata[target] = req_wdata[port];
           if (target < BUF_BANKS) op_row[target] = req_row[port];
           else op_pi_row = req_pi_row[port];
         end
@@ -386,6 +465,7 @@ module unv_buf
         .rst_n      (rst_n),
         .op_valid   (op_valid[bank]),
         .op_write   (op_write[bank]),
+        .op_partial (op_partial[bank]),
         .op_be      (op_be[bank]),
         .op_addr    (op_row[bank]),
         .op_wdata   (op_wdata[bank]),
@@ -403,6 +483,7 @@ module unv_buf
       .rst_n      (rst_n),
       .op_valid   (op_valid[PiTarget]),
       .op_write   (op_write[PiTarget]),
+      .op_partial (op_partial[PiTarget]),
       .op_be      (op_be[PiTarget]),
       .op_addr    (op_pi_row),
       .op_wdata   (op_wdata[PiTarget]),

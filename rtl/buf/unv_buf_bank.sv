@@ -9,9 +9,10 @@ module unv_buf_bank
     input  logic               rst_n,
     input  logic               op_valid,
     input  logic               op_write,
-    input  logic [HSTRB_W-1:0] op_be,
+    input  logic               op_partial,      // some byte enables clear
     input  logic [  AddrW-1:0] op_addr,
-    input  logic [HDATA_W-1:0] op_wdata,
+    input  logic [HSTRB_W-1:0] op_be,           // the cycle after the op
+    input  logic [HDATA_W-1:0] op_wdata,        // the cycle after the op
     output logic               busy,            // write-back slot, grant nothing this cycle
     output logic [        2:0] merge_valid,
     output logic [  AddrW-1:0] merge_addr [3],
@@ -24,47 +25,53 @@ module unv_buf_bank
   logic [  AddrW-1:0] ram_addr;
   logic [HDATA_W-1:0] ram_wdata;
   logic [HDATA_W-1:0] ram_rdata;
+  logic               write_back;
+  logic [HDATA_W-1:0] merged_word;
 
-  // Partial writes travel beside the read for three cycles
+  // Partial writes travel beside the read for three cycles. Their data comes a cycle after
+  // the op, so the data stages start at the second.
   logic [        2:0] rmw_valid;
-  logic [  AddrW-1:0] rmw_addr  [3];
-  logic [HDATA_W-1:0] rmw_wdata [3];
-  logic [HSTRB_W-1:0] rmw_be    [3];
+  logic [  AddrW-1:0] rmw_addr    [  3];
+  logic [HDATA_W-1:0] rmw_wdata   [1:2];
+  logic [HSTRB_W-1:0] rmw_be      [1:2];
   logic               partial;
   logic [HDATA_W-1:0] bit_mask;
   logic [HDATA_W-1:0] merged;
 
-  assign partial = op_write && (op_be != '1);
+  assign partial = op_write && op_partial;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ram_ce    <= 1'b0;
-      rmw_valid <= '0;
+      ram_ce     <= 1'b0;
+      rmw_valid  <= '0;
+      write_back <= 1'b0;
     end else begin
-      ram_ce    <= op_valid || rmw_valid[2];
-      rmw_valid <= {rmw_valid[1:0], op_valid && partial};
+      ram_ce     <= op_valid || rmw_valid[2];
+      rmw_valid  <= {rmw_valid[1:0], op_valid && partial};
+      write_back <= rmw_valid[2];
     end
   end
 
   always_ff @(posedge clk) begin
     if (rmw_valid[2]) begin
-      ram_we    <= 1'b1;
-      ram_addr  <= rmw_addr[2];
-      ram_wdata <= merged;
+      ram_we      <= 1'b1;
+      ram_addr    <= rmw_addr[2];
+      merged_word <= merged;
     end else begin
-      ram_we    <= op_write && !partial;
-      ram_addr  <= op_addr;
-      ram_wdata <= op_wdata;
+      ram_we   <= op_write && !partial;
+      ram_addr <= op_addr;
     end
     rmw_addr[0]  <= op_addr;
-    rmw_wdata[0] <= op_wdata;
-    rmw_be[0]    <= op_be;
-    for (int stage = 1; stage < 3; stage++) begin
-      rmw_addr[stage]  <= rmw_addr[stage-1];
-      rmw_wdata[stage] <= rmw_wdata[stage-1];
-      rmw_be[stage]    <= rmw_be[stage-1];
-    end
+    rmw_addr[1]  <= rmw_addr[0];
+    rmw_addr[2]  <= rmw_addr[1];
+    rmw_wdata[1] <= op_wdata;
+    rmw_be[1]    <= op_be;
+    rmw_wdata[2] <= rmw_wdata[1];
+    rmw_be[2]    <= rmw_be[1];
   end
+
+  // The write data reaches the RAM from flops through this mux in the access cycle
+  assign ram_wdata = write_back ? merged_word : op_wdata;
 
   unv_ram_sp #(
       .DEPTH(DEPTH),

@@ -50,6 +50,7 @@ bind unv_buf unv_buf_chk #(
     .head_ready    (head_ready),
     .head_hazard   (head_hazard),
     .land_urgent   (land_urgent),
+    .write_source  (write_source),
     .wr_alloc_valid(cmd_chunk.alloc_valid),
     .wr_alloc_ready(cmd_chunk.alloc_ready),
     .wr_alloc_chunk(cmd_chunk.alloc_chunk),

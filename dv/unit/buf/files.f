@@ -6,7 +6,6 @@ rtl/ram/unv_ram_sp_macro.sv
 rtl/ram/unv_ram_1r1w_macro.sv
 rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
-rtl/common/unv_fifo.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_fwcfg_if.sv
 rtl/if/unv_bufwr_if.sv
@@ -14,11 +13,12 @@ rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
 rtl/if/unv_chunk_if.sv
 rtl/buf/unv_buf_bank.sv
+rtl/buf/unv_buf_landq.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf.sv
 rtl/chk/unv_ram_chk.sv
-rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_buf_chk.sv
+rtl/chk/unv_buf_landq_chk.sv
 rtl/chk/unv_buf_bind.sv
 
 // TESTBENCH

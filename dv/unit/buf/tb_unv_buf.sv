@@ -301,12 +301,6 @@ module tb_unv_buf;
         win_expect.push_back(model_read(1'b0, int'(win.addr[CHUNK_W+11:5])));
         win_expect_lane.push_back(int'(win.addr[4:2]));
       end
-      if (land_wr.valid && land_wr.ready) begin
-        model_write(land_wr.pi, int'(land_wr.addr), land_wr.data, land_wr.be);
-        land_taken = 1'b1;
-        accepted[0]++;
-        accepted_in_stream[0]++;
-      end
       if (ing_wr.valid && ing_wr.ready) begin
         model_write(ing_wr.pi, int'(ing_wr.addr), ing_wr.data, ing_wr.be);
         ing_taken = 1'b1;
@@ -325,6 +319,13 @@ module tb_unv_buf;
       if (win.valid && win.ready) begin
         win_taken = 1'b1;
         accepted[4]++;
+      end
+      // A landing word is written after a word taken in the same cycle on another port
+      if (land_wr.valid && land_wr.ready) begin
+        model_write(land_wr.pi, int'(land_wr.addr), land_wr.data, land_wr.be);
+        land_taken = 1'b1;
+        accepted[0]++;
+        accepted_in_stream[0]++;
       end
     end
   end
