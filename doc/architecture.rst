@@ -43,7 +43,8 @@ partners:
 - Every output that crosses a unit boundary comes from a flop unless the interface says
   otherwise. Per-queue arrays in ``unv_qstate_if`` are flop arrays of their only writer.
   The buffer's ready signals are the exception: unv_buf decides acceptance by bank
-  arbitration in the cycle of the request, and acceptance is its ordering point.
+  arbitration in the cycle of the request, and acceptance is its ordering point. The
+  landing port's ready depends only on the full flag of the queue its word goes to.
 - While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
 
 .. list-table:: Interfaces
@@ -135,7 +136,8 @@ partners:
      - dma, pi to buf
      - Word writes with byte enables (a partial word is merged inside unv_buf) and word reads
        answered exactly 4 cycles after acceptance. A write accepted in cycle t is seen by
-       every read accepted after t on any port.
+       every read accepted after t on any port. Of two writes to one word accepted in the
+       same cycle, the landing port's takes effect last.
    * - ``unv_chunk_if``
      - cmd, pi to buf
      - Chunk grants from the write quota (cmd) and the read quota (pi). Only cmd frees chunks.
@@ -357,13 +359,40 @@ unv_dma
   full store only holds up the controller-to-host segment queue.
 
 unv_buf
-  Four data banks and a PI store, each behind ``unv_ram_sp``, arbitrated per bank round
-  robin among seven ports: the landing writes and source reads of unv_dma, the FTL data
-  read and write of unv_pi, the firmware window, and a PI store read and write port of
-  each FTL stream. The PI ports reach only the PI store, so the tuples never take a cycle
-  from a stream's data port. Partial words are read, merged and written back, which holds
-  the target for one extra cycle, and every access to that word waits for the write-back.
-  The chunk allocator offers one chunk a direction at a time.
+  Four data banks and a PI store, each behind ``unv_ram_sp``, shared by seven ports: the
+  landing writes and source reads of unv_dma, the FTL data read and write of unv_pi, the
+  firmware window, and a PI store read and write port of each FTL stream. The PI ports
+  reach only the PI store, so the tuples never take a cycle from a stream's data port.
+  Consecutive words sit in consecutive banks. Partial words are read, merged and written
+  back, which holds the target for one extra cycle, and every access to that word waits
+  for the write-back. The chunk allocator offers one chunk a direction at a time.
+
+  Every port but the landing port is arbitrated per target round robin in the cycle of its
+  request. A stream of consecutive words then settles into a rotation with the other
+  streams and sees no conflicts. The landing words do not form such a stream, because the
+  host interleaves read data between read IDs and each read lands in its own place, so
+  they hit the banks in random order. They go instead into a four-word queue per target,
+  and the landing port waits only when the queue of its word's target is full. A queue's
+  head takes its target in a cycle that no other port asks for. It goes ahead of the other
+  ports when the queue is full, or in the cycle after another port asked for a word that
+  the queue holds. Such a request, and every write to that word, waits until the queued
+  word has been written, so a write accepted on the landing port is still seen by every
+  later request. Queued words are still written while ``ctrl.clear`` is high, because they
+  were accepted before it.
+
+  The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
+  interleaved 16-word runs against the three other streams, all four busy every cycle. It
+  measures 0.997 words a cycle on the landing port and 0.979 on each of the others. A single
+  round robin over all seven ports gave the landing port 0.43 there.
+
+  The round robin comes late in the cycle because of the hazard checks, so the write data
+  does not wait for it. Each target's write source is chosen from the requests alone: the
+  queue head when it goes, else the FTL ingress port, else the one other writer that can
+  reach the target (the window on a data bank, the ingress PI port on the PI store). When
+  both writers ask, a flag that turns every cycle picks one, and the other may not write in
+  that cycle. The source is registered, and the data reach the RAM from flops in the next
+  cycle, which is the cycle the RAM is written in anyway. The read latency stays at four
+  cycles.
 
 unv_pi
   Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR

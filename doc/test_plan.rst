@@ -136,6 +136,12 @@ Units
 and ``cmd``, ``regs`` and ``ram`` have smaller ones. ``regs`` drives unv_regs, unv_doorbell
 and unv_irq together.
 
+``buf/buf_landing_mix`` and ``buf/buf_landing_mix_seed3`` give the buffer the access
+pattern of the top level: landing words from eight interleaved 16-word runs, each word from
+a run picked at random, while the source, egress and ingress streams ask for consecutive
+words every cycle. Each fails when any of the four streams takes fewer than 0.75 words a
+cycle, and every landed word is then read back and checked.
+
 Planned
 -------
 
