@@ -2,71 +2,72 @@
 module unv_buf_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NUM_CHUNKS  = 32,
-    parameter int unsigned NUM_PORTS   = 5,
-    parameter int unsigned NUM_TARGETS = 5
+    parameter  int unsigned NUM_CHUNKS  = 32,
+    parameter  int unsigned NUM_PORTS   = 5,
+    parameter  int unsigned NUM_TARGETS = 5,
+    localparam int unsigned SourceW     = 2 * NUM_TARGETS
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        clear,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
     // request ports
-    input logic                        land_valid,
-    input logic                        land_ready,
-    input logic                        land_pi,
-    input logic [BUF_WADDR_W-1:0]      land_addr,
-    input logic [    HSTRB_W-1:0]      land_be,
-    input logic                        ing_valid,
-    input logic                        ing_ready,
-    input logic                        ing_pi,
-    input logic [BUF_WADDR_W-1:0]      ing_addr,
-    input logic [    HSTRB_W-1:0]      ing_be,
-    input logic                        src_valid,
-    input logic                        src_ready,
-    input logic                        src_pi,
-    input logic [BUF_WADDR_W-1:0]      src_addr,
-    input logic                        src_rsp,
-    input logic                        egr_valid,
-    input logic                        egr_ready,
-    input logic                        egr_pi,
-    input logic [BUF_WADDR_W-1:0]      egr_addr,
-    input logic                        egr_rsp,
-    input logic                        egr_pi_valid,
-    input logic                        egr_pi_ready,
-    input logic                        egr_pi_pi,
-    input logic [BUF_WADDR_W-1:0]      egr_pi_addr,
-    input logic                        egr_pi_rsp,
-    input logic                        ing_pi_valid,
-    input logic                        ing_pi_ready,
-    input logic                        ing_pi_pi,
-    input logic [BUF_WADDR_W-1:0]      ing_pi_addr,
-    input logic [    HSTRB_W-1:0]      ing_pi_be,
-    input logic                        win_valid,
-    input logic                        win_ready,
-    input logic                        win_we,
-    input logic [   CHUNK_W+11:0]      win_addr,
-    input logic                        win_rsp,
+    input logic                   land_valid,
+    input logic                   land_ready,
+    input logic                   land_pi,
+    input logic [BUF_WADDR_W-1:0] land_addr,
+    input logic [    HSTRB_W-1:0] land_be,
+    input logic                   ing_valid,
+    input logic                   ing_ready,
+    input logic                   ing_pi,
+    input logic [BUF_WADDR_W-1:0] ing_addr,
+    input logic [    HSTRB_W-1:0] ing_be,
+    input logic                   src_valid,
+    input logic                   src_ready,
+    input logic                   src_pi,
+    input logic [BUF_WADDR_W-1:0] src_addr,
+    input logic                   src_rsp,
+    input logic                   egr_valid,
+    input logic                   egr_ready,
+    input logic                   egr_pi,
+    input logic [BUF_WADDR_W-1:0] egr_addr,
+    input logic                   egr_rsp,
+    input logic                   egr_pi_valid,
+    input logic                   egr_pi_ready,
+    input logic                   egr_pi_pi,
+    input logic [BUF_WADDR_W-1:0] egr_pi_addr,
+    input logic                   egr_pi_rsp,
+    input logic                   ing_pi_valid,
+    input logic                   ing_pi_ready,
+    input logic                   ing_pi_pi,
+    input logic [BUF_WADDR_W-1:0] ing_pi_addr,
+    input logic [    HSTRB_W-1:0] ing_pi_be,
+    input logic                   win_valid,
+    input logic                   win_ready,
+    input logic                   win_we,
+    input logic [   CHUNK_W+11:0] win_addr,
+    input logic                   win_rsp,
     // arbitration
-    input logic [  NUM_PORTS-1:0]      accept,
-    input logic [  NUM_PORTS-1:0]      hazard,
-    input logic [NUM_TARGETS-1:0]      busy,
-    input logic [NUM_TARGETS-1:0]      op_valid,
-    input logic [  NUM_PORTS-1:0]      target_grant  [NUM_TARGETS],
-    // landing queues
-    input logic [NUM_TARGETS-1:0]      land_pop,
-    input logic [NUM_TARGETS-1:0]      head_ready,
-    input logic [NUM_TARGETS-1:0]      head_hazard,
-    input logic [NUM_TARGETS-1:0]      land_urgent,
-    input logic [NUM_TARGETS-1:0][1:0] write_source,
+    input logic [  NUM_PORTS-1:0] accept,
+    input logic [  NUM_PORTS-1:0] hazard,
+    input logic [NUM_TARGETS-1:0] busy,
+    input logic [NUM_TARGETS-1:0] op_valid,
+    input logic [  NUM_PORTS-1:0] target_grant  [NUM_TARGETS],
+    // landing queues and write sources
+    input logic [NUM_TARGETS-1:0] land_pop,
+    input logic [NUM_TARGETS-1:0] head_ready,
+    input logic [NUM_TARGETS-1:0] head_hazard,
+    input logic [NUM_TARGETS-1:0] land_urgent,
+    input logic [    SourceW-1:0] write_source,
     // allocation
-    input logic                        wr_alloc_valid,
-    input logic                        wr_alloc_ready,
-    input logic [    CHUNK_W-1:0]      wr_alloc_chunk,
-    input logic                        rd_alloc_valid,
-    input logic                        rd_alloc_ready,
-    input logic [    CHUNK_W-1:0]      rd_alloc_chunk,
-    input logic                        free_valid,
-    input logic [    CHUNK_W-1:0]      free_chunk,
-    input logic                        pi_free_valid
+    input logic                   wr_alloc_valid,
+    input logic                   wr_alloc_ready,
+    input logic [    CHUNK_W-1:0] wr_alloc_chunk,
+    input logic                   rd_alloc_valid,
+    input logic                   rd_alloc_ready,
+    input logic [    CHUNK_W-1:0] rd_alloc_chunk,
+    input logic                   free_valid,
+    input logic [    CHUNK_W-1:0] free_chunk,
+    input logic                   pi_free_valid
 );
 
   localparam int unsigned NumWords = NUM_CHUNKS * CHUNK_BYTES / WORD_BYTES;
@@ -220,10 +221,10 @@ module unv_buf_chk
 
   for (genvar target = 0; target < NUM_TARGETS; target++) begin : g_source
     a_write_source :
-    assert property ((target_grant[target][PortLand] |-> write_source[target] == 2'd0) and
-                     (target_grant[target][PortIng] |-> write_source[target] == 2'd1) and
-                     (target_grant[target][PortWin] && win_we |-> write_source[target] == 2'd2) and
-                     (target_grant[target][PortIngPi] |-> write_source[target] == 2'd2))
+    assert property ((target_grant[target][PortLand] |-> write_source[2*target+:2] == 2'd0) and
+                     (target_grant[target][PortIng] |-> write_source[2*target+:2] == 2'd1) and
+                     (target_grant[target][PortWin] && win_we |-> write_source[2*target+:2] == 2'd2) and
+                     (target_grant[target][PortIngPi] |-> write_source[2*target+:2] == 2'd2))
     else $error("target %0d wrote data from a port it did not choose", target);
   end
 
