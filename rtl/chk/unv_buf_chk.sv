@@ -2,9 +2,10 @@
 module unv_buf_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NUM_CHUNKS  = 32,
-    parameter int unsigned NUM_PORTS   = 5,
-    parameter int unsigned NUM_TARGETS = 5
+    parameter  int unsigned NUM_CHUNKS  = 32,
+    parameter  int unsigned NUM_PORTS   = 5,
+    parameter  int unsigned NUM_TARGETS = 5,
+    localparam int unsigned SourceW     = 2 * NUM_TARGETS
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -51,6 +52,12 @@ module unv_buf_chk
     input logic [NUM_TARGETS-1:0] busy,
     input logic [NUM_TARGETS-1:0] op_valid,
     input logic [  NUM_PORTS-1:0] target_grant  [NUM_TARGETS],
+    // landing queues and write sources
+    input logic [NUM_TARGETS-1:0] land_pop,
+    input logic [NUM_TARGETS-1:0] head_ready,
+    input logic [NUM_TARGETS-1:0] head_hazard,
+    input logic [NUM_TARGETS-1:0] land_urgent,
+    input logic [    SourceW-1:0] write_source,
     // allocation
     input logic                   wr_alloc_valid,
     input logic                   wr_alloc_ready,
@@ -192,6 +199,33 @@ module unv_buf_chk
     a_busy_idle :
     assert property (busy[target] |-> !op_valid[target])
     else $error("bank %0d granted during its write-back slot", target);
+  end
+
+  a_head_hazard_blocks :
+  assert property ((land_pop & head_hazard) == '0)
+  else $error("a landing word was written while a partial write to its word was in flight");
+
+  a_head_when_ready :
+  assert property ((land_pop & ~head_ready) == '0)
+  else $error("a landing queue was popped while empty or during its bank's write-back slot");
+
+  a_urgent_head_first :
+  assert property ((land_urgent & head_ready & ~land_pop) == '0)
+  else $error("a full or waited-on landing queue lost its bank to another port");
+
+  // Write data follows the source chosen before the round robin
+  localparam int unsigned PortLand = 0;
+  localparam int unsigned PortIng = 3;
+  localparam int unsigned PortWin = 4;
+  localparam int unsigned PortIngPi = 6;
+
+  for (genvar target = 0; target < NUM_TARGETS; target++) begin : g_source
+    a_write_source :
+    assert property ((target_grant[target][PortLand] |-> write_source[2*target+:2] == 2'd0) and
+                     (target_grant[target][PortIng] |-> write_source[2*target+:2] == 2'd1) and
+                     (target_grant[target][PortWin] && win_we |-> write_source[2*target+:2] == 2'd2) and
+                     (target_grant[target][PortIngPi] |-> write_source[2*target+:2] == 2'd2))
+    else $error("target %0d wrote data from a port it did not choose", target);
   end
 
   a_hazard_blocks :
