@@ -75,10 +75,20 @@ link_design unv_top
 set synthesis_margin 0.10
 read_sdc syn/unv_top.sdc
 
+# By unit, buffer trees are built and kept wherever one signal reaches four or more register
+# or macro data pins, so that report_checks times them. Left at 0, those nets reach the report
+# unbuffered. The flat run for layout leaves them to the flow, which rebuilds its own.
+set pin_trees 0
+if {$by_unit} {
+  set pin_trees 4
+  set_layout_estimate -figures [list pin_trees $pin_trees hand_over 0]
+}
+
 # Checks before synthesis: units present and every register on the clock
 set separator [expr {$by_unit ? "/" : "."}]
 set checks [open $out_dir/checks.txt w]
 puts $checks "margin $synthesis_margin"
+puts $checks "pin_trees $pin_trees"
 puts $checks "registers [llength [all_registers]]"
 puts $checks "registers_clocked [llength [all_registers -clock clk]]"
 dict for {module instance} $units {

@@ -37,13 +37,15 @@ class Report:
 
 
 def parse_checks(report):
-    registers = clocked = margin = None
+    registers = clocked = margin = pin_trees = None
     units = []
     untimed = []
     for line in report.text("checks.txt").splitlines():
         words = line.split()
         if words[:1] == ["margin"]:
             margin = float(words[1])
+        elif words[:1] == ["pin_trees"]:
+            pin_trees = int(words[1])
         elif words[:1] == ["registers"]:
             registers = int(words[1])
         elif words[:1] == ["registers_clocked"]:
@@ -60,6 +62,11 @@ def parse_checks(report):
         report.fail(f"{registers - clocked} of {registers} registers have no clock")
     if margin is None or margin < MARGIN:
         report.fail(f"synthesis was not given the margin of {MARGIN:.0%} in its constraints")
+    if pin_trees is None:
+        report.fail("checks.txt: pin_trees missing")
+    elif pin_trees < 1:
+        report.fail("wide nets to data pins were left unbuffered, so the whole-design timing "
+                    "would be taken before buffering")
     if not units:
         report.fail("checks.txt: no unit listed")
     for module, instance, count in units:
