@@ -191,8 +191,10 @@ unv_regs
   interface specification lists, and the top-level checker asserts each of them.
 
 unv_doorbell
-  Doorbells are checked against the queue's flop state in two cycles and either update the
-  tail or head flops or raise an event. The base addresses of SQs and CQs are in two RAMs, each
+  A doorbell is captured in one cycle, its queue's fields are looked up in the next, and it is
+  checked in the third. It then either raises an event or writes the tail or head flops in a
+  fourth cycle, from registers. A head write that has not landed by the lookup or the check of
+  a later doorbell to the same CQ is taken from the write stage. The base addresses of SQs and CQs are in two RAMs, each
   with one reader (fetch and cpl) and firmware as the only writer.
 
 unv_arb

@@ -71,20 +71,20 @@ module unv_doorbell_chk
   assert property (rst_n && cq_req_valid && cq_req_ready |-> ##2 cq_rsp_valid)
   else $error("CQ base answer not two cycles after the request");
 
-  // A valid doorbell is visible in the pointer two cycles after its transfer
+  // A valid doorbell is visible in the pointer four cycles after its transfer
   // verilog_format: off
   property p_tail_capture;
     logic [QindexWidth-1:0] qid;
     logic [QSZ_W-1:0] value;
     (rst_n && db_valid && db_ready && !db_is_cq && int'(db_qid) < NQ && sq_valid[db_index] &&
      db_value <= sq_size[db_index], qid = db_index, value = db_value)
-        |-> ##2 (clear || !sq_valid[qid] || sq_tail[qid] == value);
+        |-> ##4 (clear || !sq_valid[qid] || sq_tail[qid] == value);
   endproperty
   // verilog_format: on
 
   a_tail_capture :
   assert property (p_tail_capture)
-  else $error("SQ tail not updated two cycles after its doorbell");
+  else $error("SQ tail not updated four cycles after its doorbell");
 
   // POINTER RANGE
   for (genvar q = 0; q < NQ; q++) begin : g_queue

@@ -225,51 +225,111 @@ module unv_doorbell
     end
   end
 
-  // DOORBELL CHECKS
-  logic             cap_exists;
+  // DOORBELL LOOKUP
+  // The queue's fields are looked up and registered a cycle before the checks. A pointer write
+  // that lands in the lookup cycle is taken from the write stage instead.
   logic             cap_sq_valid;
   logic             cap_cq_valid;
   logic [QSZ_W-1:0] cap_sq_size;
   logic [QSZ_W-1:0] cap_cq_size;
-  logic             cap_queue_valid;
-  logic [QSZ_W-1:0] cap_size;
+  logic [QSZ_W-1:0] cap_head_stored;
   logic [QSZ_W-1:0] cap_head;
-  logic [QSZ_W-1:0] cap_tail;
-  logic             head_in_range;
-  logic             cap_bad_queue;
-  logic             cap_bad_value;
-  logic             sq_update;
-  logic             cq_update;
+  logic             look_valid_q;
+  logic [QID_W-1:0] look_qid_q;
+  logic             look_is_cq_q;
+  logic [QSZ_W-1:0] look_value_q;
+  logic [   NQ-1:0] look_select_q;
+  logic             look_exists_q;
+  logic             look_queue_valid_q;
+  logic [QSZ_W-1:0] look_size_q;
+  logic [QSZ_W-1:0] look_head_q;
+  logic [QSZ_W-1:0] look_tail_q;
 
-  assign cap_exists = int'(cap_qid_q) < NQ;
+  // Pointer write stage
+  logic             upd_sq_q;
+  logic             upd_cq_q;
+  logic [QID_W-1:0] upd_qid_q;
+  logic [QSZ_W-1:0] upd_value_q;
+  logic [   NQ-1:0] upd_select_q;
 
   // Separate SQ and CQ selects take the queue type out of the lookups
   assign cap_sq_valid = queue_bit(sq_valid_q, cap_sq_select_q);
   assign cap_cq_valid = queue_bit(cq_valid_q, cap_cq_select_q);
   assign cap_sq_size = queue_word(sq_size_q, cap_sq_select_q);
   assign cap_cq_size = queue_word(cq_size_q, cap_cq_select_q);
-  assign cap_queue_valid = cap_sq_valid || cap_cq_valid;
-  assign cap_size = cap_sq_size | cap_cq_size;
-  assign cap_head = queue_word(cq_head_q, cap_cq_select_q);
-  assign cap_tail = queue_word(qstate.cq_tail, cap_cq_select_q);
+  assign cap_head_stored = queue_word(cq_head_q, cap_cq_select_q);
+  assign cap_head = (upd_cq_q && (upd_qid_q == cap_qid_q)) ? upd_value_q : cap_head_stored;
 
-  // The new CQ head must lie in the circular range from the old head to the tail
-  always_comb begin
-    if (cap_tail >= cap_head) begin
-      head_in_range = (cap_value_q >= cap_head) && (cap_value_q <= cap_tail);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
     end else begin
-      head_in_range = (cap_value_q >= cap_head) || (cap_value_q <= cap_tail);
+      look_valid_q <= cap_valid_q && !ctrl.clear;
     end
   end
 
-  assign cap_bad_queue = !cap_exists || !cap_queue_valid;
-  assign cap_bad_value = (cap_value_q > cap_size) || (cap_is_cq_q && !head_in_range);
-  assign sq_update = cap_valid_q && !cap_bad_queue && !cap_bad_value && !cap_is_cq_q;
-  assign cq_update = cap_valid_q && !cap_bad_queue && !cap_bad_value && cap_is_cq_q;
+  always_ff @(posedge clk) begin
+    if (cap_valid_q) begin
+      look_qid_q         <= cap_qid_q;
+      look_is_cq_q       <= cap_is_cq_q;
+      look_value_q       <= cap_value_q;
+      look_select_q      <= cap_sq_select_q | cap_cq_select_q;
+      look_exists_q      <= int'(cap_qid_q) < NQ;
+      look_queue_valid_q <= cap_sq_valid || cap_cq_valid;
+      look_size_q        <= cap_sq_size | cap_cq_size;
+      look_head_q        <= cap_head;
+      look_tail_q        <= queue_word(qstate.cq_tail, cap_cq_select_q);
+    end
+  end
+
+  // DOORBELL CHECKS
+  logic             chk_bad_queue;
+  logic             chk_bad_value;
+  logic [QSZ_W-1:0] chk_head;
+  logic             head_in_range;
+  logic             sq_update;
+  logic             cq_update;
+
+  // A CQ head doorbell right behind one to the same CQ takes that head from the write stage
+  assign chk_head = (upd_cq_q && (upd_qid_q == look_qid_q)) ? upd_value_q : look_head_q;
+
+  // The new CQ head must lie in the circular range from the old head to the tail
+  always_comb begin
+    if (look_tail_q >= chk_head) begin
+      head_in_range = (look_value_q >= chk_head) && (look_value_q <= look_tail_q);
+    end else begin
+      head_in_range = (look_value_q >= chk_head) || (look_value_q <= look_tail_q);
+    end
+  end
+
+  assign chk_bad_queue = !look_exists_q || !look_queue_valid_q;
+  assign chk_bad_value = (look_value_q > look_size_q) || (look_is_cq_q && !head_in_range);
+  assign sq_update = look_valid_q && !chk_bad_queue && !chk_bad_value && !look_is_cq_q;
+  assign cq_update = look_valid_q && !chk_bad_queue && !chk_bad_value && look_is_cq_q;
 
   // CONTEXT UPDATES
-  // A configuration command and a doorbell on the same queue in one cycle: the
-  // configuration is applied last, so a create always starts from a zero pointer.
+  // A checked doorbell is written a cycle later from registers, which keeps the checks off
+  // the enables of every pointer. A configuration command and a doorbell write on
+  // the same queue in one cycle: the configuration is applied last, so a create always starts
+  // from a zero pointer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_sq_q <= 1'b0;
+      upd_cq_q <= 1'b0;
+    end else begin
+      upd_sq_q <= sq_update && !ctrl.clear;
+      upd_cq_q <= cq_update && !ctrl.clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_valid_q) begin
+      upd_qid_q    <= look_qid_q;
+      upd_value_q  <= look_value_q;
+      upd_select_q <= look_select_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sq_valid_q <= '0;
@@ -283,11 +343,11 @@ module unv_doorbell
       cq_head_q  <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (sq_update && cap_sq_select_q[q]) begin
-          sq_tail_q[q] <= cap_value_q;
+        if (upd_sq_q && upd_select_q[q]) begin
+          sq_tail_q[q] <= upd_value_q;
         end
-        if (cq_update && cap_cq_select_q[q]) begin
-          cq_head_q[q] <= cap_value_q;
+        if (upd_cq_q && upd_select_q[q]) begin
+          cq_head_q[q] <= upd_value_q;
         end
       end
 
@@ -336,15 +396,15 @@ module unv_doorbell
   event_t                     evt_new;
   event_t                     evt_new_q;
 
-  assign evt_push = cap_valid_q && (cap_bad_queue || cap_bad_value);
+  assign evt_push = look_valid_q && (chk_bad_queue || chk_bad_value);
   assign evt_pop  = evt.valid && evt.ready;
 
   always_comb begin
-    evt_new.qid  = cap_qid_q;
-    evt_new.data = 32'(cap_value_q);
-    if (cap_bad_queue) begin
+    evt_new.qid  = look_qid_q;
+    evt_new.data = 32'(look_value_q);
+    if (chk_bad_queue) begin
       evt_new.kind = EVT_DB_NO_QUEUE;
-    end else if (cap_is_cq_q) begin
+    end else if (look_is_cq_q) begin
       evt_new.kind = EVT_DB_CQ_HEAD;
     end else begin
       evt_new.kind = EVT_DB_SQ_TAIL;
@@ -355,7 +415,8 @@ module unv_doorbell
       (EventPtrWidth + 1)'(evt_pop);
 
   // An event is written a cycle after its check, to keep the checks off the FIFO enables.
-  // A doorbell accepted now reaches the FIFO two cycles later, so room is kept for three.
+  // A doorbell accepted now reaches the FIFO three cycles later, so the ready counts the
+  // doorbells in each stage before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt_wr_ptr_q <= '0;
@@ -378,7 +439,8 @@ module unv_doorbell
         evt_rd_ptr_q <= evt_rd_ptr_q + 1'b1;
       end
       evt_count_q <= evt_count_next;
-      db_ready_q  <= (int'(evt_count_next) + int'(cap_valid_q) + int'(db_fire)) < EventDepth;
+      db_ready_q  <= (int'(evt_count_next) + int'(look_valid_q) + int'(cap_valid_q) +
+                      int'(db_fire)) < EventDepth;
     end
   end
 

@@ -305,7 +305,7 @@ module unv_regs_tb
     end
   end
 
-  // Doorbell capture latency: the pointer changes within two cycles of the transfer
+  // Doorbell capture latency: the pointer changes within four cycles of the transfer
   always @(posedge clk) begin
     if (rst_n && db.valid && db.ready && !db.is_cq && int'(db.qid) < NQ &&
         qstate.sq_valid[db.qid] && db.value <= qstate.sq_size[db.qid]) begin
@@ -313,9 +313,9 @@ module unv_regs_tb
       automatic logic [QSZ_W-1:0] value = db.value;
       fork
         begin
-          repeat (2) @(posedge clk);
+          repeat (4) @(posedge clk);
           if (qstate.sq_tail[qid] != value) begin
-            $error("SQ %0d tail %0d two cycles after doorbell %0d", qid, qstate.sq_tail[qid],
+            $error("SQ %0d tail %0d four cycles after doorbell %0d", qid, qstate.sq_tail[qid],
                    value);
             errors++;
           end
