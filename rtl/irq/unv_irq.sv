@@ -68,16 +68,19 @@ module unv_irq
   assign msi_fold_mask = 5'((6'd1 << msi_log2) - 6'd1);
 
   // PER-VECTOR STATE
-  logic [NQ-1:0]      mask_q;  // vector control mask bit
-  logic [NQ-1:0]      mask_now;  // with a table write of the last cycle applied
-  logic [NQ-1:0]      addr_written_q;  // table words hold host data, else read as zero
-  logic [NQ-1:0]      data_written_q;
-  logic [NQ-1:0]      pending_q;
-  logic [NQ-1:0]      armed_q;  // CQEs held back by aggregation
-  logic [NQ-1:0][7:0] agg_count_q;
-  logic [NQ-1:0][7:0] agg_ticks_q;
-  logic [NQ-1:0]      expire;
-  logic [NQ-1:0]      candidate;
+  logic [         NQ-1:0]      mask_q;  // vector control mask bit
+  logic [         NQ-1:0]      mask_now;  // with a table write of the last cycle applied
+  logic                        mask_write_q;
+  logic [VindexWidth-1:0]      mx_vec;
+  logic [BAR0_DATA_W-1:0]      mx_word_q;
+  logic [         NQ-1:0]      addr_written_q;  // table words hold host data, else read as zero
+  logic [         NQ-1:0]      data_written_q;
+  logic [         NQ-1:0]      pending_q;
+  logic [         NQ-1:0]      armed_q;  // CQEs held back by aggregation
+  logic [         NQ-1:0][7:0] agg_count_q;
+  logic [         NQ-1:0][7:0] agg_ticks_q;
+  logic [         NQ-1:0]      expire;
+  logic [         NQ-1:0]      candidate;
 
   always_comb begin
     for (int v = 0; v < NQ; v++) begin
@@ -116,6 +119,7 @@ module unv_irq
   logic                   ev_admin;
   logic [         NQ-1:0] now_by_vector;  // an event on the vector would fire at once
   logic                   ev_mask_bit;
+  logic                   ev_mask_stored;
   logic                   ev_intm_bit;
   logic                   ev_masked;
   logic                   ev_now;
@@ -129,7 +133,8 @@ module unv_irq
   // Per-vector bits are looked up first and the interrupt mode applied last, so the
   // mode and threshold logic stays off the path from the event to the table RAMs
   assign ev_admin = (irqev.cqid == '0);
-  assign ev_mask_bit = |(mask_now & ev_select);
+  assign ev_mask_stored = |(mask_q & ev_select);
+  assign ev_mask_bit = (mask_write_q && (ev_vec == mx_vec)) ? mx_word_q[32] : ev_mask_stored;
   assign ev_intm_bit = msix.intm[5'(ev_vec)&msi_fold_mask];
   assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
   assign ev_now = |(now_by_vector & ev_select);
@@ -229,6 +234,9 @@ module unv_irq
   logic                   scan_send;
   logic                   scan_pending;  // the registered pick is still pending
   logic                   scan_unmasked;
+  logic                   scan_masked;
+  logic                   scan_mask_bit;
+  logic                   scan_mask_stored;
   logic                   scan_room;
   logic                   send_valid;
   logic                   port_busy;
@@ -236,14 +244,31 @@ module unv_irq
 
   // The pick claims the table port before its mask is known, which keeps the endpoint's
   // mask inputs off the table access path. A masked pick leaves the scan within two cycles.
-  assign scan_pending  = |(pick_select_q & pending_q);
-  assign scan_unmasked = |(pick_select_q & ~eff_mask);
-  assign scan_room     = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
-  assign scan_claim    = pick_valid_q && scan_pending && scan_room && !ev_use && !ctrl.clear;
-  assign scan_send     = scan_claim && scan_unmasked;
-  assign send_valid    = ev_send || scan_send;
-  assign port_busy     = irqev.valid || scan_claim;
-  assign send_vec      = ev_use ? ev_vec : pick_vec_q;
+  assign scan_pending = |(pick_select_q & pending_q);
+  assign scan_unmasked = !scan_masked;
+  assign scan_room = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
+  assign scan_claim = pick_valid_q && scan_pending && scan_room && !ev_use && !ctrl.clear;
+  assign scan_send = scan_claim && scan_unmasked;
+  assign send_valid = ev_send || scan_send;
+  assign port_busy = irqev.valid || scan_claim;
+  assign send_vec = ev_use ? ev_vec : pick_vec_q;
+
+  // The pick's mask bit is looked up in the stored mask and the forwarded write apart, which
+  // keeps the wide forwarding of mask_now off the table port. A pick is always a vector
+  // below NQ, so a direct index matches the per-vector mask.
+  assign scan_mask_stored = |(pick_select_q & mask_q);
+  assign scan_mask_bit = (mask_write_q && (pick_vec_q == mx_vec)) ? mx_word_q[32] :
+      scan_mask_stored;
+
+  always_comb begin
+    if (msix_mode) begin
+      scan_masked = scan_mask_bit || ep_msix_fmask;
+    end else if (msi_mode) begin
+      scan_masked = msix.intm[5'(pick_vec_q)&msi_fold_mask];
+    end else begin
+      scan_masked = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,8 +293,6 @@ module unv_irq
   logic      [           11:3] mx_offset_q;
   logic      [BAR0_DATA_W-1:0] mx_wdata_q;
   logic      [BAR0_STRB_W-1:0] mx_wstrb_q;
-  logic      [BAR0_DATA_W-1:0] mx_word_q;
-  logic      [VindexWidth-1:0] mx_vec;
   logic                        mx_upper;
   logic                        mx_ram_read;
   logic                        mx_ram_write;
@@ -495,7 +518,6 @@ module unv_irq
   // Vector control and written bits; the table itself survives a controller reset.
   // They follow a RAM write by one cycle, which keeps the table port arbitration off their
   // enables. The mask is forwarded in that cycle, so an event sees the whole new entry.
-  logic mask_write_q;
   logic addr_write_q;
   logic data_write_q;
 
