@@ -168,20 +168,22 @@ module unv_pi_ing
   // after each packet is written back by context. A context's own flag says whether the
   // RAM holds its tag yet, and the last write-back is forwarded to a packet that opens
   // before it lands.
-  logic [    NUM_CTX-1:0] ref_held;
-  logic [           31:0] ref_read;
-  logic [      CTX_W-1:0] open_ctx;
-  logic                   open_q;
-  logic                   back_valid;
-  logic [      CTX_W-1:0] back_ctx;
-  logic [           31:0] back_ref;
-  logic                   back_due;
-  logic                   back_write;
-  logic [BLK_IN_UNIT_W:0] back_blocks;
-  logic [           31:0] packet_ref;
-  logic [           31:0] open_ref;
-  logic                   back_match;
-  logic                   ref_in_ram;
+  logic [       NUM_CTX-1:0] ref_held;
+  logic [              31:0] ref_read;
+  logic [         CTX_W-1:0] open_ctx;
+  logic                      open_q;
+  logic                      back_valid;
+  logic [         CTX_W-1:0] back_ctx;
+  logic [              31:0] back_ref;
+  logic                      back_due;
+  logic                      back_write;
+  logic [   BLK_IN_UNIT_W:0] back_blocks;
+  logic [              31:0] packet_ref;
+  logic [31:BLK_IN_UNIT_W+1] packet_ref_carried;  // upper bits of packet_ref plus one
+  logic [ BLK_IN_UNIT_W+1:0] back_low;
+  logic [              31:0] open_ref;
+  logic                      back_match;
+  logic                      ref_in_ram;
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -222,13 +224,23 @@ module unv_pi_ing
     if (first) begin
       open_ctx <= ftl_rd_tid;
     end
-    if (open_q) packet_ref <= open_ref;
+    if (open_q) begin
+      packet_ref         <= open_ref;
+      packet_ref_carried <= open_ref[31:BLK_IN_UNIT_W+1] + 1'b1;
+    end
     if (accept && ftl_rd_tlast) back_blocks <= {1'b0, first ? '0 : in_blk} + 1'b1;
     if (back_due) begin
       back_ctx <= open_ctx;
-      back_ref <= packet_ref + 32'(back_blocks);
+      back_ref <= {
+        back_low[BLK_IN_UNIT_W+1] ? packet_ref_carried : packet_ref[31:BLK_IN_UNIT_W+1],
+        back_low[BLK_IN_UNIT_W:0]
+      };
     end
   end
+
+  // At most eight blocks are added, so the low sum carries at most once into the upper bits,
+  // whose increment is made a cycle ahead
+  assign back_low = {1'b0, packet_ref[BLK_IN_UNIT_W:0]} + {1'b0, back_blocks};
 
   // Settings of the packets between the stream and stage 1, the newest bypassed
   typedef struct packed {
@@ -313,6 +325,7 @@ module unv_pi_ing
   // only when both are taken, so the block report never precedes either write.
   logic    s1_valid;
   logic    s1_ready;
+  logic    s1_advance;
   logic    s1_hold;  // data word taken, waiting for the tuple or stage 2
   logic    s1_pi_hold;  // tuple taken
   logic    s1_done;
@@ -321,6 +334,7 @@ module unv_pi_ing
   logic    s1_pi_write;
   logic    s1_data_ok;
   logic    s1_pi_ok;
+  logic    s2_ready;
 
   assign queue_pop   = !queue_empty && s1_ready;
   assign packet_pop  = queue_pop && queue_head.last && !packet_empty;
@@ -329,6 +343,7 @@ module unv_pi_ing
   assign s1_data_ok  = s1_hold || (ing_wr.valid && ing_wr.ready);
   assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || (ing_pi_wr.valid && ing_pi_wr.ready);
   assign s1_done     = s1_data_ok && s1_pi_ok;
+  assign s1_advance  = s1_valid && s1_done && s2_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -377,7 +392,6 @@ module unv_pi_ing
 
   // STAGE 2: BEAT CRC
   logic          s2_valid;
-  logic          s2_ready;
   check_t        s2_beat;
   logic          s1_check_on;
   logic   [15:0] s1_beat_crc;
@@ -403,8 +417,10 @@ module unv_pi_ing
     end
   end
 
+  // Loaded whenever stage 2 can take a beat, also one that is not done and leaves stage 2
+  // empty, which keeps the buffer's ready off these enables
   always_ff @(posedge clk) begin
-    if (s2_ready && s1_done) begin
+    if (s2_ready) begin
       s2_beat <= '{
           tuple: s1_beat.tuple,
           ctx: s1_beat.ctx,
@@ -488,13 +504,13 @@ module unv_pi_ing
       blkchk.land_valid <= 1'b0;
       blkchk.blk_valid  <= 1'b0;
     end else begin
-      blkchk.land_valid <= s1_valid && s1_done && s2_ready && s1_piece_end;
+      blkchk.land_valid <= s1_advance && s1_piece_end;
       blkchk.blk_valid  <= report_push;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid && s1_done && s2_ready && s1_piece_end) begin
+    if (s1_advance && s1_piece_end) begin
       blkchk.land_chunk <= s1_beat.chunk;
       blkchk.land_count <= {1'b0, s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W]} +
           (BLK_IN_UNIT_W + 1)'(1);
