@@ -187,6 +187,11 @@ module unv_regs
   logic      [            2:0] w_size_q;
   logic      [            1:0] w_burst_q;
   logic                        w_fire;
+  logic                        w_open;
+  logic                        w_beat_q;  // a data beat waits in the write stage
+  logic      [           16:0] w_window_q;
+  logic      [BAR0_DATA_W-1:0] w_data_q;
+  logic      [BAR0_STRB_W-1:0] w_strb_q;
   logic      [           16:0] w_window;
   decode_e                     w_decode;
   doorbell_t                   w_db_low;
@@ -208,20 +213,40 @@ module unv_regs
 
   // The ready signals look at rst_n itself, because the state behind them is lost in every
   // cycle that rst_n is low, the first one included.
-  assign outputs_free = !db_valid_q && !db2_valid_q && !mx_valid_q;
+  assign outputs_free = !w_beat_q && !db_valid_q && !db2_valid_q && !mx_valid_q;
+  assign w_open = (w_state_q == W_DATA) && outputs_free;
   assign s_bar0_awready = rst_n && (w_state_q == W_IDLE);
-  assign s_bar0_wready = rst_n && (w_state_q == W_DATA) && outputs_free;
+  assign s_bar0_wready = rst_n && w_open;
   assign s_bar0_bvalid = (w_state_q == W_RESP);
   assign s_bar0_bid = w_id_q;
   assign s_bar0_bresp = AxiOkay;
   assign w_fire = s_bar0_wvalid && s_bar0_wready;
   assign w_last = s_bar0_wlast || (w_left_q == '0);
 
-  assign w_window = {w_addr_q[16:3], 3'b000};
+  // A data beat is registered before it is decoded, which keeps the late BAR0 inputs off the
+  // register and doorbell enables. The beat's registers load whenever the channel is open and
+  // the valid bit alone follows the transfer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat_q <= 1'b0;
+    end else begin
+      w_beat_q <= w_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_open) begin
+      w_window_q <= {w_addr_q[16:3], 3'b000};
+      w_data_q   <= s_bar0_wdata;
+      w_strb_q   <= s_bar0_wstrb;
+    end
+  end
+
+  assign w_window = w_window_q;
   assign w_decode = decode(w_window);
-  assign w_db_low = doorbell_dword(w_window, s_bar0_wdata[QSZ_W-1:0], s_bar0_wstrb[1:0]);
-  assign w_db_high = doorbell_dword(w_window + 17'd4, s_bar0_wdata[32+:QSZ_W], s_bar0_wstrb[5:4]);
-  assign w_regs = w_fire && (w_decode == DEC_REGS);
+  assign w_db_low = doorbell_dword(w_window, w_data_q[QSZ_W-1:0], w_strb_q[1:0]);
+  assign w_db_high = doorbell_dword(w_window + 17'd4, w_data_q[32+:QSZ_W], w_strb_q[5:4]);
+  assign w_regs = w_beat_q && (w_decode == DEC_REGS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -267,7 +292,7 @@ module unv_regs
   assign r_decode = decode(r_window);
   assign r_msix_issue = (r_state_q == R_ADDR) && ((r_decode == DEC_TABLE) ||
                                                   (r_decode == DEC_PBA)) && !mx_valid_q &&
-      !(w_fire && ((w_decode == DEC_TABLE) || (w_decode == DEC_PBA)));
+      !(w_beat_q && ((w_decode == DEC_TABLE) || (w_decode == DEC_PBA)));
 
   assign s_bar0_arready = rst_n && (r_state_q == R_IDLE);
   assign s_bar0_rvalid = (r_state_q == R_DATA);
@@ -344,7 +369,7 @@ module unv_regs
       db_valid_q  <= 1'b0;
       db2_valid_q <= 1'b0;
     end else begin
-      if (w_fire && w_decode == DEC_DB) begin
+      if (w_beat_q && w_decode == DEC_DB) begin
         db_valid_q  <= (w_db_low.take || w_db_high.take) && !ctrl.clear;
         db2_valid_q <= w_db_low.take && w_db_high.take && !ctrl.clear;
       end else if (db_valid_q && db.ready) begin
@@ -355,7 +380,7 @@ module unv_regs
   end
 
   always_ff @(posedge clk) begin
-    if (w_fire && w_decode == DEC_DB) begin
+    if (w_beat_q && w_decode == DEC_DB) begin
       db_q  <= w_db_low.take ? w_db_low : w_db_high;
       db2_q <= w_db_high;
     end else if (db_valid_q && db.ready && db2_valid_q) begin
@@ -375,8 +400,8 @@ module unv_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mx_valid_q <= 1'b0;
-    end else if (w_fire && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
-      mx_valid_q <= (w_decode == DEC_TABLE) && (s_bar0_wstrb != '0);
+    end else if (w_beat_q && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
+      mx_valid_q <= (w_decode == DEC_TABLE) && (w_strb_q != '0);
     end else if (r_msix_issue) begin
       mx_valid_q <= 1'b1;
     end else if (msix.req_ready) begin
@@ -385,12 +410,12 @@ module unv_regs
   end
 
   always_ff @(posedge clk) begin
-    if (w_fire && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
+    if (w_beat_q && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
       mx_write_q  <= 1'b1;
       mx_pba_q    <= (w_decode == DEC_PBA);
       mx_offset_q <= w_window[11:0];
-      mx_wdata_q  <= s_bar0_wdata;
-      mx_wstrb_q  <= s_bar0_wstrb;
+      mx_wdata_q  <= w_data_q;
+      mx_wstrb_q  <= w_strb_q;
     end else if (r_msix_issue) begin
       mx_write_q  <= 1'b0;
       mx_pba_q    <= (r_decode == DEC_PBA);
@@ -414,15 +439,15 @@ module unv_regs
   logic        wr_acq;
   logic [31:0] cc_written;
 
-  assign w_low = s_bar0_wdata[31:0];
-  assign w_high = s_bar0_wdata[63:32];
-  assign w_low_mask = byte_mask(s_bar0_wstrb[3:0]);
-  assign w_high_mask = byte_mask(s_bar0_wstrb[7:4]);
+  assign w_low = w_data_q[31:0];
+  assign w_high = w_data_q[63:32];
+  assign w_low_mask = byte_mask(w_strb_q[3:0]);
+  assign w_high_mask = byte_mask(w_strb_q[7:4]);
   assign wr_intms = w_regs && (w_window[11:0] == 12'h008);
   assign wr_intmc = w_regs && (w_window[11:0] == 12'h010);
-  assign wr_cc = w_regs && (w_window[11:0] == 12'h010) && (s_bar0_wstrb[7:4] != '0);
+  assign wr_cc = w_regs && (w_window[11:0] == 12'h010) && (w_strb_q[7:4] != '0);
   assign wr_csts = w_regs && (w_window[11:0] == 12'h018);
-  assign wr_nssr_magic = w_regs && (w_window[11:0] == 12'h020) && (s_bar0_wstrb[3:0] == 4'hF) &&
+  assign wr_nssr_magic = w_regs && (w_window[11:0] == 12'h020) && (w_strb_q[3:0] == 4'hF) &&
       (w_low == NSSR_MAGIC);
   assign wr_aqa = w_regs && (w_window[11:0] == 12'h020);
   assign wr_asq = w_regs && (w_window[11:0] == 12'h028);
@@ -623,7 +648,7 @@ module unv_regs
         acq_q <= (acq_q & ~{w_high_mask, w_low_mask}) |
             ({w_high, w_low} & {w_high_mask, w_low_mask} & 64'hFFFF_FFFF_FFFF_F000);
       end
-      if (wr_csts && s_bar0_wstrb[4] && w_high[CSTS_NSSRO]) begin
+      if (wr_csts && w_strb_q[4] && w_high[CSTS_NSSRO]) begin
         nssro_q <= 1'b0;
       end
       if (wr_nssr_magic) begin
