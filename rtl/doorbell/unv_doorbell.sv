@@ -248,7 +248,8 @@ module unv_doorbell
   // Pointer write stage
   logic             upd_sq_q;
   logic             upd_cq_q;
-  logic [QID_W-1:0] upd_qid_q;
+  logic             upd_to_look_q;  // the head written now belongs to the doorbell in lookup
+  logic             upd_to_check_q;  // or to the one in the checks
   logic [QSZ_W-1:0] upd_value_q;
   logic [   NQ-1:0] upd_select_q;
 
@@ -258,7 +259,7 @@ module unv_doorbell
   assign cap_sq_size = queue_word(sq_size_q, cap_sq_select_q);
   assign cap_cq_size = queue_word(cq_size_q, cap_cq_select_q);
   assign cap_head_stored = queue_word(cq_head_q, cap_cq_select_q);
-  assign cap_head = (upd_cq_q && (upd_qid_q == cap_qid_q)) ? upd_value_q : cap_head_stored;
+  assign cap_head = upd_to_look_q ? upd_value_q : cap_head_stored;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,7 +292,7 @@ module unv_doorbell
   logic             cq_update;
 
   // A CQ head doorbell right behind one to the same CQ takes that head from the write stage
-  assign chk_head = (upd_cq_q && (upd_qid_q == look_qid_q)) ? upd_value_q : look_head_q;
+  assign chk_head = upd_to_check_q ? upd_value_q : look_head_q;
 
   // The new CQ head must lie in the circular range from the old head to the tail
   always_comb begin
@@ -314,17 +315,21 @@ module unv_doorbell
   // from a zero pointer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      upd_sq_q <= 1'b0;
-      upd_cq_q <= 1'b0;
+      upd_sq_q       <= 1'b0;
+      upd_cq_q       <= 1'b0;
+      upd_to_look_q  <= 1'b0;
+      upd_to_check_q <= 1'b0;
     end else begin
       upd_sq_q <= sq_update && !ctrl.clear;
       upd_cq_q <= cq_update && !ctrl.clear;
+      upd_to_look_q <= cq_update && !ctrl.clear && db_fire && db.is_cq && (db.qid == look_qid_q);
+      upd_to_check_q <= cq_update && !ctrl.clear && cap_valid_q && cap_is_cq_q &&
+          (cap_qid_q == look_qid_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (look_valid_q) begin
-      upd_qid_q    <= look_qid_q;
       upd_value_q  <= look_value_q;
       upd_select_q <= look_select_q;
     end
