@@ -253,7 +253,7 @@ module unv_regs
       w_state_q <= W_IDLE;
     end else begin
       unique case (w_state_q)
-        W_IDLE:  if (s_bar0_awvalid && s_bar0_awready) w_state_q <= W_DATA;
+        W_IDLE:  if (s_bar0_awvalid) w_state_q <= W_DATA;
         W_DATA:  if (w_fire && w_last) w_state_q <= W_DRAIN;
         W_DRAIN: if (outputs_free) w_state_q <= W_RESP;
         W_RESP:  if (s_bar0_bready) w_state_q <= W_IDLE;
@@ -263,7 +263,9 @@ module unv_regs
   end
 
   always_ff @(posedge clk) begin
-    if (s_bar0_awvalid && s_bar0_awready) begin
+    // The address registers load in every idle cycle, which keeps the ready, and rst_n behind
+    // it, off their enables
+    if (w_state_q == W_IDLE) begin
       w_id_q    <= s_bar0_awid;
       w_addr_q  <= s_bar0_awaddr;
       w_left_q  <= s_bar0_awlen;
@@ -338,7 +340,7 @@ module unv_regs
   end
 
   always_ff @(posedge clk) begin
-    if (s_bar0_arvalid && s_bar0_arready) begin
+    if (r_state_q == R_IDLE) begin
       r_id_q    <= s_bar0_arid;
       r_addr_q  <= s_bar0_araddr;
       r_left_q  <= s_bar0_arlen;
