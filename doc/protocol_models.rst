@@ -65,7 +65,7 @@ The stage counts of the design were cut to the fewest that still show each hazar
      - design (cycles)
      - model (cycles)
    * - doorbell capture
-     - 2
+     - 4
      - 1
    * - non-empty
      - 2
@@ -82,6 +82,11 @@ The stage counts of the design were cut to the fewest that still show each hazar
    * - CQ slot
      - 2
      - 2
+
+The doorbell path was two cycles when the models were run. It is now four (capture, lookup,
+check and write), and a CQ head write still in its write stage is forwarded to a later
+doorbell of the same CQ, so that the later one is checked against the newest head. That
+forward is not in the pipeline model, and the models were not run again after the change.
 
 Sizes and results
 -----------------
