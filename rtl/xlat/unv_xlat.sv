@@ -304,18 +304,21 @@ module unv_xlat
   assign rd_slot = !rd.req_valid || rd.req_ready;
   assign rd_free = rd_slot && !ctrl.quiesce;
 
+  // Round robin: the lowest request at or above the pointer, else the lowest of all
   always_comb begin
-    logic [ReqW:0] r;
+    logic [NumReq-1:0] upper;
+    for (int k = 0; k < NumReq; k++) begin
+      upper[k] = list_req[k] && (ReqW'(k) >= rd_pointer);
+    end
     list_grant = '0;
     for (int k = NumReq - 1; k >= 0; k--) begin
-      r = (ReqW + 1)'(rd_pointer) + (ReqW + 1)'(k);
-      if (r >= (ReqW + 1)'(NumReq)) begin
-        r = r - (ReqW + 1)'(NumReq);
-      end
-      if (list_req[r[ReqW-1:0]] && rd_free && !clear) begin
+      if ((|upper) ? upper[k] : list_req[k]) begin
         list_grant = '0;
-        list_grant[r[ReqW-1:0]] = 1'b1;
+        list_grant[k] = 1'b1;
       end
+    end
+    if (!rd_free || clear) begin
+      list_grant = '0;
     end
   end
 

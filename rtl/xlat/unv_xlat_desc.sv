@@ -195,6 +195,7 @@ module unv_xlat_desc
   logic [1:0] lane_first;
   logic [2:0] lane_count;
   logic [1:0] beat_descs;
+  logic [63:0] held_qword;
 
   assign lane_first = rsp_qoff[1:0];
 
@@ -216,6 +217,15 @@ module unv_xlat_desc
     end
     seq_count = lane_count + 3'(half_valid);
     beat_descs = seq_count[2:1];
+  end
+
+  // An odd count leaves its last qword held, which is at 0, 2 or 4
+  always_comb begin
+    case (seq_count[2:1])
+      2'd0: held_qword = seq[0];
+      2'd1: held_qword = seq[2];
+      default: held_qword = seq[4];
+    endcase
   end
 
   // Slot after the second qword of descriptor k, which lies in this beat
@@ -523,7 +533,7 @@ module unv_xlat_desc
         if (!dropping && !list_rsp_err) begin
           dec_left <= dec_left - CountW'(beat_descs);
           half_valid <= seq_count[0];
-          half_data <= seq[seq_count-3'd1];
+          half_data <= held_qword;
           half_slot <= {rsp_page, rsp_qoff + 9'(lane_count) - 9'd1};
         end
       end
