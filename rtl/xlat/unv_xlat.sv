@@ -111,6 +111,20 @@ module unv_xlat
     end
   end
 
+  // An engine named by the dispatch register counts as busy, since its start is not yet
+  // visible in its own state
+  logic disp_valid;
+  request_t disp_req;
+  logic [EngineW-1:0] disp_target;
+  logic [NumAll-1:0] engine_taken;
+
+  always_comb begin
+    engine_taken = engine_busy;
+    if (disp_valid) begin
+      engine_taken[disp_target] = 1'b1;
+    end
+  end
+
   // Free and evictable engines of each kind
   logic [1:0] free_found;
   logic [EngineW-1:0] free_engine[2];
@@ -125,11 +139,11 @@ module unv_xlat
       evict_engine[k] = '0;
     end
     for (int e = NumAll - 1; e >= 0; e--) begin
-      if (!engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
+      if (!engine_bound[e] && !engine_taken[e] && !engine_pending[e]) begin
         free_found[engine_sgl[e]] = 1'b1;
         free_engine[engine_sgl[e]] = EngineW'(e);
       end
-      if (engine_bound[e] && !engine_busy[e] && !engine_pending[e]) begin
+      if (engine_bound[e] && !engine_taken[e] && !engine_pending[e]) begin
         evict_found[engine_sgl[e]] = 1'b1;
         evict_engine[engine_sgl[e]] = EngineW'(e);
       end
@@ -165,7 +179,7 @@ module unv_xlat
           cand_hit_engine[c] = EngineW'(e);
         end
       end
-      blocked = 1'b0;
+      blocked = disp_valid && (disp_req.ctx == cand[c].ctx);
       for (int j = 0; j < c; j++) begin
         if (cand_valid[j] && cand[j].ctx == cand[c].ctx) begin
           blocked = 1'b1;
@@ -173,7 +187,7 @@ module unv_xlat
       end
       // A restart must not meet a stale list read of the previous command
       if (cand_hit[c]) begin
-        cand_go[c] = !engine_busy[cand_hit_engine[c]] &&
+        cand_go[c] = !engine_taken[cand_hit_engine[c]] &&
             !(cand[c].first && engine_pending[cand_hit_engine[c]]);
       end else begin
         cand_go[c] = free_found[kind] || evict_found[kind];
@@ -216,9 +230,52 @@ module unv_xlat
     end
   end
 
+  // DISPATCH REGISTER
+  // The choice is registered, and the engines and position RAMs are driven from here, so the
+  // wide request select does not reach their many loads in the same cycle. Each position RAM
+  // has its own address registers.
+  logic disp_reload;
+  logic disp_evict;
+  logic [CTX_W-1:0] prp_raddr;
+  logic [CTX_W-1:0] prp_waddr;
+  logic [CTX_W-1:0] sgl_raddr;
+  logic [CTX_W-1:0] sgl_waddr;
+  logic disp_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      disp_valid <= 1'b0;
+    end else begin
+      disp_valid <= dispatch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      disp_req <= req;
+      disp_target <= target;
+      disp_reload <= target_reload;
+      disp_evict <= evict;
+    end
+    if (dispatch && target_reload && !req.layout.sgl) begin
+      prp_raddr <= req.ctx;
+    end
+    if (dispatch && target_reload && req.layout.sgl) begin
+      sgl_raddr <= req.ctx;
+    end
+    if (dispatch && evict && !req.layout.sgl) begin
+      prp_waddr <= engine_ctx[evict_target];
+    end
+    if (dispatch && evict && req.layout.sgl) begin
+      sgl_waddr <= engine_ctx[evict_target];
+    end
+  end
+
+  assign disp_go = disp_valid && !clear;
+
   always_comb begin
     engine_start = '0;
-    engine_start[target] = dispatch;
+    engine_start[disp_target] = disp_go;
   end
 
   // Parked list: the dispatched entry leaves, the rest close up, a waiting port request joins
@@ -261,28 +318,28 @@ module unv_xlat
       .WIDTH(SaveW)
   ) u_position (
       .clk  (clk),
-      .re   (dispatch && target_reload && !req.layout.sgl),
-      .raddr(CtxIdxW'(req.ctx)),
+      .re   (disp_go && disp_reload && !disp_req.layout.sgl),
+      .raddr(CtxIdxW'(prp_raddr)),
       .rdata(prp_rdata),
-      .we   (dispatch && evict && !req.layout.sgl),
-      .waddr(CtxIdxW'(engine_ctx[evict_target])),
-      .wdata(prp_save[evict_target[$clog2(NUM_ENGINES)-1:0]])
+      .we   (disp_go && disp_evict && !disp_req.layout.sgl),
+      .waddr(CtxIdxW'(prp_waddr)),
+      .wdata(prp_save[disp_target[$clog2(NUM_ENGINES)-1:0]])
   );
 
   if (NumSgl > 0) begin : g_sgl_ram
     logic [SglW-1:0] evict_sgl;
-    assign evict_sgl = SglW'(evict_target - EngineW'(NUM_ENGINES));
+    assign evict_sgl = SglW'(disp_target - EngineW'(NUM_ENGINES));
 
     unv_ram_1r1w #(
         .DEPTH(NUM_CTX),
         .WIDTH(SglSaveW)
     ) u_sgl_position (
         .clk  (clk),
-        .re   (dispatch && target_reload && req.layout.sgl),
-        .raddr(CtxIdxW'(req.ctx)),
+        .re   (disp_go && disp_reload && disp_req.layout.sgl),
+        .raddr(CtxIdxW'(sgl_raddr)),
         .rdata(sgl_rdata),
-        .we   (dispatch && evict && req.layout.sgl),
-        .waddr(CtxIdxW'(engine_ctx[evict_target])),
+        .we   (disp_go && disp_evict && disp_req.layout.sgl),
+        .waddr(CtxIdxW'(sgl_waddr)),
         .wdata(sgl_save[evict_sgl])
     );
   end else begin : g_no_sgl_ram
@@ -304,15 +361,33 @@ module unv_xlat
   assign rd_slot = !rd.req_valid || rd.req_ready;
   assign rd_free = rd_slot && !ctrl.quiesce;
 
+  // An engine sees its start a cycle after the choice, so a read it has made ready in that
+  // cycle belongs to its previous request. Such a read is not granted, and the start clears it.
+  logic [NumReq-1:0] list_open;
+
+  always_comb begin
+    list_open = list_req;
+    for (int e = 0; e < NumAll; e++) begin
+      if (disp_valid && disp_target == EngineW'(e)) begin
+        if (e < NUM_ENGINES) begin
+          list_open[e] = 1'b0;
+        end else begin
+          list_open[2*e-NUM_ENGINES] = 1'b0;
+          list_open[2*e-NUM_ENGINES+1] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Round robin: the lowest request at or above the pointer, else the lowest of all
   always_comb begin
     logic [NumReq-1:0] upper;
     for (int k = 0; k < NumReq; k++) begin
-      upper[k] = list_req[k] && (ReqW'(k) >= rd_pointer);
+      upper[k] = list_open[k] && (ReqW'(k) >= rd_pointer);
     end
     list_grant = '0;
     for (int k = NumReq - 1; k >= 0; k--) begin
-      if ((|upper) ? upper[k] : list_req[k]) begin
+      if ((|upper) ? upper[k] : list_open[k]) begin
         list_grant = '0;
         list_grant[k] = 1'b1;
       end
@@ -375,21 +450,21 @@ module unv_xlat
         .rst_n          (rst_n),
         .clear          (clear),
         .start          (engine_start[e]),
-        .start_first    (req.first),
-        .start_reload   (target_reload),
-        .req_ctx        (req.ctx),
-        .req_dir        (req.dir),
-        .req_chunk      (req.chunk),
-        .req_byte_off   (req.byte_off),
-        .req_blk_first  (req.blk_first),
-        .req_lin        (req.lin),
-        .req_host_len   (req.host_len),
-        .req_total_host (req.total_host),
-        .req_pi_low     (req.pi_low),
-        .req_nbytes     (req.nbytes),
-        .req_prp1       (req.prp1),
-        .req_prp2       (req.prp2),
-        .req_layout     (req.layout),
+        .start_first    (disp_req.first),
+        .start_reload   (disp_reload),
+        .req_ctx        (disp_req.ctx),
+        .req_dir        (disp_req.dir),
+        .req_chunk      (disp_req.chunk),
+        .req_byte_off   (disp_req.byte_off),
+        .req_blk_first  (disp_req.blk_first),
+        .req_lin        (disp_req.lin),
+        .req_host_len   (disp_req.host_len),
+        .req_total_host (disp_req.total_host),
+        .req_pi_low     (disp_req.pi_low),
+        .req_nbytes     (disp_req.nbytes),
+        .req_prp1       (disp_req.prp1),
+        .req_prp2       (disp_req.prp2),
+        .req_layout     (disp_req.layout),
         .reload_state   (prp_rdata),
         .busy           (engine_busy[e]),
         .bound          (engine_bound[e]),
@@ -457,20 +532,20 @@ module unv_xlat
         .rst_n         (rst_n),
         .clear         (clear),
         .start         (engine_start[E]),
-        .start_first   (req.first),
-        .start_reload  (target_reload),
-        .req_ctx       (req.ctx),
-        .req_dir       (req.dir),
-        .req_chunk     (req.chunk),
-        .req_byte_off  (req.byte_off),
-        .req_blk_first (req.blk_first),
-        .req_lin       (req.lin[31:0]),
-        .req_host_len  (req.host_len),
-        .req_pi_low    (req.pi_low),
-        .req_nbytes    (req.nbytes),
-        .req_prp1      (req.prp1),
-        .req_prp2      (req.prp2),
-        .req_layout    (req.layout),
+        .start_first   (disp_req.first),
+        .start_reload  (disp_reload),
+        .req_ctx       (disp_req.ctx),
+        .req_dir       (disp_req.dir),
+        .req_chunk     (disp_req.chunk),
+        .req_byte_off  (disp_req.byte_off),
+        .req_blk_first (disp_req.blk_first),
+        .req_lin       (disp_req.lin[31:0]),
+        .req_host_len  (disp_req.host_len),
+        .req_pi_low    (disp_req.pi_low),
+        .req_nbytes    (disp_req.nbytes),
+        .req_prp1      (disp_req.prp1),
+        .req_prp2      (disp_req.prp2),
+        .req_layout    (disp_req.layout),
         .reload_state  (sgl_rdata),
         .busy          (engine_busy[E]),
         .bound         (engine_bound[E]),

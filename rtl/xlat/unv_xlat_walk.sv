@@ -96,7 +96,7 @@ module unv_xlat_walk
   logic sep_pi;
   logic [2:0] blk_high;
   logic [32:0] start_lin;  // host linear offset of the request
-  logic [12:0] host_len;
+  logic [32:0] host_last;  // host bytes less one
   logic [32:0] total_host;
   logic [32:0] start_pos;  // with the PRP1 page offset added
   logic [32:0] total_last;  // last host byte of the command, page offset added
@@ -176,7 +176,7 @@ module unv_xlat_walk
       blk_high <= req_blk_first[31:29];
       pi_sum_low <= req_pi_low;
       start_lin <= req_lin;
-      host_len <= req_host_len;
+      host_last <= 33'(req_host_len) - 33'd1;
       total_host <= req_total_host;
     end
 
@@ -186,7 +186,7 @@ module unv_xlat_walk
     end
 
     if (state == ST_PREP3) begin
-      end_pos <= start_pos + 33'(host_len) - 33'd1;
+      end_pos <= start_pos + host_last;
       pi_addr <= {mptr_high + 32'(pi_sum_low[32]) + {29'd0, blk_high}, pi_sum_low[31:0]};
     end
   end
