@@ -41,6 +41,10 @@ module unv_cmd
 
   localparam int unsigned WqDepth = 2;
   localparam int unsigned WqCountW = $clog2(WqDepth + 1);
+  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+  localparam int unsigned AllocColW = CtxAddrW / 2;
+  localparam int unsigned AllocRows = 1 << (CtxAddrW - AllocColW);
+  localparam int unsigned AllocCols = 1 << AllocColW;
 
   // INTERNAL CONNECTIONS
   logic alloc_valid;
@@ -50,6 +54,13 @@ module unv_cmd
   logic alloc_is_read;
   logic alloc_uncounted;
   unv_cmd_data_t alloc_data;
+  logic [AllocRows-1:0] alloc_row;
+  logic [AllocRows-1:0] alloc_read_row;
+  logic [AllocRows-1:0] alloc_uncounted_row;
+  logic [AllocCols-1:0] alloc_col;
+  logic [NUM_CTX-1:0] alloc_bits;
+  logic [NUM_CTX-1:0] alloc_read_bits;
+  logic [NUM_CTX-1:0] alloc_uncounted_bits;
   logic fail_valid;
   logic fail_ready;
   logic [CTX_W-1:0] fail_ctx;
@@ -148,6 +159,10 @@ module unv_cmd
       .alloc_is_read  (alloc_is_read),
       .alloc_uncounted(alloc_uncounted),
       .alloc_data     (alloc_data),
+      .alloc_row      (alloc_row),
+      .alloc_read_row (alloc_read_row),
+      .alloc_uncounted_row(alloc_uncounted_row),
+      .alloc_col      (alloc_col),
       .info_valid     (info_valid),
       .info_ctx       (info_ctx),
       .info_hw        (info_hw),
@@ -170,6 +185,17 @@ module unv_cmd
       .flush_ctx      (flush_ctx)
   );
 
+  // ALLOCATED CONTEXT FLAGS
+  // Each flag bit is a row and column AND of predecoded flops, so no net carries the binary
+  // context to every flag of the unit
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      alloc_bits[c] = alloc_row[c>>AllocColW] && alloc_col[c%AllocCols];
+      alloc_read_bits[c] = alloc_read_row[c>>AllocColW] && alloc_col[c%AllocCols];
+      alloc_uncounted_bits[c] = alloc_uncounted_row[c>>AllocColW] && alloc_col[c%AllocCols];
+    end
+  end
+
   // DATA UNITS
   assign blk_in.ctx = ing.blk_ctx;
   assign blk_in.chunk = ing.blk_chunk;
@@ -186,6 +212,7 @@ module unv_cmd
       .alloc_valid       (alloc_valid),
       .alloc_ctx         (alloc_ctx),
       .alloc_data        (alloc_data),
+      .alloc_bits        (alloc_bits),
       .wq_push           (wq_push),
       .wq_cmd            (wq_cmd),
       .wq_free           (wq_free),
@@ -312,8 +339,10 @@ module unv_cmd
       .alloc_ctx        (alloc_ctx),
       .alloc_sqid       (alloc_sqid),
       .alloc_cid        (alloc_cid),
-      .alloc_is_read    (alloc_is_read),
       .alloc_uncounted  (alloc_uncounted),
+      .alloc_bits       (alloc_bits),
+      .alloc_read_bits  (alloc_read_bits),
+      .alloc_uncounted_bits(alloc_uncounted_bits),
       .fail_valid       (fail_valid),
       .fail_ready       (fail_ready),
       .fail_ctx         (fail_ctx),

@@ -14,6 +14,7 @@ module unv_cmd_data
     input logic                      alloc_valid,
     input logic          [CTX_W-1:0] alloc_ctx,
     input unv_cmd_data_t             alloc_data,
+    input logic          [NUM_CTX-1:0] alloc_bits,  // one-hot allocated context
 
     // Write commands after FTL issue
     input  logic                                   wq_push,
@@ -134,7 +135,7 @@ module unv_cmd_data
     return bits;
   endfunction
 
-  assign flag_clear = ctx_bit(alloc_valid, alloc_ctx);
+  assign flag_clear = alloc_bits;
 
   // CONTEXT DATA FIELDS
   logic ctx_read;
@@ -241,6 +242,8 @@ module unv_cmd_data
   );
 
   // Units leave in chunk order once landed; a failed command sends one abandon beat
+  logic head_valid;
+  logic [CHUNK_W-1:0] head_chunk;
   logic [CTX_W-1:0] head_ctx;
   logic head_ready;
   logic head_failed;
@@ -250,10 +253,30 @@ module unv_cmd_data
   logic head_busy;
   logic egr_free;
 
+  // The head chunk and its context wait in flops, so the flag lookups start from a register.
+  // A unit then leaves at most every third cycle, well below the length of its packet.
+  assign order_pop = !order_empty && !head_valid && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid <= 1'b0;
+    end else if (order_pop) begin
+      head_valid <= 1'b1;
+    end else if (head_discard || head_send) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_pop) begin
+      head_chunk <= order_head;
+      head_ctx   <= ch_ctx[order_head];
+    end
+  end
+
   assign egr_free = !egr_valid || egr_ready;
-  assign head_ctx = ch_ctx[order_head];
-  assign head_ready = !order_empty && ch_landed[order_head] && !clear;
-  assign head_failed = failed_q[CtxAddrW'(head_ctx)] || ch_err[order_head];
+  assign head_ready = head_valid && ch_landed[head_chunk] && !clear;
+  assign head_failed = failed_q[CtxAddrW'(head_ctx)] || ch_err[head_chunk];
   // One unit of a context at a time inside unv_pi: if unv_pi abandons it, no later unit of
   // that context has been handed over yet, and the FTL never sees data after an abandon.
   assign head_busy = in_pi_q[CtxAddrW'(head_ctx)];
@@ -271,7 +294,6 @@ module unv_cmd_data
           ctx_bit(head_send || head_abandon, head_ctx);
     end
   end
-  assign order_pop = head_discard || head_send;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -287,11 +309,11 @@ module unv_cmd_data
   always_ff @(posedge clk) begin
     if (head_send || head_abandon) begin
       egr_ctx <= head_ctx;
-      egr_chunk <= head_abandon ? FW_CHUNK : order_head;
-      egr_nblk <= ch_nblk[order_head];
-      egr_lba4k <= ch_lba4k[order_head];
-      egr_pi_en <= ch_pi_en[order_head];
-      egr_picfg <= ch_picfg[order_head];
+      egr_chunk <= head_abandon ? FW_CHUNK : head_chunk;
+      egr_nblk <= ch_nblk[head_chunk];
+      egr_lba4k <= ch_lba4k[head_chunk];
+      egr_pi_en <= ch_pi_en[head_chunk];
+      egr_picfg <= ch_picfg[head_chunk];
       egr_abandon <= head_abandon;
     end
   end
@@ -316,11 +338,11 @@ module unv_cmd_data
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .alloc_valid (alloc_valid),
-      .alloc_ctx   (alloc_ctx),
+      .alloc_bits  (alloc_bits),
       .open_valid  (open_valid),
       .open_ctx    (open_ctx),
       .open_chunk  (open_chunk),
+      .table_busy  (fx_read),
       .table_read  (unit_read),
       .table_ctx   (unit_read_ctx),
       .table_data  (ctx_rdata),
@@ -359,7 +381,6 @@ module unv_cmd_data
       .xdone_ctx         (xdone_ctx),
       .xdone_chunk       (xdone_chunk),
       .xdone_status      (xdone_status),
-      .table_busy        (unit_read),
       .table_read        (fx_read),
       .table_ctx         (fx_ctx),
       .table_prp1        (ctx_rdata.prp1),
@@ -375,8 +396,10 @@ module unv_cmd_data
       .xreq_out          (xreq_out)
   );
 
+  // A firmware transfer takes the table first, so the address select comes from its state
+  // register and not from the read unit stage's flow control
   assign ctx_read  = unit_read || fx_read;
-  assign ctx_raddr = unit_read ? CtxAddrW'(unit_read_ctx) : CtxAddrW'(fx_ctx);
+  assign ctx_raddr = fx_read ? CtxAddrW'(fx_ctx) : CtxAddrW'(unit_read_ctx);
 
   // CHUNK TABLE UPDATES
   logic xdone_write;
@@ -443,7 +466,7 @@ module unv_cmd_data
             ch_err[c] <= 1'b1;
           end
         end
-        if (head_discard && order_head == CHUNK_W'(c)) begin
+        if (head_discard && head_chunk == CHUNK_W'(c)) begin
           ch_release[c] <= 1'b1;
         end
 

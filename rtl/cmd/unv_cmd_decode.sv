@@ -7,7 +7,11 @@ module unv_cmd_decode
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
-    parameter int unsigned WQ_DEPTH = 2
+    parameter int unsigned WQ_DEPTH = 2,
+    localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
+    localparam int unsigned AllocColW = CtxAddrW / 2,
+    localparam int unsigned AllocRows = 1 << (CtxAddrW - AllocColW),
+    localparam int unsigned AllocCols = 1 << AllocColW
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -71,6 +75,13 @@ module unv_cmd_decode
     output logic                      alloc_is_read,
     output logic                      alloc_uncounted,
     output unv_cmd_data_t             alloc_data,
+
+    // The same context split into a one-hot row and column, the rows zero without an
+    // allocation, so the per-context flags decode it from flops
+    output logic [AllocRows-1:0] alloc_row,
+    output logic [AllocRows-1:0] alloc_read_row,
+    output logic [AllocRows-1:0] alloc_uncounted_row,
+    output logic [AllocCols-1:0] alloc_col,
 
     // Identity of each delivered command for the error log
     output logic              info_valid,
@@ -559,6 +570,15 @@ module unv_cmd_decode
 
   // CONTEXT ALLOCATION
   logic flush_take;
+  logic [CtxAddrW-1:0] pref_addr;
+  logic [AllocRows-1:0] pref_row;
+  logic head_read;
+  logic head_uncounted;
+
+  assign pref_addr = CtxAddrW'(pref_head);
+  assign pref_row = AllocRows'(1) << (pref_addr >> AllocColW);
+  assign head_read = is_read && !to_firmware;
+  assign head_uncounted = to_firmware && !head_io && (sqe_opc(head_entry) == ADM_AER);
 
   assign pref_pop = sqe_pop || flush_take;
 
@@ -575,9 +595,27 @@ module unv_cmd_decode
       alloc_ctx <= pref_head;
       alloc_sqid <= head_sqid;
       alloc_cid <= sqe_cid(head_entry);
-      alloc_is_read <= is_read && !to_firmware;
-      alloc_uncounted <= to_firmware && !head_io && (sqe_opc(head_entry) == ADM_AER);
+      alloc_is_read <= head_read;
+      alloc_uncounted <= head_uncounted;
       alloc_data <= s1.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      alloc_row <= '0;
+      alloc_read_row <= '0;
+      alloc_uncounted_row <= '0;
+    end else begin
+      alloc_row <= sqe_pop ? pref_row : '0;
+      alloc_read_row <= (sqe_pop && head_read) ? pref_row : '0;
+      alloc_uncounted_row <= (sqe_pop && head_uncounted) ? pref_row : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_pop) begin
+      alloc_col <= AllocCols'(1) << pref_addr[AllocColW-1:0];
     end
   end
 

@@ -53,11 +53,10 @@ module unv_cmd_errlog
     end
   end
 
+  // Taken every cycle, so decode's intake handshake does not reach these flops
   always_ff @(posedge clk) begin
-    if (info_valid) begin
-      info_write_ctx <= info_ctx;
-      info_q <= {info_hw, info_nsid, info_slba, info_location};
-    end
+    info_write_ctx <= info_ctx;
+    info_q <= {info_hw, info_nsid, info_slba, info_location};
   end
 
   unv_ram_1r1w #(

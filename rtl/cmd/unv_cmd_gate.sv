@@ -38,8 +38,10 @@ module unv_cmd_gate
     input logic [CTX_W-1:0] alloc_ctx,
     input logic [QID_W-1:0] alloc_sqid,
     input logic [     15:0] alloc_cid,
-    input logic             alloc_is_read,
     input logic             alloc_uncounted,
+    input logic [NUM_CTX-1:0] alloc_bits,  // one-hot allocated context
+    input logic [NUM_CTX-1:0] alloc_read_bits,  // the same for a read
+    input logic [NUM_CTX-1:0] alloc_uncounted_bits,
 
     // Decode failures
     input  logic                    fail_valid,
@@ -324,15 +326,10 @@ module unv_cmd_gate
   );
 
   // FLAG UPDATES
-  logic [NUM_CTX-1:0] alloc_bits;
   logic [NUM_CTX-1:0] ev_bits;
 
   always_comb begin
-    alloc_bits = '0;
     ev_bits = '0;
-    if (alloc_valid) begin
-      alloc_bits[CtxAddrW'(alloc_ctx)] = 1'b1;
-    end
     if (ev_take) begin
       ev_bits[ev_addr] = 1'b1;
     end
@@ -351,8 +348,8 @@ module unv_cmd_gate
       ftl_err_q <= (ftl_err_q & ~alloc_bits) | ((ev == EV_FTL && ev_err) ? ev_bits : '0);
       stored_q <= (stored_q & ~alloc_bits) | (data_write ? ev_bits : '0);
       sent_q <= (sent_q & ~alloc_bits) | (ev_open ? ev_bits : '0);
-      is_read_q <= (is_read_q & ~alloc_bits) | (alloc_is_read ? alloc_bits : '0);
-      uncounted_q <= (uncounted_q & ~alloc_bits) | (alloc_uncounted ? alloc_bits : '0);
+      is_read_q <= (is_read_q & ~alloc_bits) | alloc_read_bits;
+      uncounted_q <= (uncounted_q & ~alloc_bits) | alloc_uncounted_bits;
     end
   end
 

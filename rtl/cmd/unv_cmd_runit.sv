@@ -9,9 +9,8 @@ module unv_cmd_runit
     input logic rst_n,
     input logic clear,
 
-    // Context allocation
-    input logic             alloc_valid,
-    input logic [CTX_W-1:0] alloc_ctx,
+    // Context allocation, one-hot
+    input logic [NUM_CTX-1:0] alloc_bits,
 
     // Packets opened by the read stream
     input logic               open_valid,
@@ -19,6 +18,7 @@ module unv_cmd_runit
     input logic [CHUNK_W-1:0] open_chunk,
 
     // Context table read, answered the next cycle
+    input  logic                      table_busy,
     output logic                      table_read,
     output logic          [CTX_W-1:0] table_ctx,
     input  unv_cmd_data_t             table_data,
@@ -125,7 +125,7 @@ module unv_cmd_runit
       .wdata(count_wdata)
   );
 
-  assign pop = !open_empty && !q_valid && (!s_valid || s_move) && !clear;
+  assign pop = !open_empty && !q_valid && (!s_valid || s_move) && !table_busy && !clear;
   assign table_read = pop;
   assign table_ctx = open_head.ctx;
   assign look_ctx = s_open.ctx;
@@ -182,7 +182,7 @@ module unv_cmd_runit
       seen_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (alloc_valid && CtxAddrW'(alloc_ctx) == CtxAddrW'(c)) begin
+        if (alloc_bits[c]) begin
           seen_q[c] <= 1'b0;
         end else if (count_we && CtxAddrW'(s_open.ctx) == CtxAddrW'(c)) begin
           seen_q[c] <= 1'b1;

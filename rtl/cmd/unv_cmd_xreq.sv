@@ -24,8 +24,7 @@ module unv_cmd_xreq
     input  logic        [CHUNK_W-1:0] xdone_chunk,
     input  unv_status_t               xdone_status,
 
-    // Context table read port, shared with the read blocks, which go first
-    input  logic               table_busy,
+    // Context table read port, shared with the read units, which wait for it
     output logic               table_read,
     output logic [  CTX_W-1:0] table_ctx,
     input  logic [HADDR_W-1:0] table_prp1,
@@ -62,7 +61,7 @@ module unv_cmd_xreq
   logic fpend_taken;
   logic fx_done;
 
-  assign table_read = (fx_state == FX_READ) && !table_busy;
+  assign table_read = (fx_state == FX_READ);
   assign fx_done = xdone_valid && (xdone_chunk == FW_CHUNK) && (fx_state == FX_WAIT);
   assign fwxfer_busy = (fx_state != FX_IDLE) || fwxfer_valid;
 
