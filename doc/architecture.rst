@@ -243,7 +243,11 @@ unv_cmd
   chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
   The segment request port takes a waiting write unit ahead of the read units. Read units
   ask for segments as soon as their chunks are allocated, long before the data lands, and
-  the host reads of the write units would otherwise queue behind that backlog.
+  the host reads of the write units would otherwise queue behind that backlog. A firmware
+  transfer reads the context RAM ahead of the read unit stage, so the RAM's read address is
+  chosen by a state register. The head of the write order waits in a register with its
+  context before its flags are looked up, so a write unit leaves at most every third cycle.
+  Its packet takes at least 16.
 
   The gate keeps its per-context flags in flops. A write, and a read that has failed, opens
   when the FTL has completed and nothing of the context is left in the data path. A read
@@ -290,6 +294,10 @@ unv_xlat
   made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
   request whose walker waits on a 1 us list or segment read holds up only the later
   requests of its own context. A request never passes an older one of its own context.
+  The choice is registered, and the walker starts and the position RAMs are read from that
+  register in the following cycle. The engine it names counts as busy for the next choice,
+  and a list or segment read that the engine makes ready in that cycle belongs to its
+  previous request, so it is not granted.
   The last parked place is kept for host-to-controller requests.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
