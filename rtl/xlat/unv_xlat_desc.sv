@@ -563,9 +563,10 @@ module unv_xlat_desc
   logic [28:0] skip_cur;
   logic [28:0] skip_end;
   logic [31:0] skip_gap;
+  logic [31:0] skip_len;  // head length, taken with the gap
 
   assign skip_busy = (skip_state != SK_IDLE);
-  assign trim_len = head_len - skip_gap;
+  assign trim_len = skip_len - skip_gap;
   assign trim_low = {1'b0, head_addr[31:0]} + {1'b0, skip_gap};
 
   always_comb begin
@@ -573,7 +574,7 @@ module unv_xlat_desc
     skip_trim = 1'b0;
     skip_high = (skip_state == SK_HIGH);
     if (skip_state == SK_ACT && head_kind != XD_MARK && skip_gap != '0) begin
-      if (head_len <= skip_gap) begin
+      if (skip_len <= skip_gap) begin
         skip_pop = 1'b1;
       end else begin
         skip_trim = 1'b1;
@@ -596,12 +597,13 @@ module unv_xlat_desc
         SK_GAP: begin
           if (head_valid) begin
             skip_gap   <= 32'(skip_end - skip_cur);
+            skip_len   <= head_len;
             skip_state <= SK_ACT;
           end
         end
         SK_ACT: begin
           if (skip_pop) begin
-            skip_cur   <= skip_cur + head_len[28:0];
+            skip_cur   <= skip_cur + skip_len[28:0];
             skip_state <= SK_GAP;
           end else if (skip_trim) begin
             skip_carry <= trim_low[32];
