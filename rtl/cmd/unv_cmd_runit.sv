@@ -60,6 +60,7 @@ module unv_cmd_runit
   logic [CHUNK_W:0] open_count_unused;
   open_t open_entries[NumChunks];
   logic [NumChunks-1:0] open_entry_valid;
+  logic open_pop;
   logic pop;
 
   assign open_in = '{ctx: open_ctx, chunk: open_chunk};
@@ -73,7 +74,7 @@ module unv_cmd_runit
       .flush      (clear),
       .push       (open_valid),
       .push_data  (open_in),
-      .pop        (pop),
+      .pop        (open_pop),
       .head       (open_head),
       .empty      (open_empty),
       .full       (open_full_unused),
@@ -90,8 +91,11 @@ module unv_cmd_runit
   logic [NLB_W-1:0] count_rdata;
 
   // STAGES
-  // Q holds the packet while the tables are read and S uses the data. A packet enters Q only
-  // when S is free next cycle, so the RAM outputs are captured once.
+  // H holds the queue's head, so the table addresses come from flops. Q holds the packet while
+  // the tables are read and S uses the data. A packet enters Q only when S is free next cycle,
+  // so the RAM outputs are captured once.
+  logic h_valid;
+  open_t h_open;
   logic q_valid;
   open_t q_open;
   logic q_fwd;
@@ -118,16 +122,17 @@ module unv_cmd_runit
   ) u_count (
       .clk  (clk),
       .re   (pop),
-      .raddr(CtxAddrW'(open_head.ctx)),
+      .raddr(CtxAddrW'(h_open.ctx)),
       .rdata(count_rdata),
       .we   (count_we),
       .waddr(CtxAddrW'(s_open.ctx)),
       .wdata(count_wdata)
   );
 
-  assign pop = !open_empty && !q_valid && (!s_valid || s_move) && !table_busy && !clear;
+  assign open_pop = !open_empty && (!h_valid || pop) && !clear;
+  assign pop = h_valid && !q_valid && (!s_valid || s_move) && !table_busy && !clear;
   assign table_read = pop;
-  assign table_ctx = open_head.ctx;
+  assign table_ctx = h_open.ctx;
   assign look_ctx = s_open.ctx;
 
   assign s_units = s_fwd ? s_fwd_units : (s_seen ? s_units_ram : '0);
@@ -138,6 +143,22 @@ module unv_cmd_runit
 
   assign count_we = s_move;
   assign count_wdata = s_units + NLB_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      h_valid <= 1'b0;
+    end else if (open_pop) begin
+      h_valid <= 1'b1;
+    end else if (pop) begin
+      h_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_pop) begin
+      h_open <= open_head;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -163,8 +184,8 @@ module unv_cmd_runit
   // A count written by S is forwarded to the packet whose read happens in the same cycle
   always_ff @(posedge clk) begin
     if (pop) begin
-      q_open <= open_head;
-      q_fwd <= count_we && (open_head.ctx == s_open.ctx);
+      q_open <= h_open;
+      q_fwd <= count_we && (h_open.ctx == s_open.ctx);
       q_fwd_units <= count_wdata;
     end
     if (q_valid) begin
@@ -223,7 +244,8 @@ module unv_cmd_runit
 
   // QUERY
   always_comb begin
-    query_busy = (q_valid && q_open.ctx == query_ctx) || (s_valid && s_open.ctx == query_ctx);
+    query_busy = (h_valid && h_open.ctx == query_ctx) || (q_valid && q_open.ctx == query_ctx) ||
+        (s_valid && s_open.ctx == query_ctx);
     for (int i = 0; i < NumChunks; i++) begin
       if (open_entry_valid[i] && open_entries[i].ctx == query_ctx) begin
         query_busy = 1'b1;
