@@ -243,13 +243,15 @@ unv_cmd
   chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
   The segment request port takes a waiting write unit ahead of the read units. Read units
   ask for segments as soon as their chunks are allocated, long before the data lands, and
-  the host reads of the write units would otherwise queue behind that backlog. A firmware
-  transfer reads the context RAM ahead of the read unit stage, so the RAM's read address is
-  chosen by a state register. The head of the write order waits in a register with its
-  context before its flags are looked up, so a write unit leaves at most every third cycle.
-  Its packet takes at least 16.
+  the host reads of the write units would otherwise queue behind that backlog. The read unit
+  stage reads the context RAM from a register that holds the head of its open queue, and a
+  firmware transfer reads it first, so the RAM's read address comes from flops. The head of
+  the write order waits in a register with its context before its flags are looked up, so a
+  write unit leaves at most every third cycle. Its packet takes at least 16.
 
-  The gate keeps its per-context flags in flops. A write, and a read that has failed, opens
+  The gate keeps its per-context flags in flops. Decode registers the allocated context a
+  second time as a one-hot row and column, and every per-context flag of the unit is cleared
+  or set by the AND of the two, so no single net carries the context to all of them. A write, and a read that has failed, opens
   when the FTL has completed and nothing of the context is left in the data path. A read
   opens when the FTL has completed and every unit is issued and has had every block
   checked, so its CQE follows the issue report of the last unit and the check of the last
