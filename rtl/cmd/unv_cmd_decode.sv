@@ -76,7 +76,7 @@ module unv_cmd_decode
     output logic                      alloc_uncounted,
     output unv_cmd_data_t             alloc_data,
 
-    // The same context split into a one-hot row and column, the rows zero without an
+    // The same context split into a one-hot row and column, the column zero without an
     // allocation, so the per-context flags decode it from flops
     output logic [AllocRows-1:0] alloc_row,
     output logic [AllocRows-1:0] alloc_read_row,
@@ -601,21 +601,19 @@ module unv_cmd_decode
     end
   end
 
+  // The rows follow the intake head every cycle and only the column waits for the pop, which
+  // keeps the pop's load small
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      alloc_row <= '0;
-      alloc_read_row <= '0;
-      alloc_uncounted_row <= '0;
-    end else begin
-      alloc_row <= sqe_pop ? pref_row : '0;
-      alloc_read_row <= (sqe_pop && head_read) ? pref_row : '0;
-      alloc_uncounted_row <= (sqe_pop && head_uncounted) ? pref_row : '0;
-    end
+    alloc_row <= pref_row;
+    alloc_read_row <= head_read ? pref_row : '0;
+    alloc_uncounted_row <= head_uncounted ? pref_row : '0;
   end
 
   always_ff @(posedge clk) begin
-    if (sqe_pop) begin
-      alloc_col <= AllocCols'(1) << pref_addr[AllocColW-1:0];
+    if (!rst_n || clear) begin
+      alloc_col <= '0;
+    end else begin
+      alloc_col <= sqe_pop ? (AllocCols'(1) << pref_addr[AllocColW-1:0]) : '0;
     end
   end
 
