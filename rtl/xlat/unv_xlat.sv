@@ -236,10 +236,10 @@ module unv_xlat
   // has its own address registers.
   logic disp_reload;
   logic disp_evict;
-  logic [CTX_W-1:0] prp_raddr;
-  logic [CTX_W-1:0] prp_waddr;
-  logic [CTX_W-1:0] sgl_raddr;
-  logic [CTX_W-1:0] sgl_waddr;
+  logic [CtxIdxW-1:0] prp_raddr;
+  logic [CtxIdxW-1:0] prp_waddr;
+  logic [CtxIdxW-1:0] sgl_raddr;
+  logic [CtxIdxW-1:0] sgl_waddr;
   logic disp_go;
 
   always_ff @(posedge clk) begin
@@ -258,16 +258,16 @@ module unv_xlat
       disp_evict <= evict;
     end
     if (dispatch && target_reload && !req.layout.sgl) begin
-      prp_raddr <= req.ctx;
+      prp_raddr <= CtxIdxW'(req.ctx);
     end
     if (dispatch && target_reload && req.layout.sgl) begin
-      sgl_raddr <= req.ctx;
+      sgl_raddr <= CtxIdxW'(req.ctx);
     end
     if (dispatch && evict && !req.layout.sgl) begin
-      prp_waddr <= engine_ctx[evict_target];
+      prp_waddr <= CtxIdxW'(engine_ctx[evict_target]);
     end
     if (dispatch && evict && req.layout.sgl) begin
-      sgl_waddr <= engine_ctx[evict_target];
+      sgl_waddr <= CtxIdxW'(engine_ctx[evict_target]);
     end
   end
 
@@ -319,10 +319,10 @@ module unv_xlat
   ) u_position (
       .clk  (clk),
       .re   (disp_go && disp_reload && !disp_req.layout.sgl),
-      .raddr(CtxIdxW'(prp_raddr)),
+      .raddr(prp_raddr),
       .rdata(prp_rdata),
       .we   (disp_go && disp_evict && !disp_req.layout.sgl),
-      .waddr(CtxIdxW'(prp_waddr)),
+      .waddr(prp_waddr),
       .wdata(prp_save[disp_target[$clog2(NUM_ENGINES)-1:0]])
   );
 
@@ -336,13 +336,15 @@ module unv_xlat
     ) u_sgl_position (
         .clk  (clk),
         .re   (disp_go && disp_reload && disp_req.layout.sgl),
-        .raddr(CtxIdxW'(sgl_raddr)),
+        .raddr(sgl_raddr),
         .rdata(sgl_rdata),
         .we   (disp_go && disp_evict && disp_req.layout.sgl),
-        .waddr(CtxIdxW'(sgl_waddr)),
+        .waddr(sgl_waddr),
         .wdata(sgl_save[evict_sgl])
     );
   end else begin : g_no_sgl_ram
+    logic unused_sgl_addr;
+    assign unused_sgl_addr = ^{sgl_raddr, sgl_waddr};
     assign sgl_rdata = '0;
     assign sgl_save[0] = '0;
   end
