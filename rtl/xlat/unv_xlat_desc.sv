@@ -195,6 +195,7 @@ module unv_xlat_desc
   logic [1:0] lane_first;
   logic [2:0] lane_count;
   logic [1:0] beat_descs;
+  logic [63:0] held_qword;
 
   assign lane_first = rsp_qoff[1:0];
 
@@ -216,6 +217,15 @@ module unv_xlat_desc
     end
     seq_count = lane_count + 3'(half_valid);
     beat_descs = seq_count[2:1];
+  end
+
+  // An odd count leaves its last qword held, which is at 0, 2 or 4
+  always_comb begin
+    case (seq_count[2:1])
+      2'd0: held_qword = seq[0];
+      2'd1: held_qword = seq[2];
+      default: held_qword = seq[4];
+    endcase
   end
 
   // Slot after the second qword of descriptor k, which lies in this beat
@@ -523,7 +533,7 @@ module unv_xlat_desc
         if (!dropping && !list_rsp_err) begin
           dec_left <= dec_left - CountW'(beat_descs);
           half_valid <= seq_count[0];
-          half_data <= seq[seq_count-3'd1];
+          half_data <= held_qword;
           half_slot <= {rsp_page, rsp_qoff + 9'(lane_count) - 9'd1};
         end
       end
@@ -553,9 +563,10 @@ module unv_xlat_desc
   logic [28:0] skip_cur;
   logic [28:0] skip_end;
   logic [31:0] skip_gap;
+  logic [31:0] skip_len;  // head length, taken with the gap
 
   assign skip_busy = (skip_state != SK_IDLE);
-  assign trim_len = head_len - skip_gap;
+  assign trim_len = skip_len - skip_gap;
   assign trim_low = {1'b0, head_addr[31:0]} + {1'b0, skip_gap};
 
   always_comb begin
@@ -563,7 +574,7 @@ module unv_xlat_desc
     skip_trim = 1'b0;
     skip_high = (skip_state == SK_HIGH);
     if (skip_state == SK_ACT && head_kind != XD_MARK && skip_gap != '0) begin
-      if (head_len <= skip_gap) begin
+      if (skip_len <= skip_gap) begin
         skip_pop = 1'b1;
       end else begin
         skip_trim = 1'b1;
@@ -586,12 +597,13 @@ module unv_xlat_desc
         SK_GAP: begin
           if (head_valid) begin
             skip_gap   <= 32'(skip_end - skip_cur);
+            skip_len   <= head_len;
             skip_state <= SK_ACT;
           end
         end
         SK_ACT: begin
           if (skip_pop) begin
-            skip_cur   <= skip_cur + head_len[28:0];
+            skip_cur   <= skip_cur + skip_len[28:0];
             skip_state <= SK_GAP;
           end else if (skip_trim) begin
             skip_carry <= trim_low[32];
