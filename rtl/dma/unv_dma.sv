@@ -229,6 +229,7 @@ module unv_dma
   logic rel_last;
   logic rel_err;
   logic rel_drop;
+  logic rel_join;
   unv_status_t rel_status;
 
   unv_dma_rel #(
@@ -262,6 +263,7 @@ module unv_dma
       .out_last  (rel_last),
       .out_err   (rel_err),
       .out_drop  (rel_drop),
+      .out_join  (rel_join),
       .out_status(rel_status)
   );
 
@@ -282,6 +284,7 @@ module unv_dma
       .seg_last      (rel_last),
       .seg_err       (rel_err),
       .seg_drop      (rel_drop),
+      .seg_join      (rel_join),
       .seg_status    (rel_status),
       .issued_valid  (xdone.issued_valid),
       .issued_ctx    (xdone.issued_ctx),

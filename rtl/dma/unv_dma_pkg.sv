@@ -8,10 +8,13 @@ package unv_dma_pkg;
     logic [7:0]         len;
   } unv_dma_aw_t;
 
-  // W beats of one burst: buffer words shifted into host lanes, or one CQE or interrupt beat
+  // W beats of one piece: buffer words shifted into host lanes, or one CQE or interrupt beat.
+  // A piece that does not close its burst hands a partial last beat to the next piece.
   typedef struct packed {
     logic         single;
     logic         irq;
+    logic         flush;      // ends a joined burst whose next piece was dropped
+    logic         close;      // last piece of its burst
     logic [127:0] data;
     logic [4:0]   bytes;
     logic [4:0]   host_lane;

@@ -41,12 +41,14 @@ module unv_dma_rel
     output logic                          out_last,
     output logic                          out_err,
     output logic                          out_drop,
+    output logic                          out_join,    // the next piece of the unit follows on
     output unv_status_t                   out_status
 );
 
   localparam int unsigned NumChunks = 1 << CHUNK_W;
   localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned CountW = BLK_IN_UNIT_W + 1;
+  localparam int unsigned PtrW = $clog2(DEPTH);
 
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
@@ -60,6 +62,7 @@ module unv_dma_rel
     unv_status_t        status;
     logic               free;    // firmware chunk, bit bucket or error: no block to wait for
     logic [CountW-1:0]  need;    // PI: pieces of the chunk landed before release
+    logic               bytes;   // host bytes to write: not an error, bit bucket or empty
   } held_t;
 
   // INTAKE
@@ -71,6 +74,15 @@ module unv_dma_rel
   logic store_empty;
   logic pop;
   logic [BLK_IN_UNIT_W-1:0] pi_slot;  // slot of the segment's last PI byte
+  logic prev_open;  // the segment stored last is followed by more of its unit
+  logic [CTX_W-1:0] prev_ctx;
+  logic [HADDR_W-1:12] prev_page;
+  logic [12:0] prev_end;
+  logic in_follows;  // host-contiguous with the segment stored last, in its unit
+  logic [PtrW-1:0] head_ptr;
+  logic [PtrW-1:0] tail_ptr;
+  logic [$clog2(DEPTH+1)-1:0] store_count;
+  logic [DEPTH-1:0] follows;
 
   // A PI segment never passes its chunk's 64 PI bytes
   assign pi_slot = BLK_IN_UNIT_W'((in_boff[5:0] + in_len[5:0] - 6'd1) >> 3);
@@ -87,6 +99,28 @@ module unv_dma_rel
     in_rec.status = in_status;
     in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_target == SEG_DISCARD) || (in_len == '0);
     in_rec.need = CountW'(pi_slot) + CountW'(1);
+    in_rec.bytes = !in_err && (in_target != SEG_DISCARD) && (in_len != '0);
+  end
+
+  assign in_follows = prev_open && in_rec.bytes && (in_ctx == prev_ctx) &&
+      (in_haddr[HADDR_W-1:12] == prev_page) && (13'(in_haddr[11:0]) == prev_end);
+
+  // Segments never cross a host page, so an end at the page's last byte carries into bit 12
+  // and matches no next segment
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      prev_open <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      prev_open <= !in_last && in_rec.bytes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      prev_ctx  <= in_ctx;
+      prev_page <= in_haddr[HADDR_W-1:12];
+      prev_end  <= 13'(in_haddr[11:0]) + 13'(in_len);
+    end
   end
 
   assign in_ready = !store_full && !clear;
@@ -104,10 +138,31 @@ module unv_dma_rel
       .head       (head),
       .empty      (store_empty),
       .full       (store_full),
-      .count      (),
+      .count      (store_count),
       .entries    (),
       .entry_valid()
   );
+
+  // The follow-on flags sit beside the store, with pointers that move as the store's own
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_ptr <= '0;
+      tail_ptr <= '0;
+    end else begin
+      if (pop) begin
+        head_ptr <= head_ptr + 1'b1;
+      end
+      if (in_valid && in_ready) begin
+        tail_ptr <= tail_ptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      follows[tail_ptr] <= in_follows;
+    end
+  end
 
   // CHUNK STATE
   logic [CountW-1:0] landed[NumChunks];  // 512 B pieces landed
@@ -220,5 +275,10 @@ module unv_dma_rel
   assign out_last = head.last && (out_drop || part_final);
   assign out_err = head.err;
   assign out_status = head.status;
+
+  // The rest of a segment, or a stored next segment of the unit that follows on, lands with the
+  // same packet or is in the firmware chunk, so the splitter may keep a burst open for it
+  assign out_join = !out_drop && head.bytes &&
+      (!part_final || ((store_count > ($clog2(DEPTH + 1))'(1)) && follows[PtrW'(head_ptr + 1'b1)]));
 
 endmodule

@@ -1,4 +1,4 @@
-// W beats of the ordered write queue: buffer words shifted into host lanes, and single beats.
+// W beats of the ordered write queue: pieces shifted into host lanes and joined, and single beats.
 module unv_dma_wbeat
   import unv_pkg::*;
   import unv_dma_pkg::*;
@@ -7,7 +7,7 @@ module unv_dma_wbeat
     input logic rst_n,
     input logic clear,
 
-    // Bursts whose address has left
+    // Pieces of bursts whose address has left
     input  logic       burst_valid,
     input  unv_dma_w_t burst_entry,
     output logic       burst_pop,
@@ -46,10 +46,17 @@ module unv_dma_wbeat
   logic [HDATA_W-1:0] cur_word;
   logic [HDATA_W-1:0] beat_data;
   logic [HSTRB_W-1:0] strobe;
+  logic piece_end_beat;
+  logic hold;
+  logic [HDATA_W-1:0] pend_data;
+  logic [HSTRB_W-1:0] pend_strb;  // partial beat of the piece before, zero when none
+  logic [HDATA_W-1:0] merged_data;
+  logic [HSTRB_W-1:0] merged_strb;
 
   assign out_free = !wvalid || wready;
-  // The next burst starts with the last beat of the one before
-  assign burst_end = emit && (burst.single || beat == burst.last_beat);
+  // The next piece starts with the last beat of the one before
+  assign piece_end_beat = (beat == burst.last_beat);
+  assign burst_end = emit && (burst.single || piece_end_beat);
   assign start_burst = (!w_active || burst_end) && burst_valid && !clear;
   assign burst_pop = start_burst;
   // A burst whose source and host lanes agree sends each word as it is, with no preload cycle
@@ -76,6 +83,32 @@ module unv_dma_wbeat
     for (int lane = 0; lane < HSTRB_W; lane++) begin
       strobe[lane] = !((beat == 8'd0) && (5'(lane) < burst.host_lane)) &&
           !((beat == burst.last_beat) && (5'(lane) > burst.end_lane));
+    end
+  end
+
+  // JOINING
+  // The partial last beat of a piece that does not close its burst waits for the next piece
+  // of the burst, whose first beat fills the lanes above it.
+  assign hold = !burst.single && piece_end_beat && !burst.close && (burst.end_lane != 5'd31);
+
+  always_comb begin
+    for (int lane = 0; lane < HSTRB_W; lane++) begin
+      merged_data[lane*8+:8] = pend_strb[lane] ? pend_data[lane*8+:8] : beat_data[lane*8+:8];
+    end
+  end
+  assign merged_strb = pend_strb | strobe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pend_strb <= '0;
+    end else if (emit) begin
+      pend_strb <= hold ? merged_strb : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit && hold) begin
+      pend_data <= merged_data;
     end
   end
 
@@ -121,22 +154,27 @@ module unv_dma_wbeat
     if (!rst_n || clear) begin
       wvalid <= 1'b0;
     end else if (out_free) begin
-      wvalid <= emit;
+      wvalid <= emit && !hold;
     end
   end
 
+  // A flush sends the held beat as the burst's last, or an empty beat when none is held
   always_ff @(posedge clk) begin
-    if (emit) begin
-      w_single <= burst.single;
+    if (emit && !hold) begin
+      w_single <= burst.single && !burst.flush;
       w_irq <= burst.irq;
-      if (burst.single) begin
+      if (burst.flush) begin
+        wdata <= pend_data;
+        wstrb <= pend_strb;
+        wlast <= 1'b1;
+      end else if (burst.single) begin
         wdata <= HDATA_W'(burst.data) << (8 * burst.host_lane);
         wstrb <= HSTRB_W'((33'd1 << burst.bytes) - 33'd1) << burst.host_lane;
         wlast <= 1'b1;
       end else begin
-        wdata <= beat_data;
-        wstrb <= strobe;
-        wlast <= (beat == burst.last_beat);
+        wdata <= merged_data;
+        wstrb <= merged_strb;
+        wlast <= piece_end_beat && burst.close;
       end
     end
   end

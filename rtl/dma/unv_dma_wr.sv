@@ -24,6 +24,7 @@ module unv_dma_wr
     input  logic                          seg_last,
     input  logic                          seg_err,
     input  logic                          seg_drop,
+    input  logic                          seg_join,    // next piece of the unit follows on
     input  unv_status_t                   seg_status,
 
     // READ UNIT ISSUED: every write address of the request is in the ordered queue
@@ -62,6 +63,7 @@ module unv_dma_wr
 );
 
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned JoinMax = QueueDepth;  // pieces a joined burst, all held in the W queue
   localparam int unsigned CountW = $clog2(DATA_DEPTH) + 1;
   localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1;
 
@@ -105,12 +107,15 @@ module unv_dma_wr
   logic [11:0] cur_boff;
   logic cur_last;
   logic cur_err;
+  logic cur_join;
   logic cur_skip;  // failed, dropped or bit bucket: no host write
   logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
   logic [XLEN_W-1:0] mps_bytes;
+  logic [XLEN_W-1:0] window_left;
   logic [XLEN_W-1:0] piece_len;
   logic piece_final;
+  logic piece_join;
   logic take_piece;
   logic take_close;  // error or empty segment: no write, only its report
   logic queues_room;
@@ -129,6 +134,7 @@ module unv_dma_wr
     logic [11:0]        boff;
     logic               last;
     logic               err;
+    logic               follow;
     logic               skip;
     unv_status_t        status;
   } split_seg_t;
@@ -150,6 +156,7 @@ module unv_dma_wr
           boff: seg_boff,
           last: seg_last,
           err: seg_err,
+          follow: seg_join,
           skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
           status: seg_status
       };
@@ -175,8 +182,12 @@ module unv_dma_wr
     end
   end
 
+  // Pieces are cut at max-payload windows, so a burst that stays inside one never passes the
+  // max payload size or a 4 KiB boundary
+  assign window_left = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
+
   always_comb begin
-    piece_len = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
+    piece_len = window_left;
     if (cur_left < piece_len) begin
       piece_len = cur_left;
     end
@@ -204,6 +215,7 @@ module unv_dma_wr
       cur_boff <= load_seg.boff;
       cur_last <= load_seg.last;
       cur_err <= load_seg.err;
+      cur_join <= load_seg.follow;
       cur_skip <= load_seg.skip;
       cur_status <= load_seg.status;
     end else if (take_piece) begin
@@ -235,19 +247,63 @@ module unv_dma_wr
   logic w_pop;
   logic r_pop;
 
+  // JOINED BURSTS
+  // A segment's last piece stays open for the next piece of its unit when rel says that one is
+  // host-contiguous and already held, and the burst does not end at its window. The burst's
+  // address is queued with the piece that closes it. A unit's last piece always closes.
+  logic burst_open;
+  logic [HADDR_W-1:0] open_start;
+  logic [$clog2(JoinMax)-1:0] open_pieces;
+  logic [6:0] open_end_beat;
+  logic open_full;  // the open burst's last beat is whole
+  logic take_flush;  // the next piece was dropped: close the open burst on its own
+  logic [HADDR_W-1:0] burst_start;
+  logic [11:0] burst_end_byte;  // last byte, inside the piece's 4 KiB page
+  logic [7:0] piece_burst_len;
+  logic [7:0] flush_burst_len;
+
   // A CQE waits while the splitter holds pieces, which may belong to its own command
   logic cur_pieces;
   logic split_busy;
 
   assign queues_room = !aw_full && !w_full && !r_full && !clear;
   assign cur_pieces = cur_active && !cur_skip && (cur_left != '0);
-  assign split_busy = cur_pieces || next_valid;
+  assign split_busy = cur_pieces || next_valid || burst_open;
   assign cqe_wr.ready = queues_room && !split_busy;
   assign take_cqe = cqe_wr.valid && cqe_wr.ready;
-  assign take_irq = queues_room && !take_cqe && irq_held;
-  assign take_piece = queues_room && !irq_held && cur_pieces;
-  assign take_close = queues_room && !take_cqe && !irq_held && cur_active &&
+  assign take_irq = queues_room && !take_cqe && irq_held && !burst_open;
+  assign take_piece = queues_room && (!irq_held || burst_open) && cur_pieces;
+  assign take_close = queues_room && !take_cqe && (!irq_held || burst_open) && cur_active &&
       (cur_skip || (cur_left == '0));
+  assign take_flush = take_close && burst_open;
+
+  assign piece_join = piece_final && cur_join && (cur_left != window_left) &&
+      (open_pieces != ($clog2(JoinMax))'(JoinMax - 1));
+  assign burst_start = burst_open ? open_start : cur_haddr;
+  assign burst_end_byte = cur_haddr[11:0] + piece_len[11:0] - 12'd1;
+  assign piece_burst_len = 8'(burst_end_byte[11:5] - burst_start[11:5]);
+  assign flush_burst_len = 8'(open_end_beat - open_start[11:5]) + 8'(open_full);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      burst_open  <= 1'b0;
+      open_pieces <= '0;
+    end else if (take_piece && piece_join) begin
+      burst_open  <= 1'b1;
+      open_pieces <= open_pieces + 1'b1;
+    end else if (take_piece || take_flush) begin
+      burst_open  <= 1'b0;
+      open_pieces <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_piece && piece_join) begin
+      open_start <= burst_start;
+      open_end_beat <= burst_end_byte[11:5];
+      open_full <= (burst_end_byte[4:0] == 5'd31);
+    end
+  end
 
   logic [12:0] host_end;
   logic [7:0] src_last_word;
@@ -262,15 +318,17 @@ module unv_dma_wr
   assign single_end = single_addr[4:0] + single_len - 5'd1;
 
   always_comb begin
-    aw_push = take_cqe || take_irq || take_piece;
-    w_push = aw_push;
+    aw_push = take_cqe || take_irq || (take_piece && !piece_join) || take_flush;
+    w_push = take_cqe || take_irq || take_piece || take_flush;
     r_push = take_piece || (take_close && cur_last);
 
-    aw_in.addr = (take_cqe || take_irq) ? single_addr : cur_haddr;
-    aw_in.len = (take_cqe || take_irq) ? 8'd0 : host_end[12:5];
+    aw_in.addr = (take_cqe || take_irq) ? single_addr : burst_start;
+    aw_in.len = (take_cqe || take_irq) ? 8'd0 : (take_flush ? flush_burst_len : piece_burst_len);
 
-    w_in.single = take_cqe || take_irq;
-    w_in.irq = !take_cqe;
+    w_in.single = take_cqe || take_irq || take_flush;
+    w_in.irq = !take_cqe && !take_flush;
+    w_in.flush = take_flush;
+    w_in.close = !take_piece || !piece_join;
     w_in.data = take_cqe ? cqe_wr.data : irq_data;
     w_in.bytes = single_len;
     w_in.host_lane = (take_cqe || take_irq) ? single_addr[4:0] : cur_haddr[4:0];
@@ -532,13 +590,13 @@ module unv_dma_wr
   );
 
   // W BEATS
-  logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started
+  logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started their last piece
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_ahead <= '0;
     end else begin
-      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(w_pop);
+      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(w_pop && w_head.close);
     end
   end
 

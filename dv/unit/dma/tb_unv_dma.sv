@@ -115,6 +115,14 @@ module tb_unv_dma;
   int unsigned events_seen = 0;
   int unsigned inject_errors;
   int unsigned perf;  // throughput run: no backpressure, 600-cycle host latency
+  int unsigned join_run;  // reads only, each landing once its segments are queued
+  longint unsigned aw_count = 0;
+  longint unsigned expected_aws = 0;
+  longint unsigned c2h_pieces = 0;  // pieces cut at max-payload windows, before joining
+  longint unsigned flush_count = 0;
+  longint unsigned span_bursts = 0;  // expected bursts holding block data, PI and data again
+  longint unsigned pi_bursts = 0;  // expected bursts joining separate-metadata PI pieces
+  int unsigned burst_beats[longint unsigned];  // expected bursts of a join run by address
   longint unsigned perf_start = 0;
   longint unsigned perf_end = 0;
   longint unsigned h2c_bytes = 0;
@@ -177,6 +185,7 @@ module tb_unv_dma;
   int unsigned issued_count = 0;
   bit cut_word[NumChunks][128];  // words holding a segment's first or last byte
   request_t to_send[$];
+  bit segs_queued[int unsigned];
   bit chunk_busy[NumChunks];
   int unsigned next_id = 0;
   int unsigned done_count = 0;
@@ -236,14 +245,14 @@ module tb_unv_dma;
     int unsigned blocks;
     longint unsigned h;
     r.id = next_id++;
-    r.dir = perf ? unv_dir_e'(r.id % 2) : unv_dir_e'(rnd(0, 1));
+    r.dir = join_run ? DIR_C2H : perf ? unv_dir_e'(r.id % 2) : unv_dir_e'(rnd(0, 1));
     r.ctx = r.id % 1024;
     r.fail_piece = 0;
     r.whole = !perf && rnd(0, 4) == 0;
     r.chunk = chunk;
     r.err = !perf && (rnd(0, 40) == 0);
     r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
-    shape = perf ? 0 : rnd(0, 3);
+    shape = perf ? 0 : join_run ? 3'(rnd(0, 1)) * 3'd4 : rnd(0, 4);
     if (r.err) return r;
     // The firmware chunk is not checked by the read stream, so its units never fail there
     if (r.dir == DIR_C2H && chunk != FW_CHUNK && inject_errors && rnd(0, 11) == 0) begin
@@ -266,6 +275,14 @@ module tb_unv_dma;
         add_piece(r, h, blocks * 512, 1'b0, 0);
         h = host_region(blocks * 8);
         add_piece(r, h, blocks * 8, 1'b1, 0);
+      end
+      4: begin
+        // Separate metadata cut per block, as a metadata SGL of 8-byte descriptors gives it
+        blocks = rnd(1, 8);
+        h = host_region(blocks * 512);
+        add_piece(r, h, blocks * 512, 1'b0, 0);
+        h = host_region(blocks * 8);
+        for (int unsigned b = 0; b < blocks; b++) add_piece(r, h + b * 8, 8, 1'b1, b * 8);
       end
       2: begin
         // One 4 KiB block, PI not carried
@@ -321,9 +338,60 @@ module tb_unv_dma;
         seg.valid = 1'b0;
         if (!perf && rnd(0, 3) == 0) repeat (rnd(1, 3)) @(negedge clk);
       end
+      segs_queued[r.id] = 1'b1;
       sent_count++;
     end
   endtask
+
+  // Bursts of a read when every segment is queued before its data lands: pieces are cut at
+  // max-payload windows, and a segment's first piece joins the burst before it when the two are
+  // host-contiguous, the burst does not end at a window, and it holds fewer than eight pieces
+  function automatic void count_bursts(request_t r);
+    longint unsigned mps;
+    longint unsigned open_end;
+    longint unsigned open_start;
+    int unsigned open_pieces;
+    int unsigned kinds;  // 1 data, 2 data then PI, 3 data, PI and data again
+    mps = bytes_of(max_payload);
+    open_pieces = 0;
+    open_end = 0;
+    open_start = 0;
+    kinds = 0;
+    foreach (r.haddr[s]) begin
+      longint unsigned addr;
+      longint unsigned left;
+      if (r.discard[s]) begin
+        open_pieces = 0;
+        continue;
+      end
+      addr = r.haddr[s];
+      left = r.len[s];
+      while (left > 0) begin
+        longint unsigned part;
+        part = mps - (addr % mps);
+        if (part > left) part = left;
+        c2h_pieces++;
+        if (open_pieces != 0 && open_pieces < 8 && addr == open_end && addr % mps != 0) begin
+          open_pieces++;
+          if (kinds == 1 && r.pi[s]) kinds = 2;
+          if (kinds == 2 && !r.pi[s]) begin
+            kinds = 3;
+            span_bursts++;
+          end
+          if (kinds == 0 && open_pieces == 2) pi_bursts++;
+        end else begin
+          expected_aws++;
+          open_pieces = 1;
+          open_start = addr;
+          kinds = r.pi[s] ? 0 : 1;
+        end
+        addr += part;
+        left -= part;
+        open_end = addr;
+        burst_beats[open_start] = int'(((open_end - 1) >> 5) - (open_start >> 5)) + 1;
+      end
+    end
+  endfunction
 
   // Issue a request: prepare the chunk and the expectations
   task automatic issue_request();
@@ -373,6 +441,7 @@ module tb_unv_dma;
         cut_word[chunk][(r.boff[s]+r.len[s]-1)/32] = 1'b1;
       end
     end
+    if (r.dir == DIR_C2H && !r.err) count_bursts(r);
     pending.push_back(r);
     to_send.push_back(r);
     if (r.dir == DIR_C2H) begin
@@ -406,6 +475,7 @@ module tb_unv_dma;
       while (check_queue.size() == 0) @(negedge clk);
       r = check_queue.pop_front();
       while (!opened.exists(r.id)) @(negedge clk);
+      while (join_run && !segs_queued.exists(r.id)) @(negedge clk);
       // Pieces land one by one. A 512 B block is checked the cycle after it lands, a 4 KiB
       // block the cycle after its last piece.
       for (int unsigned k = 1; k <= 8; k++) begin
@@ -731,6 +801,9 @@ module tb_unv_dma;
       w.addr  = awaddr;
       w.beats = awlen + 1;
       writes.push_back(w);
+      aw_count++;
+      if (join_run && (!burst_beats.exists(awaddr) || burst_beats[awaddr] != awlen + 1))
+        fail($sformatf("AW %h of %0d beats is not an expected joined burst", awaddr, awlen + 1));
     end
     if (rst_n && wvalid && wready) begin
       if (writes.size() == 0) begin
@@ -1003,6 +1076,8 @@ module tb_unv_dma;
     ordering_checks++;
   endtask
 
+  always @(posedge clk) if (rst_n && dut.u_wr.take_flush) flush_count++;
+
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1027,10 +1102,12 @@ module tb_unv_dma;
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 400;
     if (!$value$plusargs("errors=%d", inject_errors)) inject_errors = 1'b1;
     if (!$value$plusargs("perf=%d", perf)) perf = 0;
-    if (perf) inject_errors = 0;
+    if (!$value$plusargs("join=%d", join_run)) join_run = 0;
+    if (perf || join_run) inject_errors = 0;
     void'($urandom(seed));
     max_payload  = 3'(rnd(0, 2));
     max_read_req = 3'(rnd(0, 5));
+    void'($value$plusargs("max_payload=%d", max_payload));
     if (perf) begin
       max_payload  = 3'd2;
       max_read_req = 3'd2;
@@ -1092,7 +1169,7 @@ module tb_unv_dma;
       issue_request();
       // Every tenth C2H request is followed by its CQE and interrupt, offered as soon as the
       // request's writes are reported issued
-      if (!perf && pending[$].dir == DIR_C2H && !pending[$].err && pending[$].fail_piece == 0 &&
+      if (!perf && !join_run && pending[$].dir == DIR_C2H && !pending[$].err && pending[$].fail_piece == 0 &&
           rnd(
               0, 9
           ) == 0) begin
@@ -1113,10 +1190,10 @@ module tb_unv_dma;
     while (client_done != client_reads || ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
     repeat (20) @(negedge clk);
 
-    if (!perf) held_requests_cleared();
+    if (!perf && !join_run) held_requests_cleared();
 
     // Soft clear once drained, then traffic again, with a segment offered in the first cycle
-    if (!perf) begin
+    if (!perf && !join_run) begin
       ctrl.clear = 1'b1;
       repeat (64 + 16) begin
         @(negedge clk);
@@ -1159,6 +1236,17 @@ module tb_unv_dma;
                real'(data_reads) * 512.0 / real'(h2c_bytes - h2c_bytes / 65));
       if (h2c_rate < 13.5 || c2h_rate < 13.5) fail("throughput below 13.5 GB/s each way");
     end
+    if (join_run) begin
+      $display("%0d controller-to-host pieces went out in %0d writes, %0d expected", c2h_pieces,
+               aw_count, expected_aws);
+      if (aw_count != expected_aws) fail("joined writes differ from the expected count");
+      if (aw_count >= c2h_pieces) fail("no pieces were joined");
+      $display("%0d expected bursts hold block data, its PI and the next block's data",
+               span_bursts);
+      $display("%0d expected bursts join separate-metadata PI pieces", pi_bursts);
+      if (span_bursts == 0 || pi_bursts == 0) fail("a joined burst shape never came up");
+    end
+    $display("%0d joined bursts closed by a dropped piece", flush_count);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d requests (%0d failed), %0d client reads, %0d ordering checks", done_count,
              failed_reports, client_reads, ordering_checks);
