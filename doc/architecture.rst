@@ -335,10 +335,18 @@ unv_dma
   reports once all of its tags have landed, so a read waiting on a slow host delays only its
   own report. A fetch or list read held for
   the AR channel does not count as busy for the reset drain, and the clear drops it. The
-  write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
-  payload size. Up to 63 writes may await their B response. The read address channel and the
-  client responses are in ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write
-  responses in ``unv_dma_bresp``.
+  write side is one ordered queue for data, CQEs and interrupts on AWID 00h. Up to 63 writes
+  may await their B response. The read address channel and the client responses are in
+  ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write responses in
+  ``unv_dma_bresp``.
+
+  The splitter cuts each segment into pieces at max-payload windows, which are aligned to the
+  max payload size, so no piece crosses 4 KiB. Host-contiguous pieces of one read unit inside
+  a window are joined into one write. Every piece keeps its own buffer reads and its own
+  W queue entry, and the W beat unit hands the partial last beat of a piece to the next piece
+  of the burst, so data, PI and the next block's data share beats. The address is queued
+  with the piece that closes the burst. A burst holds at most eight pieces, the depth of the
+  W queue, because its beats wait for its address.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
   The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
@@ -349,6 +357,17 @@ unv_dma
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
   pieces, which is what lets the gate open before the pieces reach the AW queue.
+
+  The store marks each segment that is host-contiguous with the one stored before it in the
+  same unit. A released part is marked to be followed on when the rest of its segment is
+  still to land, or when the entry behind it in the store carries the mark. Only then may
+  the splitter leave the part's last piece open, and only when the piece does not end its
+  window. What it waits for lands with the same packet or sits in the firmware chunk, so
+  the wait never depends on a chunk that this write has to free, even at a read quota of
+  one chunk. A unit's last piece always closes its burst. While a burst is open, CQEs and
+  interrupt writes stay out of the ordered queue. When the awaited piece is dropped after a
+  failed check, a flush entry closes the burst with the held partial beat, or with a beat
+  without strobes when the last beat was whole.
 
   A segment is made only for a unit whose packet already holds its chunk, and that packet
   lands whatever the host side does. Every stored segment is therefore released or dropped

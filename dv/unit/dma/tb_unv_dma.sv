@@ -1234,6 +1234,8 @@ module tb_unv_dma;
           h2c_rate, c2h_rate);
       $display("data read requests per 512 B block: %0.2f",
                real'(data_reads) * 512.0 / real'(h2c_bytes - h2c_bytes / 65));
+      $display("data write requests per 512 B block: %0.2f (%0d pieces before joining)",
+               real'(aw_count) * 520.0 / real'(c2h_bytes), c2h_pieces);
       if (h2c_rate < 13.5 || c2h_rate < 13.5) fail("throughput below 13.5 GB/s each way");
     end
     if (join_run) begin
