@@ -63,7 +63,8 @@ module unv_dma_wr
 );
 
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned JoinMax = QueueDepth;  // pieces a joined burst, all held in the W queue
+  localparam int unsigned PieceQueueDepth = 16;  // a block's small end pieces queue up here
+  localparam int unsigned JoinMax = 8;  // pieces a burst, never more than the W queue holds
   localparam int unsigned CountW = $clog2(DATA_DEPTH) + 1;
   localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1;
 
@@ -160,16 +161,18 @@ module unv_dma_wr
           skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
           status: seg_status
       };
-  assign seg_ready = !next_valid && !clear;
+  // The next register takes a segment in the cycle its own one moves on, so a unit's short
+  // last segments reach the splitter one a cycle
   assign cur_free = !cur_active || (take_piece && piece_final) || take_close;
   assign load_from_next = next_valid && cur_free && !clear;
-  assign load_from_seg = seg_valid && seg_ready && cur_free;
+  assign seg_ready = (!next_valid || load_from_next) && !clear;
+  assign load_from_seg = seg_valid && seg_ready && cur_free && !next_valid;
   assign load_seg = next_valid ? next_seg : seg_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       next_valid <= 1'b0;
-    end else if (seg_valid && seg_ready && !cur_free) begin
+    end else if (seg_valid && seg_ready && (!cur_free || next_valid)) begin
       next_valid <= 1'b1;
     end else if (load_from_next) begin
       next_valid <= 1'b0;
@@ -177,7 +180,7 @@ module unv_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (seg_valid && seg_ready && !cur_free) begin
+    if (seg_valid && seg_ready && (!cur_free || next_valid)) begin
       next_seg <= seg_in;
     end
   end
@@ -396,7 +399,7 @@ module unv_dma_wr
 
   unv_fifo #(
       .WIDTH($bits(unv_dma_w_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(PieceQueueDepth)
   ) u_w_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -414,7 +417,7 @@ module unv_dma_wr
 
   unv_fifo #(
       .WIDTH($bits(unv_dma_r_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(PieceQueueDepth)
   ) u_r_queue (
       .clk(clk),
       .rst_n(rst_n),
