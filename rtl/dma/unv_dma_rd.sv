@@ -84,6 +84,7 @@ module unv_dma_rd
 
   // SEGMENT SPLITTER
   logic [HADDR_W-1:0] cur_haddr;
+  logic [12:0] cur_page_left;  // bytes to the end of the host page, kept beside the address
   logic [XLEN_W-1:0] cur_left;
   logic [11:0] cur_boff;
   logic cur_active;
@@ -102,34 +103,40 @@ module unv_dma_rd
   always_ff @(posedge clk) begin
     mrrs_bytes <= XLEN_W'(13'd128 << ((max_read_req > 3'd5) ? 3'd5 : max_read_req));
   end
-  assign to_page_end = XLEN_W'(13'd4096 - 13'(cur_haddr[11:0]));
+  assign to_page_end = XLEN_W'(cur_page_left);
 
   // OPEN READ: host-contiguous pieces join one read up to the max read request size
   logic acc_valid;
   logic [HADDR_W-1:0] acc_addr;
   logic [12:0] acc_bytes;
   logic [12:0] acc_end;  // page offset after the last byte
+  // A read is as long on the bus as from its first byte to the end of its last beat, so its
+  // budget counts the start's offset in its beat as well. The budget left, and the part of it
+  // that ends on a whole buffer word, are kept in registers and stepped with each piece, which
+  // keeps the subtractions off the join decision. The buffer offset of that word end does not
+  // move while pieces join, since offset and budget change by the same length.
+  logic [XLEN_W-1:0] acc_room;
+  logic [XLEN_W:0] acc_cut;  // budget to the last whole buffer word, below zero when none
+  logic cut_ok;
   logic [TagW-1:0] acc_first;
   logic [TagW-1:0] acc_last;
   logic [2:0] acc_count;
   logic contiguous;
-  logic [XLEN_W-1:0] room;
   logic [XLEN_W-1:0] join_len;
   logic can_join;
   logic [XLEN_W-1:0] new_len;
 
   assign contiguous = acc_valid && (cur_haddr[HADDR_W-1:12] == acc_addr[HADDR_W-1:12]) &&
       (13'(cur_haddr[11:0]) == acc_end) && (acc_count != 3'(JoinMax));
-  // A read is as long on the bus as from its first byte to the end of its last beat, so the
-  // budget counts the start's offset in its beat as well.
-  assign room = mrrs_bytes - XLEN_W'(acc_bytes) - XLEN_W'(acc_addr[4:0]);
 
   // Every cut falls on a buffer word, so pieces never share a word
+  assign cut_ok = !acc_cut[XLEN_W] && (acc_cut != '0);
+
   always_comb begin
-    if (cur_left <= room) begin
+    if (cur_left <= acc_room) begin
       join_len = cur_left;
-    end else if (XLEN_W'(5'(cur_boff[4:0] + room[4:0])) < room) begin
-      join_len = room - XLEN_W'(5'(cur_boff[4:0] + room[4:0]));
+    end else if (cut_ok) begin
+      join_len = acc_cut[XLEN_W-1:0];
     end else begin
       join_len = '0;
     end
@@ -148,8 +155,7 @@ module unv_dma_rd
     end
   end
 
-  assign can_join = contiguous && (join_len != '0) &&
-      (mrrs_bytes > XLEN_W'(acc_bytes) + XLEN_W'(acc_addr[4:0]));
+  assign can_join = contiguous && (join_len != '0) && (acc_room != '0);
   assign piece_len = can_join ? join_len : new_len;
 
   assign piece_final = (piece_len == cur_left);
@@ -181,6 +187,7 @@ module unv_dma_rd
   always_ff @(posedge clk) begin
     if (seg_take) begin
       cur_haddr <= seg_haddr;
+      cur_page_left <= 13'd4096 - 13'(seg_haddr[11:0]);
       cur_left <= seg_len;
       cur_boff <= seg_boff;
       cur_pi <= (seg_target == SEG_PI);
@@ -188,6 +195,7 @@ module unv_dma_rd
       cur_last <= seg_last;
     end else if (issue) begin
       cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
+      cur_page_left <= cur_page_left - 13'(piece_len);
       cur_left <= cur_left - piece_len;
       cur_boff <= cur_boff + piece_len[11:0];
     end
@@ -367,16 +375,23 @@ module unv_dma_rd
       if (can_join) begin
         acc_bytes <= acc_bytes + 13'(piece_len);
         acc_end   <= acc_end + 13'(piece_len);
+        acc_room  <= acc_room - piece_len;
+        acc_cut   <= acc_cut - (XLEN_W + 1)'(piece_len);
         acc_last  <= tag_next;
         acc_count <= acc_count + 3'd1;
       end else begin
         acc_addr  <= cur_haddr;
         acc_bytes <= 13'(piece_len);
         acc_end   <= 13'(cur_haddr[11:0]) + 13'(piece_len);
+        acc_room  <= mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0]);
+        acc_cut   <= (XLEN_W + 1)'(mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0])) -
+            (XLEN_W + 1)'(5'(cur_boff[4:0] - cur_haddr[4:0]));
         acc_first <= tag_next;
         acc_last  <= tag_next;
         acc_count <= 3'd1;
       end
+    end else if (seg_take) begin
+      acc_cut  <= (XLEN_W + 1)'(acc_room) - (XLEN_W + 1)'(5'(seg_boff[4:0] + acc_room[4:0]));
     end
   end
 
