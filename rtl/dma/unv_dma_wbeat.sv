@@ -158,9 +158,10 @@ module unv_dma_wbeat
     end
   end
 
-  // A flush sends the held beat as the burst's last, or an empty beat when none is held
+  // A flush sends the held beat as the burst's last, or an empty beat when none is held. A held
+  // beat also loads the register, which then stays invalid, to keep the hold off the enable.
   always_ff @(posedge clk) begin
-    if (emit && !hold) begin
+    if (emit) begin
       w_single <= burst.single && !burst.flush;
       w_irq <= burst.irq;
       if (burst.flush) begin

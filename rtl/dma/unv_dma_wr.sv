@@ -196,7 +196,7 @@ module unv_dma_wr
     end
   end
 
-  assign piece_final = (piece_len == cur_left);
+  assign piece_final = (cur_left <= window_left);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -261,7 +261,8 @@ module unv_dma_wr
   logic open_full;  // the open burst's last beat is whole
   logic take_flush;  // the next piece was dropped: close the open burst on its own
   logic [HADDR_W-1:0] burst_start;
-  logic [11:0] burst_end_byte;  // last byte, inside the piece's 4 KiB page
+  logic [11:0] final_end_byte;  // last byte of the segment, inside its 4 KiB page
+  logic [6:0] piece_end_beat;
   logic [7:0] piece_burst_len;
   logic [7:0] flush_burst_len;
 
@@ -283,8 +284,12 @@ module unv_dma_wr
   assign piece_join = piece_final && cur_join && (cur_left != window_left) &&
       (open_pieces != ($clog2(JoinMax))'(JoinMax - 1));
   assign burst_start = burst_open ? open_start : cur_haddr;
-  assign burst_end_byte = cur_haddr[11:0] + piece_len[11:0] - 12'd1;
-  assign piece_burst_len = 8'(burst_end_byte[11:5] - burst_start[11:5]);
+  // A piece ends at its segment's end or at its window's end, and both are found without its
+  // length, which keeps the address queue's input short
+  assign final_end_byte = cur_haddr[11:0] + cur_left[11:0] - 12'd1;
+  assign piece_end_beat = piece_final ? final_end_byte[11:5] :
+      (cur_haddr[11:5] | 7'((mps_bytes - 1'b1) >> 5));
+  assign piece_burst_len = 8'(piece_end_beat - burst_start[11:5]);
   assign flush_burst_len = 8'(open_end_beat - open_start[11:5]) + 8'(open_full);
 
   always_ff @(posedge clk) begin
@@ -303,8 +308,8 @@ module unv_dma_wr
   always_ff @(posedge clk) begin
     if (take_piece && piece_join) begin
       open_start <= burst_start;
-      open_end_beat <= burst_end_byte[11:5];
-      open_full <= (burst_end_byte[4:0] == 5'd31);
+      open_end_beat <= piece_end_beat;
+      open_full <= (final_end_byte[4:0] == 5'd31);
     end
   end
 
