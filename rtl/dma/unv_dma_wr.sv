@@ -112,7 +112,11 @@ module unv_dma_wr
   logic cur_skip;  // failed, dropped or bit bucket: no host write
   logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
-  logic [XLEN_W-1:0] mps_bytes;
+  logic [7:0] mps_beats;
+  logic burst_open;
+  logic [7:0] open_limit_beat;
+  logic [7:0] new_limit_beat;
+  logic [7:0] limit_beat;  // end of the burst's room in beats of the page, at most 128
   logic [XLEN_W-1:0] window_left;
   logic [XLEN_W-1:0] piece_len;
   logic piece_final;
@@ -123,7 +127,7 @@ module unv_dma_wr
 
   // The endpoint sizes change only while the bus is idle, so they are taken a cycle late
   always_ff @(posedge clk) begin
-    mps_bytes <= XLEN_W'(13'd128 << ((max_payload > 3'd5) ? 3'd5 : max_payload));
+    mps_beats <= 8'd4 << ((max_payload > 3'd5) ? 3'd5 : max_payload);
   end
   // A second segment waits in the next register, so a block's PI follows its data at once
   typedef struct packed {
@@ -185,9 +189,18 @@ module unv_dma_wr
     end
   end
 
-  // Pieces are cut at max-payload windows, so a burst that stays inside one never passes the
-  // max payload size or a 4 KiB boundary
-  assign window_left = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
+  // A burst may run from its first byte to the end of a beat the max payload size further on,
+  // and no further than its 4 KiB page. A piece that opens a burst takes that room from its own
+  // start, and a piece that joins one takes what the burst has left.
+  always_comb begin
+    new_limit_beat = 8'(cur_haddr[11:5]) + mps_beats;
+    if (new_limit_beat > 8'd128) begin
+      new_limit_beat = 8'd128;
+    end
+  end
+
+  assign limit_beat = burst_open ? open_limit_beat : new_limit_beat;
+  assign window_left = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
 
   always_comb begin
     piece_len = window_left;
@@ -254,7 +267,6 @@ module unv_dma_wr
   // A segment's last piece stays open for the next piece of its unit when rel says that one is
   // host-contiguous and already held, and the burst does not end at its window. The burst's
   // address is queued with the piece that closes it. A unit's last piece always closes.
-  logic burst_open;
   logic [HADDR_W-1:0] open_start;
   logic [$clog2(JoinMax)-1:0] open_pieces;
   logic [6:0] open_end_beat;
@@ -287,8 +299,7 @@ module unv_dma_wr
   // A piece ends at its segment's end or at its window's end, and both are found without its
   // length, which keeps the address queue's input short
   assign final_end_byte = cur_haddr[11:0] + cur_left[11:0] - 12'd1;
-  assign piece_end_beat = piece_final ? final_end_byte[11:5] :
-      (cur_haddr[11:5] | 7'((mps_bytes - 1'b1) >> 5));
+  assign piece_end_beat = piece_final ? final_end_byte[11:5] : 7'(limit_beat - 8'd1);
   assign piece_burst_len = 8'(piece_end_beat - burst_start[11:5]);
   assign flush_burst_len = 8'(open_end_beat - open_start[11:5]) + 8'(open_full);
 
@@ -308,6 +319,7 @@ module unv_dma_wr
   always_ff @(posedge clk) begin
     if (take_piece && piece_join) begin
       open_start <= burst_start;
+      open_limit_beat <= limit_beat;
       open_end_beat <= piece_end_beat;
       open_full <= (final_end_byte[4:0] == 5'd31);
     end

@@ -343,19 +343,22 @@ module tb_unv_dma;
     end
   endtask
 
-  // Bursts of a read when every segment is queued before its data lands: pieces are cut at
-  // max-payload windows, and a segment's first piece joins the burst before it when the two are
-  // host-contiguous, the burst does not end at a window, and it holds fewer than eight pieces
+  // Bursts of a read when every segment is queued before its data lands. A burst may run from its
+  // first byte to the end of the beat the max payload size further on, within its 4 KiB page. A
+  // segment's first piece joins the burst before it when the two are host-contiguous, the burst
+  // has room left, and it holds fewer than eight pieces.
   function automatic void count_bursts(request_t r);
     longint unsigned mps;
     longint unsigned open_end;
     longint unsigned open_start;
+    longint unsigned open_limit;
     int unsigned open_pieces;
     int unsigned kinds;  // 1 data, 2 data then PI, 3 data, PI and data again
     mps = bytes_of(max_payload);
     open_pieces = 0;
     open_end = 0;
     open_start = 0;
+    open_limit = 0;
     kinds = 0;
     foreach (r.haddr[s]) begin
       longint unsigned addr;
@@ -368,10 +371,16 @@ module tb_unv_dma;
       left = r.len[s];
       while (left > 0) begin
         longint unsigned part;
-        part = mps - (addr % mps);
+        bit joins;
+        joins = open_pieces != 0 && open_pieces < 8 && addr == open_end && addr < open_limit;
+        if (!joins) begin
+          open_limit = (addr & ~64'h1F) + mps;
+          if (open_limit > (addr | 64'hFFF) + 1) open_limit = (addr | 64'hFFF) + 1;
+        end
+        part = open_limit - addr;
         if (part > left) part = left;
         c2h_pieces++;
-        if (open_pieces != 0 && open_pieces < 8 && addr == open_end && addr % mps != 0) begin
+        if (joins) begin
           open_pieces++;
           if (kinds == 1 && r.pi[s]) kinds = 2;
           if (kinds == 2 && !r.pi[s]) begin
@@ -795,7 +804,7 @@ module tb_unv_dma;
       if ((awaddr & 64'hFFF) + (awlen + 1) * 32 - (awaddr & 64'h1F) > 4096) begin
         fail($sformatf("AW %h len %0d crosses 4 KiB", awaddr, awlen));
       end
-      if ((awlen + 1) * 32 - (awaddr & 64'h1F) > bytes_of(max_payload) + 31) begin
+      if ((awlen + 1) * 32 - (awaddr & 64'h1F) > bytes_of(max_payload)) begin
         fail($sformatf("AW %h len %0d is above the max payload", awaddr, awlen));
       end
       w.addr  = awaddr;
