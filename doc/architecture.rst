@@ -340,18 +340,21 @@ unv_dma
   ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write responses in
   ``unv_dma_bresp``.
 
-  The splitter cuts each segment into pieces at max-payload windows, which are aligned to the
-  max payload size, so no piece crosses 4 KiB. Host-contiguous pieces of one read unit inside
-  a window are joined into one write. Every piece keeps its own buffer reads and its own
-  W queue entry, and the W beat unit hands the partial last beat of a piece to the next piece
-  of the burst, so data, PI and the next block's data share beats. The address is queued
-  with the piece that closes the burst. A burst holds at most eight pieces, the depth of the
-  W queue, because its beats wait for its address.
+  The splitter joins host-contiguous pieces of one read unit into one write. A write may run
+  from its first byte to the end of the beat the max payload size further on, and never past
+  its 4 KiB page, so the splitter keeps the end of that room for the open write and cuts each
+  piece there. Every piece keeps its own buffer reads and its own W queue entry, and the W
+  beat unit hands the partial last beat of a piece to the next piece of the burst, so data,
+  PI and the next block's data share beats. The address is queued with the piece that closes
+  the burst. A burst holds at most eight pieces, because its beats wait for its address.
+  The W and buffer-read queues hold 16 pieces, so the small pieces at the end of a unit
+  (a page cut and the last PI) do not stall the splitter, and the splitter's second register
+  refills in the cycle it empties. The AW queue holds eight.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
   The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
-  the same cycle, so a piece's first write address is on AW two cycles after its landing
-  strobe, ahead of its block's check. A PI segment leaves once its slot's tuple has landed.
+  the same cycle, so a piece whose write it closes has that write's address on AW two cycles
+  after its landing strobe, ahead of its block's check. A PI segment leaves once its slot's tuple has landed.
   What is left of a chunk whose block failed, or of a context with a failed block or
   segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
@@ -361,8 +364,8 @@ unv_dma
   The store marks each segment that is host-contiguous with the one stored before it in the
   same unit. A released part is marked to be followed on when the rest of its segment is
   still to land, or when the entry behind it in the store carries the mark. Only then may
-  the splitter leave the part's last piece open, and only when the piece does not end its
-  window. What it waits for lands with the same packet or sits in the firmware chunk, so
+  the splitter leave the part's last piece open, and only when the write has room left
+  after it. What it waits for lands with the same packet or sits in the firmware chunk, so
   the wait never depends on a chunk that this write has to free, even at a read quota of
   one chunk. A unit's last piece always closes its burst. While a burst is open, CQEs and
   interrupt writes stay out of the ordered queue. When the awaited piece is dropped after a

@@ -113,9 +113,9 @@ First review
      - A separate read for every 8-byte PI piece needs more than the link carries.
      - medium
      - unv_dma joins host-contiguous segments into one read and routes bytes per segment.
-       The write side joins the host-contiguous pieces of a read unit into one write inside
-       each max-payload window, so a block's data, its PI and the next block's data go in
-       one burst, and routes bytes per piece.
+       The write side joins the host-contiguous pieces of a read unit into writes up to the
+       max payload size, so a block's data, its PI and the next block's data go in one
+       burst, and routes bytes per piece.
      - ``dma/dma_perf`` reports 1.19 reads and 1.14 writes per 512 B block in extended LBA
        at unit level, against 2.99 writes before joining. ``dma/dma_join1`` to
        ``dma/dma_join3`` check every write of extended-LBA and per-block separate-metadata

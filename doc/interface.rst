@@ -905,10 +905,10 @@ Host memory master
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
 (reads) or the max payload size (writes). These limits are lengths, not aligned windows,
-and a read's length runs from its first byte to the end of its last beat. Controller-to-host
-bytes of one read unit that are host-contiguous are joined into one write inside each window
-of the max payload size aligned to it. An extended-LBA read thus writes a block's data, its
-PI and the next block's data in one burst. A write whose next piece was dropped after a
+and a length runs from the first byte to the end of the last beat. Controller-to-host bytes
+of one read unit that are host-contiguous are joined into as few writes as these limits
+allow, so an extended-LBA read writes a block's data, its PI and the next block's data in
+one burst. A write whose next piece was dropped after a
 failed check may end with a beat that has no byte strobes. The CQE address
 leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
 writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
