@@ -15,6 +15,7 @@ bind unv_dma unv_dma_chk #(
     .rlast        (m_host_rlast),
     .rvalid       (m_host_rvalid),
     .rready       (m_host_rready),
+    .max_payload  (ep_max_payload),
     .awaddr       (m_host_awaddr),
     .awlen        (m_host_awlen),
     .awvalid      (m_host_awvalid),

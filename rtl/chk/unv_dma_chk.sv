@@ -18,6 +18,7 @@ module unv_dma_chk
     input logic                   rlast,
     input logic                   rvalid,
     input logic                   rready,
+    input logic [      MPS_W-1:0] max_payload,
     input logic [    HADDR_W-1:0] awaddr,
     input logic [            7:0] awlen,
     input logic                   awvalid,
@@ -90,6 +91,13 @@ module unv_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       awvalid |-> (13'(awaddr[11:5]) + 13'(awlen)) < 13'd128)
   else $error("AW %h of %0d beats crosses 4 KiB", awaddr, awlen + 1);
+
+  // A write runs from its first byte to the end of its last beat
+  a_aw_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> ((14'(awlen) + 14'd1) * 14'd32 - 14'(awaddr[4:0])) <=
+      (14'd128 << ((max_payload > 3'd5) ? 3'd5 : max_payload)))
+  else $error("AW %h of %0d beats is longer than the max payload size", awaddr, awlen + 1);
 
   // No new address while quiesced or with bus mastering off
   a_ar_held :

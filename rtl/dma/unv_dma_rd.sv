@@ -155,7 +155,8 @@ module unv_dma_rd
     end
   end
 
-  assign can_join = contiguous && (join_len != '0) && (acc_room != '0);
+  assign can_join = contiguous && (join_len != '0) &&
+      (mrrs_bytes > XLEN_W'(acc_bytes) + XLEN_W'(acc_addr[4:0]));
   assign piece_len = can_join ? join_len : new_len;
 
   assign piece_final = (piece_len == cur_left);
@@ -380,18 +381,18 @@ module unv_dma_rd
         acc_last  <= tag_next;
         acc_count <= acc_count + 3'd1;
       end else begin
-        acc_addr  <= cur_haddr;
+        acc_addr <= cur_haddr;
         acc_bytes <= 13'(piece_len);
-        acc_end   <= 13'(cur_haddr[11:0]) + 13'(piece_len);
-        acc_room  <= mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0]);
+        acc_end <= 13'(cur_haddr[11:0]) + 13'(piece_len);
+        acc_room <= mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0]);
         acc_cut   <= (XLEN_W + 1)'(mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0])) -
             (XLEN_W + 1)'(5'(cur_boff[4:0] - cur_haddr[4:0]));
         acc_first <= tag_next;
-        acc_last  <= tag_next;
+        acc_last <= tag_next;
         acc_count <= 3'd1;
       end
     end else if (seg_take) begin
-      acc_cut  <= (XLEN_W + 1)'(acc_room) - (XLEN_W + 1)'(5'(seg_boff[4:0] + acc_room[4:0]));
+      acc_cut <= (XLEN_W + 1)'(acc_room) - (XLEN_W + 1)'(5'(seg_boff[4:0] + acc_room[4:0]));
     end
   end
 

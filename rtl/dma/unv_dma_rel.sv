@@ -49,6 +49,7 @@ module unv_dma_rel
   localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned CountW = BLK_IN_UNIT_W + 1;
   localparam int unsigned PtrW = $clog2(DEPTH);
+  localparam int unsigned StoreCountW = $clog2(DEPTH + 1);
 
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
@@ -81,7 +82,8 @@ module unv_dma_rel
   logic in_follows;  // host-contiguous with the segment stored last, in its unit
   logic [PtrW-1:0] head_ptr;
   logic [PtrW-1:0] tail_ptr;
-  logic [$clog2(DEPTH+1)-1:0] store_count;
+  logic [StoreCountW-1:0] store_count;
+  logic next_follows;  // the entry behind the head is stored and follows on from it
   logic [DEPTH-1:0] follows;
 
   // A PI segment never passes its chunk's 64 PI bytes
@@ -278,7 +280,7 @@ module unv_dma_rel
 
   // The rest of a segment, or a stored next segment of the unit that follows on, lands with the
   // same packet or is in the firmware chunk, so the splitter may keep a burst open for it
-  assign out_join = !out_drop && head.bytes &&
-      (!part_final || ((store_count > ($clog2(DEPTH + 1))'(1)) && follows[PtrW'(head_ptr + 1'b1)]));
+  assign next_follows = (store_count > StoreCountW'(1)) && follows[PtrW'(head_ptr+1'b1)];
+  assign out_join = !out_drop && head.bytes && (!part_final || next_follows);
 
 endmodule

@@ -65,6 +65,7 @@ module unv_dma_wr
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned PieceQueueDepth = 16;  // a block's small end pieces queue up here
   localparam int unsigned JoinMax = 8;  // pieces a burst, never more than the W queue holds
+  localparam int unsigned OpenW = $clog2(JoinMax);
   localparam int unsigned CountW = $clog2(DATA_DEPTH) + 1;
   localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1;
 
@@ -199,7 +200,7 @@ module unv_dma_wr
     end
   end
 
-  assign limit_beat = burst_open ? open_limit_beat : new_limit_beat;
+  assign limit_beat  = burst_open ? open_limit_beat : new_limit_beat;
   assign window_left = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
 
   always_comb begin
@@ -268,7 +269,7 @@ module unv_dma_wr
   // host-contiguous and already held, and the burst does not end at its window. The burst's
   // address is queued with the piece that closes it. A unit's last piece always closes.
   logic [HADDR_W-1:0] open_start;
-  logic [$clog2(JoinMax)-1:0] open_pieces;
+  logic [OpenW-1:0] open_pieces;
   logic [6:0] open_end_beat;
   logic open_full;  // the open burst's last beat is whole
   logic take_flush;  // the next piece was dropped: close the open burst on its own
@@ -294,7 +295,7 @@ module unv_dma_wr
   assign take_flush = take_close && burst_open;
 
   assign piece_join = piece_final && cur_join && (cur_left != window_left) &&
-      (open_pieces != ($clog2(JoinMax))'(JoinMax - 1));
+      (open_pieces != OpenW'(JoinMax - 1));
   assign burst_start = burst_open ? open_start : cur_haddr;
   // A piece ends at its segment's end or at its window's end, and both are found without its
   // length, which keeps the address queue's input short
