@@ -353,9 +353,9 @@ unv_dma
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
   The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
-  the same cycle, so a piece whose write it closes has that write's address on AW two cycles
-  after its landing strobe, ahead of its block's check. A PI segment leaves once its slot's tuple has landed.
-  What is left of a chunk whose block failed, or of a context with a failed block or
+  the same cycle, so a piece that closes its write has that write's address on AW two
+  cycles after its landing strobe, ahead of its block's check. A PI segment leaves once its
+  slot's tuple has landed. What is left of a chunk whose block failed, or of a context with a failed block or
   segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
@@ -370,7 +370,8 @@ unv_dma
   one chunk. A unit's last piece always closes its burst. While a burst is open, CQEs and
   interrupt writes stay out of the ordered queue. When the awaited piece is dropped after a
   failed check, a flush entry closes the burst with the held partial beat, or with a beat
-  without strobes when the last beat was whole.
+  without strobes when the last beat was whole. A part released before the segment behind
+  it has reached the store is not marked, so its write is not joined with the next one.
 
   A segment is made only for a unit whose packet already holds its chunk, and that packet
   lands whatever the host side does. Every stored segment is therefore released or dropped

@@ -906,10 +906,10 @@ Reads may return in any order and interleaved between IDs. Bursts are INCR with 
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
 (reads) or the max payload size (writes). These limits are lengths, not aligned windows,
 and a length runs from the first byte to the end of the last beat. Controller-to-host bytes
-of one read unit that are host-contiguous are joined into as few writes as these limits
-allow, so an extended-LBA read writes a block's data, its PI and the next block's data in
-one burst. A write whose next piece was dropped after a
-failed check may end with a beat that has no byte strobes. The CQE address
+of one read unit that are host-contiguous are joined into writes up to these limits, so an
+extended-LBA read writes a block's data, its PI and the next block's data in one burst. A
+write whose next piece was dropped after a failed check may end with a beat that has no
+byte strobes. The CQE address
 leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
 writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
 of its last data are still being sent, and the one write ID keeps the CQE's data beat behind
