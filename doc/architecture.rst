@@ -362,16 +362,17 @@ unv_dma
   pieces, which is what lets the gate open before the pieces reach the AW queue.
 
   The store marks each segment that is host-contiguous with the one stored before it in the
-  same unit. A released part is marked to be followed on when the rest of its segment is
-  still to land, or when the entry behind it in the store carries the mark. Only then may
-  the splitter leave the part's last piece open, and only when the write has room left
-  after it. What it waits for lands with the same packet or sits in the firmware chunk, so
+  same unit. The splitter may leave a part's last piece open only when what follows is known
+  to continue it: the rest of the part's segment, still to land, or a marked segment in its
+  next register or at the head of the store when the piece is taken, whether that segment
+  is released yet or not. It also needs the write to have room left after the piece. What it waits for lands with the same packet or sits in the firmware chunk, so
   the wait never depends on a chunk that this write has to free, even at a read quota of
   one chunk. A unit's last piece always closes its burst. While a burst is open, CQEs and
   interrupt writes stay out of the ordered queue. When the awaited piece is dropped after a
   failed check, a flush entry closes the burst with the held partial beat, or with a beat
-  without strobes when the last beat was whole. A part released before the segment behind
-  it has reached the store is not marked, so its write is not joined with the next one.
+  without strobes when the last beat was whole. When the segment behind a part has not
+  reached the store by the time the part's last piece is taken, that write is not joined
+  with the next one.
 
   A segment is made only for a unit whose packet already holds its chunk, and that packet
   lands whatever the host side does. Every stored segment is therefore released or dropped

@@ -230,6 +230,7 @@ module unv_dma
   logic rel_err;
   logic rel_drop;
   logic rel_join;
+  logic rel_mark;
   unv_status_t rel_status;
 
   unv_dma_rel #(
@@ -264,6 +265,7 @@ module unv_dma
       .out_err   (rel_err),
       .out_drop  (rel_drop),
       .out_join  (rel_join),
+      .out_mark  (rel_mark),
       .out_status(rel_status)
   );
 
@@ -285,6 +287,7 @@ module unv_dma
       .seg_err       (rel_err),
       .seg_drop      (rel_drop),
       .seg_join      (rel_join),
+      .seg_mark      (rel_mark),
       .seg_status    (rel_status),
       .issued_valid  (xdone.issued_valid),
       .issued_ctx    (xdone.issued_ctx),

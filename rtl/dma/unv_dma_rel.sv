@@ -42,6 +42,7 @@ module unv_dma_rel
     output logic                          out_err,
     output logic                          out_drop,
     output logic                          out_join,    // the next piece of the unit follows on
+    output logic                          out_mark,    // the head follows on
     output unv_status_t                   out_status
 );
 
@@ -282,5 +283,9 @@ module unv_dma_rel
   // same packet or is in the firmware chunk, so the splitter may keep a burst open for it
   assign next_follows = (store_count > StoreCountW'(1)) && follows[PtrW'(head_ptr+1'b1)];
   assign out_join = !out_drop && head.bytes && (!part_final || next_follows);
+
+  // Whether stored or not yet released, the head is known to follow on from the segment popped
+  // before it, which lets the splitter keep that segment's write open
+  assign out_mark = !store_empty && follows[head_ptr];
 
 endmodule

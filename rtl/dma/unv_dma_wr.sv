@@ -25,6 +25,7 @@ module unv_dma_wr
     input  logic                          seg_err,
     input  logic                          seg_drop,
     input  logic                          seg_join,    // next piece of the unit follows on
+    input  logic                          seg_mark,    // the head follows on
     input  unv_status_t                   seg_status,
 
     // READ UNIT ISSUED: every write address of the request is in the ordered queue
@@ -122,6 +123,7 @@ module unv_dma_wr
   logic [XLEN_W-1:0] piece_len;
   logic piece_final;
   logic piece_join;
+  logic follower_marked;
   logic take_piece;
   logic take_close;  // error or empty segment: no write, only its report
   logic queues_room;
@@ -149,6 +151,7 @@ module unv_dma_wr
   split_seg_t next_seg;
   split_seg_t load_seg;
   logic next_valid;
+  logic next_mark;  // the segment in the next register follows on from the current one
   logic cur_free;
   logic load_from_seg;
   logic load_from_next;
@@ -186,7 +189,8 @@ module unv_dma_wr
 
   always_ff @(posedge clk) begin
     if (seg_valid && seg_ready && (!cur_free || next_valid)) begin
-      next_seg <= seg_in;
+      next_seg  <= seg_in;
+      next_mark <= seg_mark;
     end
   end
 
@@ -294,7 +298,10 @@ module unv_dma_wr
       (cur_skip || (cur_left == '0));
   assign take_flush = take_close && burst_open;
 
-  assign piece_join = piece_final && cur_join && (cur_left != window_left) &&
+  // The segment after the current one is in the next register, or is the head of rel, or is
+  // not stored yet and then cannot be waited for
+  assign follower_marked = next_valid ? next_mark : seg_mark;
+  assign piece_join = piece_final && (cur_join || follower_marked) && (cur_left != window_left) &&
       (open_pieces != OpenW'(JoinMax - 1));
   assign burst_start = burst_open ? open_start : cur_haddr;
   // A piece ends at its segment's end or at its window's end, and both are found without its
