@@ -120,7 +120,7 @@ First review
        at unit level, against 2.99 writes before joining. ``dma/dma_join1`` to
        ``dma/dma_join3`` check every write of extended-LBA and per-block separate-metadata
        reads against the expected joined bursts. The top-level count per block is not
-       measured yet.
+       measured on this branch.
 
 Second review
 -------------
