@@ -119,7 +119,7 @@ module unv_dma_wr
   logic [7:0] open_limit_beat;
   logic [7:0] new_limit_beat;
   logic [7:0] limit_beat;  // end of the burst's room in beats of the page, at most 128
-  logic [XLEN_W-1:0] window_left;
+  logic [XLEN_W-1:0] room_left;
   logic [XLEN_W-1:0] piece_len;
   logic piece_final;
   logic piece_join;
@@ -204,17 +204,17 @@ module unv_dma_wr
     end
   end
 
-  assign limit_beat  = burst_open ? open_limit_beat : new_limit_beat;
-  assign window_left = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
+  assign limit_beat = burst_open ? open_limit_beat : new_limit_beat;
+  assign room_left  = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
 
   always_comb begin
-    piece_len = window_left;
+    piece_len = room_left;
     if (cur_left < piece_len) begin
       piece_len = cur_left;
     end
   end
 
-  assign piece_final = (cur_left <= window_left);
+  assign piece_final = (cur_left <= room_left);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -269,9 +269,9 @@ module unv_dma_wr
   logic r_pop;
 
   // JOINED BURSTS
-  // A segment's last piece stays open for the next piece of its unit when rel says that one is
-  // host-contiguous and already held, and the burst does not end at its window. The burst's
-  // address is queued with the piece that closes it. A unit's last piece always closes.
+  // A segment's last piece stays open for the next piece of its unit when that one is known to
+  // be host-contiguous and is already held, and the burst has room left. The burst's address
+  // is queued with the piece that closes it. A unit's last piece always closes.
   logic [HADDR_W-1:0] open_start;
   logic [OpenW-1:0] open_pieces;
   logic [6:0] open_end_beat;
@@ -301,11 +301,11 @@ module unv_dma_wr
   // The segment after the current one is in the next register, or is the head of rel, or is
   // not stored yet and then cannot be waited for
   assign follower_marked = next_valid ? next_mark : seg_mark;
-  assign piece_join = piece_final && (cur_join || follower_marked) && (cur_left != window_left) &&
+  assign piece_join = piece_final && (cur_join || follower_marked) && (cur_left != room_left) &&
       (open_pieces != OpenW'(JoinMax - 1));
   assign burst_start = burst_open ? open_start : cur_haddr;
-  // A piece ends at its segment's end or at its window's end, and both are found without its
-  // length, which keeps the address queue's input short
+  // A piece ends at its segment's end or at the end of its burst's room, and both are found
+  // without its length, which keeps the address queue's input short
   assign final_end_byte = cur_haddr[11:0] + cur_left[11:0] - 12'd1;
   assign piece_end_beat = piece_final ? final_end_byte[11:5] : 7'(limit_beat - 8'd1);
   assign piece_burst_len = 8'(piece_end_beat - burst_start[11:5]);
