@@ -349,20 +349,44 @@ unv_dma
   reports once all of its tags have landed, so a read waiting on a slow host delays only its
   own report. A fetch or list read held for
   the AR channel does not count as busy for the reset drain, and the clear drops it. The
-  write side is one ordered queue for data, CQEs and interrupts on AWID 00h, split at the max
-  payload size. Up to 63 writes may await their B response. The read address channel and the
-  client responses are in ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write
-  responses in ``unv_dma_bresp``.
+  write side is one ordered queue for data, CQEs and interrupts on AWID 00h. Up to 63 writes
+  may await their B response. The read address channel and the client responses are in
+  ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write responses in
+  ``unv_dma_bresp``.
+
+  The splitter joins host-contiguous pieces of one read unit into one write. A write may run
+  from its first byte to the end of the beat the max payload size further on, and never past
+  its 4 KiB page, so the splitter keeps the end of that room for the open write and cuts each
+  piece there. Every piece keeps its own buffer reads and its own W queue entry, and the W
+  beat unit hands the partial last beat of a piece to the next piece of the burst, so data,
+  PI and the next block's data share beats. The address is queued with the piece that closes
+  the burst. A burst holds at most eight pieces, because its beats wait for its address.
+  The W and buffer-read queues hold 16 pieces, so the small pieces at the end of a unit
+  (a page cut and the last PI) do not stall the splitter, and the splitter's second register
+  refills in the cycle it empties. The AW queue holds eight.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
   The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
-  the same cycle, so a piece's first write address is on AW two cycles after its landing
-  strobe, ahead of its block's check. A PI segment leaves once its slot's tuple has landed.
-  What is left of a chunk whose block failed, or of a context with a failed block or
+  the same cycle, so a piece that closes its write has that write's address on AW two
+  cycles after its landing strobe, ahead of its block's check. A PI segment leaves once its
+  slot's tuple has landed. What is left of a chunk whose block failed, or of a context with a failed block or
   segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
   pieces, which is what lets the gate open before the pieces reach the AW queue.
+
+  The store marks each segment that is host-contiguous with the one stored before it in the
+  same unit. The splitter may leave a part's last piece open only when what follows is known
+  to continue it: the rest of the part's segment, still to land, or a marked segment in its
+  next register or at the head of the store when the piece is taken, whether that segment
+  is released yet or not. It also needs the write to have room left after the piece. What it waits for lands with the same packet or sits in the firmware chunk, so
+  the wait never depends on a chunk that this write has to free, even at a read quota of
+  one chunk. A unit's last piece always closes its burst. While a burst is open, CQEs and
+  interrupt writes stay out of the ordered queue. When the awaited piece is dropped after a
+  failed check, a flush entry closes the burst with the held partial beat, or with a beat
+  without strobes when the last beat was whole. When the segment behind a part has not
+  reached the store by the time the part's last piece is taken, that write is not joined
+  with the next one.
 
   A segment is made only for a unit whose packet already holds its chunk, and that packet
   lands whatever the host side does. Every stored segment is therefore released or dropped

@@ -24,6 +24,8 @@ module unv_dma_wr
     input  logic                          seg_last,
     input  logic                          seg_err,
     input  logic                          seg_drop,
+    input  logic                          seg_join,    // next piece of the unit follows on
+    input  logic                          seg_mark,    // the head follows on
     input  unv_status_t                   seg_status,
 
     // READ UNIT ISSUED: every write address of the request is in the ordered queue
@@ -62,6 +64,9 @@ module unv_dma_wr
 );
 
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned PieceQueueDepth = 16;  // a block's small end pieces queue up here
+  localparam int unsigned JoinMax = 8;  // pieces a burst, never more than the W queue holds
+  localparam int unsigned OpenW = $clog2(JoinMax);
   localparam int unsigned CountW = $clog2(DATA_DEPTH) + 1;
   localparam int unsigned WritesW = $clog2(WRITES_MAX) + 1;
 
@@ -105,19 +110,27 @@ module unv_dma_wr
   logic [11:0] cur_boff;
   logic cur_last;
   logic cur_err;
+  logic cur_join;
   logic cur_skip;  // failed, dropped or bit bucket: no host write
   logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
-  logic [XLEN_W-1:0] mps_bytes;
+  logic [7:0] mps_beats;
+  logic burst_open;
+  logic [7:0] open_limit_beat;
+  logic [7:0] new_limit_beat;
+  logic [7:0] limit_beat;  // end of the burst's room in beats of the page, at most 128
+  logic [XLEN_W-1:0] room_left;
   logic [XLEN_W-1:0] piece_len;
   logic piece_final;
+  logic piece_join;
+  logic follower_marked;
   logic take_piece;
   logic take_close;  // error or empty segment: no write, only its report
   logic queues_room;
 
   // The endpoint sizes change only while the bus is idle, so they are taken a cycle late
   always_ff @(posedge clk) begin
-    mps_bytes <= XLEN_W'(13'd128 << ((max_payload > 3'd5) ? 3'd5 : max_payload));
+    mps_beats <= 8'd4 << ((max_payload > 3'd5) ? 3'd5 : max_payload);
   end
   // A second segment waits in the next register, so a block's PI follows its data at once
   typedef struct packed {
@@ -129,6 +142,7 @@ module unv_dma_wr
     logic [11:0]        boff;
     logic               last;
     logic               err;
+    logic               follow;
     logic               skip;
     unv_status_t        status;
   } split_seg_t;
@@ -137,6 +151,7 @@ module unv_dma_wr
   split_seg_t next_seg;
   split_seg_t load_seg;
   logic next_valid;
+  logic next_mark;  // the segment in the next register follows on from the current one
   logic cur_free;
   logic load_from_seg;
   logic load_from_next;
@@ -150,19 +165,22 @@ module unv_dma_wr
           boff: seg_boff,
           last: seg_last,
           err: seg_err,
+          follow: seg_join,
           skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
           status: seg_status
       };
-  assign seg_ready = !next_valid && !clear;
+  // The next register takes a segment in the cycle its own one moves on, so a unit's short
+  // last segments reach the splitter one a cycle
   assign cur_free = !cur_active || (take_piece && piece_final) || take_close;
   assign load_from_next = next_valid && cur_free && !clear;
-  assign load_from_seg = seg_valid && seg_ready && cur_free;
+  assign seg_ready = (!next_valid || load_from_next) && !clear;
+  assign load_from_seg = seg_valid && seg_ready && cur_free && !next_valid;
   assign load_seg = next_valid ? next_seg : seg_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       next_valid <= 1'b0;
-    end else if (seg_valid && seg_ready && !cur_free) begin
+    end else if (seg_valid && seg_ready && (!cur_free || next_valid)) begin
       next_valid <= 1'b1;
     end else if (load_from_next) begin
       next_valid <= 1'b0;
@@ -170,19 +188,33 @@ module unv_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (seg_valid && seg_ready && !cur_free) begin
-      next_seg <= seg_in;
+    if (seg_valid && seg_ready && (!cur_free || next_valid)) begin
+      next_seg  <= seg_in;
+      next_mark <= seg_mark;
     end
   end
 
+  // A burst may run from its first byte to the end of a beat the max payload size further on,
+  // and no further than its 4 KiB page. A piece that opens a burst takes that room from its own
+  // start, and a piece that joins one takes what the burst has left.
   always_comb begin
-    piece_len = mps_bytes - (XLEN_W'(cur_haddr[11:0]) & (mps_bytes - 1'b1));
+    new_limit_beat = 8'(cur_haddr[11:5]) + mps_beats;
+    if (new_limit_beat > 8'd128) begin
+      new_limit_beat = 8'd128;
+    end
+  end
+
+  assign limit_beat = burst_open ? open_limit_beat : new_limit_beat;
+  assign room_left  = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
+
+  always_comb begin
+    piece_len = room_left;
     if (cur_left < piece_len) begin
       piece_len = cur_left;
     end
   end
 
-  assign piece_final = (piece_len == cur_left);
+  assign piece_final = (cur_left <= room_left);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -204,6 +236,7 @@ module unv_dma_wr
       cur_boff <= load_seg.boff;
       cur_last <= load_seg.last;
       cur_err <= load_seg.err;
+      cur_join <= load_seg.follow;
       cur_skip <= load_seg.skip;
       cur_status <= load_seg.status;
     end else if (take_piece) begin
@@ -235,19 +268,70 @@ module unv_dma_wr
   logic w_pop;
   logic r_pop;
 
+  // JOINED BURSTS
+  // A segment's last piece stays open for the next piece of its unit when that one is known to
+  // be host-contiguous and is already held, and the burst has room left. The burst's address
+  // is queued with the piece that closes it. A unit's last piece always closes.
+  logic [HADDR_W-1:0] open_start;
+  logic [OpenW-1:0] open_pieces;
+  logic [6:0] open_end_beat;
+  logic open_full;  // the open burst's last beat is whole
+  logic take_flush;  // the next piece was dropped: close the open burst on its own
+  logic [HADDR_W-1:0] burst_start;
+  logic [11:0] final_end_byte;  // last byte of the segment, inside its 4 KiB page
+  logic [6:0] piece_end_beat;
+  logic [7:0] piece_burst_len;
+  logic [7:0] flush_burst_len;
+
   // A CQE waits while the splitter holds pieces, which may belong to its own command
   logic cur_pieces;
   logic split_busy;
 
   assign queues_room = !aw_full && !w_full && !r_full && !clear;
   assign cur_pieces = cur_active && !cur_skip && (cur_left != '0);
-  assign split_busy = cur_pieces || next_valid;
+  assign split_busy = cur_pieces || next_valid || burst_open;
   assign cqe_wr.ready = queues_room && !split_busy;
   assign take_cqe = cqe_wr.valid && cqe_wr.ready;
-  assign take_irq = queues_room && !take_cqe && irq_held;
-  assign take_piece = queues_room && !irq_held && cur_pieces;
-  assign take_close = queues_room && !take_cqe && !irq_held && cur_active &&
+  assign take_irq = queues_room && !take_cqe && irq_held && !burst_open;
+  assign take_piece = queues_room && (!irq_held || burst_open) && cur_pieces;
+  assign take_close = queues_room && !take_cqe && (!irq_held || burst_open) && cur_active &&
       (cur_skip || (cur_left == '0));
+  assign take_flush = take_close && burst_open;
+
+  // The segment after the current one is in the next register, or is the head of rel, or is
+  // not stored yet and then cannot be waited for
+  assign follower_marked = next_valid ? next_mark : seg_mark;
+  assign piece_join = piece_final && (cur_join || follower_marked) && (cur_left != room_left) &&
+      (open_pieces != OpenW'(JoinMax - 1));
+  assign burst_start = burst_open ? open_start : cur_haddr;
+  // A piece ends at its segment's end or at the end of its burst's room, and both are found
+  // without its length, which keeps the address queue's input short
+  assign final_end_byte = cur_haddr[11:0] + cur_left[11:0] - 12'd1;
+  assign piece_end_beat = piece_final ? final_end_byte[11:5] : 7'(limit_beat - 8'd1);
+  assign piece_burst_len = 8'(piece_end_beat - burst_start[11:5]);
+  assign flush_burst_len = 8'(open_end_beat - open_start[11:5]) + 8'(open_full);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      burst_open  <= 1'b0;
+      open_pieces <= '0;
+    end else if (take_piece && piece_join) begin
+      burst_open  <= 1'b1;
+      open_pieces <= open_pieces + 1'b1;
+    end else if (take_piece || take_flush) begin
+      burst_open  <= 1'b0;
+      open_pieces <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_piece && piece_join) begin
+      open_start <= burst_start;
+      open_limit_beat <= limit_beat;
+      open_end_beat <= piece_end_beat;
+      open_full <= (final_end_byte[4:0] == 5'd31);
+    end
+  end
 
   logic [12:0] host_end;
   logic [7:0] src_last_word;
@@ -262,15 +346,17 @@ module unv_dma_wr
   assign single_end = single_addr[4:0] + single_len - 5'd1;
 
   always_comb begin
-    aw_push = take_cqe || take_irq || take_piece;
-    w_push = aw_push;
+    aw_push = take_cqe || take_irq || (take_piece && !piece_join) || take_flush;
+    w_push = take_cqe || take_irq || take_piece || take_flush;
     r_push = take_piece || (take_close && cur_last);
 
-    aw_in.addr = (take_cqe || take_irq) ? single_addr : cur_haddr;
-    aw_in.len = (take_cqe || take_irq) ? 8'd0 : host_end[12:5];
+    aw_in.addr = (take_cqe || take_irq) ? single_addr : burst_start;
+    aw_in.len = (take_cqe || take_irq) ? 8'd0 : (take_flush ? flush_burst_len : piece_burst_len);
 
-    w_in.single = take_cqe || take_irq;
-    w_in.irq = !take_cqe;
+    w_in.single = take_cqe || take_irq || take_flush;
+    w_in.irq = !take_cqe && !take_flush;
+    w_in.flush = take_flush;
+    w_in.close = !take_piece || !piece_join;
     w_in.data = take_cqe ? cqe_wr.data : irq_data;
     w_in.bytes = single_len;
     w_in.host_lane = (take_cqe || take_irq) ? single_addr[4:0] : cur_haddr[4:0];
@@ -338,7 +424,7 @@ module unv_dma_wr
 
   unv_fifo #(
       .WIDTH($bits(unv_dma_w_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(PieceQueueDepth)
   ) u_w_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -356,7 +442,7 @@ module unv_dma_wr
 
   unv_fifo #(
       .WIDTH($bits(unv_dma_r_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(PieceQueueDepth)
   ) u_r_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -532,13 +618,13 @@ module unv_dma_wr
   );
 
   // W BEATS
-  logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started
+  logic [WritesW-1:0] aw_ahead;  // addresses sent whose bursts have not started their last piece
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_ahead <= '0;
     end else begin
-      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(w_pop);
+      aw_ahead <= aw_ahead + WritesW'(aw_take) - WritesW'(w_pop && w_head.close);
     end
   end
 
