@@ -48,4 +48,4 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty refere
 
 // unv_fifo: the fetch unit's issue, base and output queues are sized by their own counts and
 // are never looked into
-lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch.sv" -match "*empty reference: '*'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch*.sv" -match "*empty reference: '*'"

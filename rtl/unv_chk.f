@@ -10,6 +10,7 @@ rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_dma_chk.sv
 rtl/chk/unv_doorbell_chk.sv
 rtl/chk/unv_fetch_chk.sv
+rtl/chk/unv_fetch_land_chk.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_fw_chk.sv
 rtl/chk/unv_irq_chk.sv
@@ -27,6 +28,7 @@ rtl/chk/unv_cpl_bind.sv
 rtl/chk/unv_dma_bind.sv
 rtl/chk/unv_doorbell_bind.sv
 rtl/chk/unv_fetch_bind.sv
+rtl/chk/unv_fetch_land_bind.sv
 rtl/chk/unv_fw_bind.sv
 rtl/chk/unv_irq_bind.sv
 rtl/chk/unv_pi_bind.sv

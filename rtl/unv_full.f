@@ -44,6 +44,7 @@ rtl/ram/unv_ram_1r1w.sv
 rtl/regs/unv_regs.sv
 rtl/doorbell/unv_doorbell.sv
 rtl/arb/unv_arb.sv
+rtl/fetch/unv_fetch_land.sv
 rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv

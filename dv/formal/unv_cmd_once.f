@@ -2,6 +2,7 @@
 -f dv/formal/unv_queue_formal.f
 rtl/cmd/unv_cmd_pkg.sv
 rtl/arb/unv_arb.sv
+rtl/fetch/unv_fetch_land.sv
 rtl/fetch/unv_fetch.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv

@@ -37,9 +37,5 @@ bind unv_fetch unv_fetch_chk #(
     .grant_accept(grant_accept),
     .done_valid(grant.done_valid),
     .qgrant_valid(qstate.grant_valid),
-    .qgrant_count(qstate.grant_count),
-    .deliver_half(deliver_half),
-    .half_valid(half_valid),
-    .half_second(half_second),
-    .sqe_building(sqe_building)
+    .qgrant_count(qstate.grant_count)
 );

@@ -40,11 +40,7 @@ module unv_fetch_chk
     input logic               grant_accept,
     input logic               done_valid,
     input logic               qgrant_valid,  // grant pulse to the queue state
-    input logic [  QSZ_W-1:0] qgrant_count,
-    input logic               deliver_half,
-    input logic               half_valid,
-    input logic               half_second,
-    input logic [        1:0] sqe_building
+    input logic [  QSZ_W-1:0] qgrant_count
 );
 
   logic active;
@@ -138,14 +134,6 @@ module unv_fetch_chk
   a_grant_pulse_count :
   assert property (@(posedge clk) disable iff (!active) qgrant_valid |-> qgrant_count != '0)
   else $error("queue state grant pulse without SQEs");
-
-  // SQE ASSEMBLY
-  // An SQE is counted from its first landing read until its second half is pushed.
-  a_building_count :
-  assert property (@(posedge clk) disable iff (!active)
-      sqe_building == 2'(deliver_half) + 2'(half_valid && half_second))
-  else $error("%0d SQEs counted in assembly, %0d seen", sqe_building,
-              2'(deliver_half) + 2'(half_valid && half_second));
 
   a_done_after_grant :
   assert property (@(posedge clk) disable iff (!active) done_valid |-> dones < grants)

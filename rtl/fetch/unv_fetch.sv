@@ -24,7 +24,6 @@ module unv_fetch
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1;
   localparam int unsigned TagW = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam int unsigned LandW = (LAND_SQES > 1) ? $clog2(LAND_SQES) : 1;
-  localparam int unsigned BeatW = LandW + 1;
   localparam int unsigned CtxCntW = $clog2(NUM_CTX + 1);
   localparam int unsigned MaxBurst = 64;  // SQEs in 4 KiB
   localparam int unsigned CountW = 7;  // 0 to MaxBurst
@@ -52,21 +51,6 @@ module unv_fetch
     logic [HADDR_W-1:22] upper_inc;  // page bits above the fetch head's reach, plus one
   } base_t;
 
-  typedef struct packed {
-    logic [QW-1:0]    qid;
-    ptr_t             fhead;
-    logic [LandW-1:0] land;
-    count_t           count;
-    logic [BeatW-1:0] beats;
-    logic             err;
-    logic             done;
-  } tag_t;
-
-  typedef struct packed {
-    logic [QW-1:0] qid;
-    unv_sqe_t      entry;
-  } out_t;
-
   logic soft_reset;
   logic allowed;
 
@@ -91,15 +75,10 @@ module unv_fetch
   assign qstate.sq_head  = head;
 
   // RESOURCE COUNTERS
-  logic [ CtxCntW-1:0] ctx_credit;
-  logic [      TagW:0] tag_alloc;
-  logic [      TagW:0] tag_free;
-  logic [      TagW:0] tags_used;
-  logic [   LandW-1:0] land_alloc;
-  logic [     LandW:0] land_used;
-  tag_t [NUM_TAGS-1:0] tags;
-
-  assign tags_used = tag_alloc - tag_free;
+  logic [CtxCntW-1:0] ctx_credit;
+  logic [     TagW:0] tags_used;
+  logic [    LandW:0] land_used;
+  logic [   TagW-1:0] alloc_tag;
 
   // STAGE 1: GRANT AND BASE REQUEST
   logic                           grant_accept;
@@ -367,7 +346,7 @@ module unv_fetch
 
   always_comb begin
     issue_in.empty = !commit;
-    issue_in.tag = tag_alloc[TagW-1:0];
+    issue_in.tag = alloc_tag;
     issue_in.fhead = p3_fhead;
     issue_in.count = p3_count;
     base_in.page = sq_base.rsp_base[HADDR_W-1:12];
@@ -445,210 +424,65 @@ module unv_fetch
     end
   end
 
-  // LANDING BUFFER
-  // Two beats an SQE. Beats of one tag arrive in address order, so a per-tag beat count
-  // gives each one its place. Read data is registered before the tag table is looked up,
-  // because the tag comes from the DMA unit's response routing late in the cycle.
-  logic               beat_valid;
-  logic [   TagW-1:0] beat_tag;
-  logic [HDATA_W-1:0] beat_data;
-  logic               beat_last;
-  logic               beat_err;
-  logic [  BeatW-1:0] land_waddr;
-  logic               land_re;
-  logic [  BeatW-1:0] land_raddr;
-  logic [HDATA_W-1:0] land_rdata;
+  // LANDING BUFFER AND DELIVERY
+  logic              drop;
+  logic              drop_err;
+  logic [    QW-1:0] drop_qid;
+  logic [ QSZ_W-1:0] drop_fhead;
+  count_t            drop_count;
+  logic              evt_busy;
+  logic              out_pop;
+  logic [    QW-1:0] out_qid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      beat_valid <= 1'b0;
-    end else begin
-      beat_valid <= rd.rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd.rsp_valid) begin
-      beat_tag  <= rd.rsp_tag[TagW-1:0];
-      beat_data <= rd.rsp_data;
-      beat_last <= rd.rsp_last;
-      beat_err  <= rd.rsp_err;
-    end
-  end
-
-  assign land_waddr = {tags[beat_tag].land, 1'b0} + tags[beat_tag].beats;
-
-  unv_ram_1r1w #(
-      .DEPTH(2 * LAND_SQES),
-      .WIDTH(HDATA_W)
-  ) u_land (
-      .clk  (clk),
-      .re   (land_re),
-      .raddr(land_raddr),
-      .rdata(land_rdata),
-      .we   (beat_valid && !beat_err),
-      .waddr(land_waddr),
-      .wdata(beat_data)
+  unv_fetch_land #(
+      .NQ       (NQ),
+      .NUM_TAGS (NUM_TAGS),
+      .LAND_SQES(LAND_SQES),
+      .OUT_DEPTH(OutDepth)
+  ) u_deliver (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (soft_reset),
+      .commit      (commit),
+      .commit_qid  (p3_qid),
+      .commit_fhead(p3_fhead),
+      .commit_count(p3_count),
+      .alloc_tag   (alloc_tag),
+      .tags_used   (tags_used),
+      .land_used   (land_used),
+      .rsp_valid   (rd.rsp_valid),
+      .rsp_tag     (rd.rsp_tag[TagW-1:0]),
+      .rsp_data    (rd.rsp_data),
+      .rsp_last    (rd.rsp_last),
+      .rsp_err     (rd.rsp_err),
+      .stopped     (stopped),
+      .evt_busy    (evt_busy),
+      .drop        (drop),
+      .drop_err    (drop_err),
+      .drop_qid    (drop_qid),
+      .drop_fhead  (drop_fhead),
+      .drop_count  (drop_count),
+      .sqe_valid   (sqe.valid),
+      .sqe_ready   (sqe.ready),
+      .sqe_qid     (out_qid),
+      .sqe_entry   (sqe.entry)
   );
 
-  // DELIVERY
-  // Bursts leave in grant order, which keeps every SQ in order and frees tags and landing
-  // space in the order they were taken.
-  // The beat count of the delivered burst is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                          head_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          head_ready;
-  logic                          head_drop;
-  logic [            CountW-1:0] deliver_index;
-  logic                          deliver_half;
-  logic                          deliver_step;
-  logic                          deliver_last;
-  logic                          drop_step;
-  logic                          evt_busy;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [                   1:0] sqe_building;
-  logic                          half_valid;
-  logic                          half_second;
-  logic [                QW-1:0] half_qid;
-  logic [           HDATA_W-1:0] low_half;
-  logic                          out_push;
-  logic                          out_pop;
+  assign out_pop  = sqe.valid && sqe.ready;
+  assign sqe.sqid = QID_W'(out_qid);
 
-  assign head_tag = tags[tag_free[TagW-1:0]];
-  assign head_ready = (tags_used != '0) && head_tag.done;
-  assign head_drop = head_tag.err || ((int'(head_tag.qid) < NQ) ? stopped[head_tag.qid] : 1'b1);
-  assign drop_step = head_ready && head_drop && !(head_tag.err && evt_busy);
-  assign deliver_step = head_ready && !head_drop
-      && (deliver_half || ((int'(out_count) + int'(sqe_building)) < OutDepth));
-  assign deliver_last = deliver_step && deliver_half && (deliver_index + 1'b1 == head_tag.count);
-  assign land_re = deliver_step;
-  assign land_raddr = {head_tag.land + LandW'(deliver_index), deliver_half};
+  // CONTEXT CREDITS
+  logic [CtxCntW-1:0] ctx_take;
+  logic [CtxCntW-1:0] ctx_return;
+
+  assign ctx_take   = commit ? CtxCntW'(p3_count) : '0;
+  assign ctx_return = drop ? CtxCntW'(drop_count) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      deliver_index <= '0;
-      deliver_half  <= 1'b0;
-    end else if (deliver_last) begin
-      deliver_index <= '0;
-      deliver_half  <= 1'b0;
-    end else if (deliver_step) begin
-      deliver_half <= !deliver_half;
-      if (deliver_half) begin
-        deliver_index <= deliver_index + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      half_valid   <= 1'b0;
-      half_second  <= 1'b0;
-      sqe_building <= '0;
-    end else begin
-      half_valid   <= deliver_step;
-      half_second  <= deliver_half;
-      sqe_building <= sqe_building + 2'(deliver_step && !deliver_half) - 2'(out_push);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (deliver_step) begin
-      half_qid <= head_tag.qid;
-    end
-    if (half_valid && !half_second) begin
-      low_half <= land_rdata;
-    end
-  end
-
-  assign out_push = half_valid && half_second;
-
-  // OUTPUT FIFO
-  out_t          out_in;
-  out_t          out_head;
-  logic          out_empty;
-  logic [QW-1:0] out_qid;
-
-  assign out_in.qid = half_qid;
-  assign out_in.entry = {land_rdata, low_half};
-  assign out_pop = sqe.valid && sqe.ready;
-  assign out_qid = out_head.qid;
-  assign sqe.valid = !out_empty;
-  assign sqe.sqid = QID_W'(out_head.qid);
-  assign sqe.entry = out_head.entry;
-
-  unv_fifo #(
-      .WIDTH($bits(out_t)),
-      .DEPTH(OutDepth)
-  ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (soft_reset),
-      .push       (out_push),
-      .push_data  (out_in),
-      .pop        (out_pop),
-      .head       (out_head),
-      .empty      (out_empty),
-      .full       (),
-      .count      (out_count),
-      .entries    (),
-      .entry_valid()
-  );
-
-  // TAG TABLE AND COUNTERS
-  logic                 release_tag;
-  count_t               release_count;
-  logic   [CtxCntW-1:0] ctx_return;
-  logic   [ CountW-1:0] sqe_count;
-
-  assign release_tag = deliver_last || drop_step;
-  assign release_count = head_tag.count;
-  assign ctx_return = drop_step ? CtxCntW'(head_tag.count) : '0;
-  assign sqe_count = commit ? p3_count : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      tag_alloc  <= '0;
-      tag_free   <= '0;
-      land_alloc <= '0;
-      land_used  <= '0;
       ctx_credit <= CtxCntW'(NUM_CTX);
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        tags[t].done  <= 1'b0;
-        tags[t].err   <= 1'b0;
-        tags[t].beats <= '0;
-      end
     end else begin
-      ctx_credit <= ctx_credit - CtxCntW'(sqe_count) + ctx_return + CtxCntW'(sqe.ctx_free);
-      land_used <= land_used + (LandW + 1)'(sqe_count)
-          - (release_tag ? (LandW + 1)'(release_count) : '0);
-
-      if (commit) begin
-        tags[tag_alloc[TagW-1:0]].qid <= p3_qid;
-        tags[tag_alloc[TagW-1:0]].fhead <= p3_fhead;
-        tags[tag_alloc[TagW-1:0]].land <= land_alloc;
-        tags[tag_alloc[TagW-1:0]].count <= p3_count;
-        tags[tag_alloc[TagW-1:0]].beats <= '0;
-        tags[tag_alloc[TagW-1:0]].err <= 1'b0;
-        tags[tag_alloc[TagW-1:0]].done <= 1'b0;
-        tag_alloc <= tag_alloc + 1'b1;
-        land_alloc <= land_alloc + LandW'(p3_count);
-      end
-
-      if (beat_valid) begin
-        tags[beat_tag].beats <= tags[beat_tag].beats + 1'b1;
-        if (beat_err) begin
-          tags[beat_tag].err <= 1'b1;
-        end
-        if (beat_last) begin
-          tags[beat_tag].done <= 1'b1;
-        end
-      end
-
-      if (release_tag) begin
-        tags[tag_free[TagW-1:0]].done <= 1'b0;
-        tag_free <= tag_free + 1'b1;
-      end
+      ctx_credit <= ctx_credit - ctx_take + ctx_return + CtxCntW'(sqe.ctx_free);
     end
   end
 
@@ -676,8 +510,8 @@ module unv_fetch
       if (out_pop && (int'(out_qid) < NQ)) begin
         head[out_qid] <= (out_head_slot == out_size) ? '0 : out_head_slot + 1'b1;
       end
-      if (drop_step && head_tag.err) begin
-        stopped[head_tag.qid] <= 1'b1;
+      if (drop && drop_err) begin
+        stopped[drop_qid] <= 1'b1;
       end
       for (int s = 0; s < NQ; s++) begin
         if (qstate.sq_valid[s] && !sq_valid_q[s]) begin
@@ -700,11 +534,11 @@ module unv_fetch
       evt.data <= '0;
       ctrl.fetch_cfs <= 1'b0;
     end else begin
-      if (drop_step && head_tag.err) begin
+      if (drop && drop_err) begin
         evt.valid <= 1'b1;
         evt.kind <= EVT_FETCH_ERR;
-        evt.qid <= QID_W'(head_tag.qid);
-        evt.data <= {9'h0, head_tag.count, head_tag.fhead};
+        evt.qid <= QID_W'(drop_qid);
+        evt.data <= {9'h0, drop_count, drop_fhead};
         ctrl.fetch_cfs <= 1'b1;
       end else if (evt.ready) begin
         evt.valid <= 1'b0;
