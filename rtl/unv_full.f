@@ -83,6 +83,7 @@ rtl/pi/unv_pi_egr.sv
 rtl/pi/unv_pi_ing.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
 rtl/fw/unv_fw.sv

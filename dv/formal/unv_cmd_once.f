@@ -21,4 +21,5 @@ rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv

@@ -2,6 +2,7 @@
 -f dv/formal/unv_queue_formal.f
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
 rtl/common/unv_fifo.sv

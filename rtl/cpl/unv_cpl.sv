@@ -19,9 +19,6 @@ module unv_cpl
   localparam int unsigned CqW = (NQ > 1) ? $clog2(NQ) : 1;
   localparam int unsigned InDepth = 4;
   localparam int unsigned BaseDepth = 4;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned IrqDepth = 4;
-  localparam logic [4:0] CqeBytes = 5'd16;
 
   typedef logic [QSZ_W-1:0] ptr_t;
 
@@ -36,23 +33,6 @@ module unv_cpl
     logic [CqW-1:0] cq;
     logic           resumed;  // popped from the CQ wait list
   } entry_t;
-
-  // Slot decision, in the order the base addresses were requested
-  typedef struct packed {
-    logic           take;   // else parked, only its base response is dropped
-    logic           known;  // base came from the cache, no response belongs to it
-    base_t          base;
-    unv_cplreq_t    req;
-    logic [CqW-1:0] cq;
-    ptr_t           tail;
-    logic           phase;
-  } outcome_t;
-
-  typedef struct packed {
-    logic [QID_W-1:0] cqid;
-    logic [VEC_W-1:0] vector;
-    logic             ien;
-  } irq_t;
 
   logic soft_reset;
   assign soft_reset = ctrl.clear;
@@ -90,16 +70,6 @@ module unv_cpl
     result = '0;
     for (int c = 0; c < NQ; c++) begin
       result = result | (words[c] & {CtxW{int'(cq) == c}});
-    end
-    return result;
-  endfunction
-
-  function automatic logic [VEC_W-1:0] cq_vec(input logic [NQ-1:0][VEC_W-1:0] words,
-                                              input logic [CqW-1:0] cq);
-    logic [VEC_W-1:0] result;
-    result = '0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (words[c] & {VEC_W{int'(cq) == c}});
     end
     return result;
   endfunction
@@ -501,95 +471,48 @@ module unv_cpl
   assign qstate.cq_tail  = tail;
   assign qstate.cq_phase = phase;
 
-  // OUTCOME AND BASE FIFOS
-  outcome_t out_in;
-  outcome_t out_head;
+  // CQE WRITE AND INTERRUPT EVENTS
   base_t base_in;
-  base_t base_head;
-  logic out_empty;
-  logic out_full;
-  logic base_empty;
-  logic base_full_unused;
-  logic out_push;
-  logic out_direct;
-  logic w_pop;
-
-  always_comb begin
-    out_in.take = s2_take;
-    out_in.known = s2_known;
-    out_in.base = s2_base;
-    out_in.req = s2.req;
-    out_in.cq = s2.cq;
-    out_in.tail = s2_tail;
-    out_in.phase = s2_phase;
-    base_in.page = cq_base.rsp_base[HADDR_W-1:12];
-    base_in.upper_inc = cq_base.rsp_base[HADDR_W-1:20] + 1'b1;
-  end
-
-  assign out_room = !out_full;
-  assign out_push = s2_advance && !out_direct;
-
-  unv_fifo #(
-      .WIDTH($bits(outcome_t)),
-      .DEPTH(OutDepth)
-  ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (soft_reset),
-      .push       (out_push),
-      .push_data  (out_in),
-      .pop        (w_pop),
-      .head       (out_head),
-      .empty      (out_empty),
-      .full       (out_full),
-      .count      (),
-      .entries    (),
-      .entry_valid()
-  );
-
-  unv_fifo #(
-      .WIDTH($bits(base_t)),
-      .DEPTH(BaseDepth)
-  ) u_base (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (soft_reset),
-      .push       (cq_base.rsp_valid && !owed_prep),
-      .push_data  (base_in),
-      .pop        (base_pop),
-      .head       (base_head),
-      .empty      (base_empty),
-      .full       (base_full_unused),
-      .count      (),
-      .entries    (),
-      .entry_valid()
-  );
-
-  // CQE WRITE
-  // A slot decision whose base is known goes straight to the CQE register when nothing waits
-  // ahead of it.
-  logic [$clog2(IrqDepth+1)-1:0] irq_count;
   logic cqe_accept;
-  logic cqe_free;
-  logic irq_room;
-  logic [CtxW-1:0] cqe_ctx;
   logic [QID_W-1:0] cqe_sqid;
-  logic [CqW-1:0] cqe_cq;
-  logic cqe_load;
-  outcome_t cqe_next;
-  base_t cqe_base;
 
+  assign base_in.page = cq_base.rsp_base[HADDR_W-1:12];
+  assign base_in.upper_inc = cq_base.rsp_base[HADDR_W-1:20] + 1'b1;
   assign cqe_accept = cqe_wr.valid && cqe_wr.ready;
-  assign cqe_free = !cqe_wr.valid || cqe_accept;
-  assign irq_room = (int'(irq_count) + (cqe_wr.valid ? 1 : 0)) < IrqDepth;
-  assign out_direct = s2_advance && out_empty && s2_known && (!s2_take || (cqe_free && irq_room));
-  assign w_pop = !out_empty && (out_head.known || !base_empty)
-      && (!out_head.take || (cqe_free && irq_room));
-  assign base_pop = w_pop && !out_head.known;
-  assign cqe_next = out_direct ? out_in : out_head;
-  assign cqe_base = cqe_next.known ? cqe_next.base : base_head;
-  assign cqe_load = (out_direct || w_pop) && cqe_next.take;
 
+  unv_cpl_write #(
+      .NQ        (NQ),
+      .NUM_CTX   (NUM_CTX),
+      .BASE_DEPTH(BaseDepth)
+  ) u_write (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (soft_reset),
+      .slot_valid    (s2_advance),
+      .slot_room     (out_room),
+      .slot_take     (s2_take),
+      .slot_known    (s2_known),
+      .slot_page     (s2_base.page),
+      .slot_upper_inc(s2_base.upper_inc),
+      .slot_req      (s2.req),
+      .slot_cq       (s2.cq),
+      .slot_tail     (s2_tail),
+      .slot_phase    (s2_phase),
+      .base_push     (cq_base.rsp_valid && !owed_prep),
+      .base_page     (base_in.page),
+      .base_upper_inc(base_in.upper_inc),
+      .base_pop      (base_pop),
+      .sq_head       (qstate.sq_head),
+      .cq_vector     (qstate.cq_vector),
+      .cq_ien        (qstate.cq_ien),
+      .cqe_wr        (cqe_wr),
+      .irqev         (irqev),
+      .cqe_sqid      (cqe_sqid),
+      .done_valid    (cplreq.done_valid),
+      .done_ctx      (cplreq.done_ctx)
+  );
+
+  // BASE CACHE FILL
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       cache_valid <= 1'b0;
@@ -606,88 +529,6 @@ module unv_cpl
       cache_base <= base_in;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      cqe_wr.valid <= 1'b0;
-    end else if (cqe_load) begin
-      cqe_wr.valid <= 1'b1;
-    end else if (cqe_accept) begin
-      cqe_wr.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cqe_load) begin
-      logic [8:0] page_low;
-      unv_cqe_t cqe;
-      page_low = {1'b0, cqe_base.page[19:12]} + {1'b0, cqe_next.tail[15:8]};
-      cqe_wr.addr <= {
-        page_low[8] ? cqe_base.upper_inc : cqe_base.page[HADDR_W-1:20],
-        page_low[7:0],
-        cqe_next.tail[7:0],
-        4'h0
-      };
-      cqe.status = cqe_next.req.status;
-      cqe.phase = cqe_next.phase;
-      cqe.cid = cqe_next.req.cid;
-      cqe.sqid = 16'(cqe_next.req.sqid);
-      cqe.sqhd = (int'(cqe_next.req.sqid) < NQ) ? qstate.sq_head[cqe_next.req.sqid] : '0;
-      cqe.dw1 = cqe_next.req.dw1;
-      cqe.dw0 = cqe_next.req.dw0;
-      cqe_wr.data <= cqe_bits(cqe);
-      cqe_wr.len <= CqeBytes;
-      cqe_ctx <= cqe_next.req.ctx[CtxW-1:0];
-      cqe_sqid <= cqe_next.req.sqid;
-      cqe_cq <= cqe_next.cq;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      cplreq.done_valid <= 1'b0;
-      cplreq.done_ctx   <= '0;
-    end else begin
-      cplreq.done_valid <= cqe_accept;
-      cplreq.done_ctx   <= CTX_W'(cqe_ctx);
-    end
-  end
-
-  // INTERRUPT EVENTS
-  irq_t irq_in;
-  irq_t irq_head;
-  logic irq_empty;
-  logic irq_full_unused;
-  logic irq_pop;
-
-  assign irq_in = '{
-          cqid: QID_W'(cqe_cq),
-          vector: cq_vec(qstate.cq_vector, cqe_cq),
-          ien: cq_bit(qstate.cq_ien, cqe_cq)
-      };
-  assign irq_pop = irqev.valid && irqev.ready;
-  assign irqev.valid = !irq_empty;
-  assign irqev.cqid = irq_head.cqid;
-  assign irqev.vector = irq_head.vector;
-  assign irqev.ien = irq_head.ien;
-
-  unv_fifo #(
-      .WIDTH($bits(irq_t)),
-      .DEPTH(IrqDepth)
-  ) u_irq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (soft_reset),
-      .push       (cqe_accept),
-      .push_data  (irq_in),
-      .pop        (irq_pop),
-      .head       (irq_head),
-      .empty      (irq_empty),
-      .full       (irq_full_unused),
-      .count      (irq_count),
-      .entries    (),
-      .entry_valid()
-  );
 
   // CREDITS AND BUSY COUNTS
   logic [CqW-1:0] grant_cq;

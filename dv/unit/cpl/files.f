@@ -14,11 +14,14 @@ rtl/if/unv_irqev_if.sv
 rtl/common/unv_fifo.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv
 rtl/chk/unv_ram_chk.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_cpl_chk.sv
+rtl/chk/unv_cpl_write_chk.sv
 rtl/chk/unv_cpl_bind.sv
+rtl/chk/unv_cpl_write_bind.sv
 
 // TESTBENCH
 dv/unit/cpl/tb_unv_cpl.sv
