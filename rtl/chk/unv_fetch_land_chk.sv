@@ -12,8 +12,11 @@ module unv_fetch_land_chk #(
     input logic [ TagW-1:0] beat_tag,
     input logic             land_we,
     input logic [  LandW:0] land_waddr,
-    input logic [LandW-1:0] beat_land,     // landing slot of the beat's burst
-    input logic [      6:0] beat_count,    // SQEs of the beat's burst
+    input logic [LandW-1:0] beat_land,      // landing slot of the beat's burst
+    input logic [      6:0] beat_count,     // SQEs of the beat's burst
+    input logic [  LandW:0] land_raddr,
+    input logic [LandW-1:0] head_land,      // landing slot of the head burst
+    input logic [      6:0] deliver_index,
     input logic             drop,
     input logic             deliver_step,
     input logic             deliver_half,
@@ -49,6 +52,12 @@ module unv_fetch_land_chk #(
   else $error("landing write at %0d outside its burst of %0d SQEs", land_waddr, beat_count);
 
   // HEAD OF THE TAG TABLE
+  // The stepped read address stays on the head burst's beats.
+  a_read_addr :
+  assert property (@(posedge clk) disable iff (!active)
+      deliver_step |-> land_raddr == {head_land + LandW'(deliver_index), deliver_half})
+  else $error("landing read at %0d, the head burst's beat is elsewhere", land_raddr);
+
   a_drop_or_deliver :
   assert property (@(posedge clk) disable iff (!active) !(drop && deliver_step))
   else $error("burst dropped and delivered in one cycle");

@@ -106,6 +106,29 @@ module unv_fetch_land
 
   assign land_waddr = {tags[beat_tag].land, 1'b0} + tags[beat_tag].beats;
 
+  // The looked-up address is registered once more in front of the RAM, because the tag table
+  // read and the add leave too little of the cycle for the macro's address setup. Delivery
+  // starts one cycle after the last beat is registered above and reads the burst from its
+  // first beat, so every beat is written before it is read.
+  logic               land_we_q;
+  logic [  BeatW-1:0] land_waddr_q;
+  logic [HDATA_W-1:0] land_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      land_we_q <= 1'b0;
+    end else begin
+      land_we_q <= beat_valid && !beat_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      land_waddr_q <= land_waddr;
+      land_wdata_q <= beat_data;
+    end
+  end
+
   unv_ram_1r1w #(
       .DEPTH(2 * LAND_SQES),
       .WIDTH(HDATA_W)
@@ -114,9 +137,9 @@ module unv_fetch_land
       .re   (land_re),
       .raddr(land_raddr),
       .rdata(land_rdata),
-      .we   (beat_valid && !beat_err),
-      .waddr(land_waddr),
-      .wdata(beat_data)
+      .we   (land_we_q),
+      .waddr(land_waddr_q),
+      .wdata(land_wdata_q)
   );
 
   // DELIVERY
@@ -153,7 +176,19 @@ module unv_fetch_land
       && (deliver_half || ((int'(out_count) + int'(sqe_building)) < OUT_DEPTH));
   assign deliver_last = deliver_step && deliver_half && (deliver_index + 1'b1 == head_tag.count);
   assign land_re = deliver_step;
-  assign land_raddr = {head_tag.land + LandW'(deliver_index), deliver_half};
+
+  // Landing space is taken and freed in grant order, so the head burst starts where the one
+  // before it ended. The read address is kept in a register that steps with every beat read and
+  // skips a dropped burst, which keeps the tag table lookup away from the RAM's address pins.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      land_raddr <= '0;
+    end else if (deliver_step) begin
+      land_raddr <= land_raddr + 1'b1;
+    end else if (drop) begin
+      land_raddr <= land_raddr + {head_tag.count[LandW-1:0], 1'b0};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
