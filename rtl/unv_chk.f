@@ -7,6 +7,7 @@ rtl/chk/unv_cmd_abort_chk.sv
 rtl/chk/unv_cmd_issue_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cpl_chk.sv
+rtl/chk/unv_cpl_wait_chk.sv
 rtl/chk/unv_cpl_write_chk.sv
 rtl/chk/unv_dma_chk.sv
 rtl/chk/unv_doorbell_chk.sv
@@ -26,6 +27,7 @@ rtl/chk/unv_buf_bind.sv
 rtl/chk/unv_cmd_bind.sv
 rtl/chk/unv_cmd_fused_bind.sv
 rtl/chk/unv_cpl_bind.sv
+rtl/chk/unv_cpl_wait_bind.sv
 rtl/chk/unv_cpl_write_bind.sv
 rtl/chk/unv_dma_bind.sv
 rtl/chk/unv_doorbell_bind.sv

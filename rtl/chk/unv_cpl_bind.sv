@@ -1,5 +1,6 @@
 bind unv_cpl unv_cpl_chk #(
-    .NQ(NQ)
+    .NQ  (NQ),
+    .CtxW(CtxW)
 ) cpl_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -22,5 +23,8 @@ bind unv_cpl unv_cpl_chk #(
     .base_valid(cq_base.req_valid),
     .base_ready(cq_base.req_ready),
     .base_qid(cq_base.req_qid),
-    .done_valid(cplreq.done_valid)
+    .done_valid(cplreq.done_valid),
+    .slot_valid(s2_valid),
+    .slot_list_tail(s2_list_tail),
+    .list_tail_now(list_tail[s2.cq])
 );

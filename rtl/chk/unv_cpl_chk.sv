@@ -2,7 +2,8 @@
 module unv_cpl_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NQ = 129
+    parameter int unsigned NQ   = 129,
+    parameter int unsigned CtxW = 10
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -25,11 +26,20 @@ module unv_cpl_chk
     input logic                          base_valid,
     input logic                          base_ready,
     input logic [  QID_W-1:0]            base_qid,
-    input logic                          done_valid
+    input logic                          done_valid,
+    input logic                          slot_valid,      // stage 2 holds a completion
+    input logic [   CtxW-1:0]            slot_list_tail,  // its CQ's list tail as read early
+    input logic [   CtxW-1:0]            list_tail_now
 );
 
   logic active;
   assign active = rst_n && !clear;
+
+  // WAIT LIST TAIL
+  a_list_tail_early :
+  assert property (@(posedge clk) disable iff (!active)
+      slot_valid |-> slot_list_tail == list_tail_now)
+  else $error("list tail read early as %0d, now %0d", slot_list_tail, list_tail_now);
 
   // HANDSHAKES
   a_cqe_hold :

@@ -145,6 +145,7 @@ module unv_cpl
   logic        [CtxW-1:0] link_wdata;
   logic        [CtxW-1:0] park_ctx;
   logic                   link_write;
+  logic                   head_load;
   logic                   s1_load;
   logic                   s1_from_resume;
 
@@ -153,6 +154,7 @@ module unv_cpl
   logic                   s2_valid;
   entry_t                 s2;
   ptr_t                   s2_tail;
+  logic        [CtxW-1:0] s2_list_tail;  // tail of the CQ's wait list
   ptr_t                   s2_tail_next;
   logic                   s2_phase;
   logic                   s2_take;
@@ -160,11 +162,13 @@ module unv_cpl
   logic                   s2_repark;
   logic                   s2_advance;
 
-  // A parked entry goes to its list's tail, a re-parked one back to its head
+  // A parked entry goes to its list's tail, a re-parked one back to its head. A link is written
+  // only for an entry that parks or re-parks, so the resumed flag alone tells the two apart.
   assign park_ctx   = s2.req.ctx[CtxW-1:0];
   assign link_write = s2_advance && (s2_park || s2_repark) && cq_bit(waiters, s2.cq);
-  assign link_waddr = s2_repark ? park_ctx : cq_ctx(list_tail, s2.cq);
-  assign link_wdata = s2_repark ? cq_ctx(list_head, s2.cq) : park_ctx;
+  assign link_waddr = s2.resumed ? park_ctx : s2_list_tail;
+  assign link_wdata = s2.resumed ? cq_ctx(list_head, s2.cq) : park_ctx;
+  assign head_load  = s2_advance && ((s2_park && !cq_bit(waiters, s2.cq)) || s2_repark);
 
   unv_cpl_wait #(
       .NQ     (NQ),
@@ -177,6 +181,8 @@ module unv_cpl
       .inflight    (inflight),
       .full        (full_q),
       .list_head   (list_head),
+      .head_load   (head_load),
+      .head_load_cq(s2.cq),
       .link_write  (link_write),
       .link_waddr  (link_waddr),
       .link_wdata  (link_wdata),
@@ -361,6 +367,17 @@ module unv_cpl
     end
   end
 
+  // The list tail is read a stage early for the link write address. Only stage 2 writes list
+  // tails, so a write to the same CQ as it hands over is the one to forward.
+  logic [CtxW-1:0] s1_list_tail;
+
+  always_comb begin
+    s1_list_tail = cq_ctx(list_tail, s1.cq);
+    if (s2_advance && (s2.cq == s1.cq) && (s2_park || (s2_repark && !cq_bit(waiters, s2.cq)))) begin
+      s1_list_tail = park_ctx;
+    end
+  end
+
   assign s2_head = cq_ptr(qstate.cq_head, s2.cq);
   assign s2_full = (s2_tail_next == s2_head);
   assign s2_take = s2.resumed ? !s2_full : (!s2_full && !cq_bit(
@@ -390,6 +407,7 @@ module unv_cpl
       s2_base <= s1_base;
       s2_tail <= s1_tail;
       s2_tail_next <= ring_next(s1_tail, cq_ptr(qstate.cq_size, s1.cq));
+      s2_list_tail <= s1_list_tail;
       s2_phase <= s1_phase;
     end
   end

@@ -12,10 +12,12 @@ module unv_cpl_wait
     input logic clear,
 
     // List state kept by the slot stage
-    input logic [NQ-1:0]           waiters,
-    input logic [NQ-1:0]           inflight,  // a popped entry has not taken its slot yet
-    input logic [NQ-1:0]           full,
-    input logic [NQ-1:0][CtxW-1:0] list_head,
+    input logic [ NQ-1:0]           waiters,
+    input logic [ NQ-1:0]           inflight,     // a popped entry has not taken its slot yet
+    input logic [ NQ-1:0]           full,
+    input logic [ NQ-1:0][CtxW-1:0] list_head,
+    input logic                     head_load,    // a list head is written this cycle
+    input logic [CqW-1:0]           head_load_cq,
 
     // Links and records written by the slot stage
     input logic                   link_write,
@@ -42,33 +44,128 @@ module unv_cpl_wait
 
   localparam int unsigned RecW = $bits(unv_cplreq_t);
 
-  // The head of the picked list, read as an AND-OR tree that gives zero past the last CQ
-  logic [CtxW-1:0] pick_head;
-
-  always_comb begin
-    pick_head = '0;
-    for (int c = 0; c < NQ; c++) begin
-      pick_head = pick_head | (list_head[c] & {CtxW{int'(pick_cq) == c}});
-    end
-  end
-
   // RESUME PICK
-  // The pick uses the full flags of the previous cycle, so a popped entry can still find its
-  // CQ full, and then it goes back to the front of the list.
-  logic pick_valid;
-  logic [CtxW-1:0] next_rdata;
-  logic [RecW-1:0] rec_rdata;
+  // The lowest CQ with waiters, no popped entry on its way and room is found over two cycles:
+  // first the lowest in each group of PickGroup CQs with the head of its list, then the lowest
+  // group. The registered pick is checked against the flags again before the pop, and its list
+  // head is not used when it was written since it was read.
+  // The full flags are those of the previous cycle, so a popped entry can still find its CQ
+  // full, and then it goes back to the front of the list.
+  localparam int unsigned PickGroup = 16;
+  localparam int unsigned Groups = (NQ + PickGroup - 1) / PickGroup;
+  localparam int unsigned SlotW = $clog2(PickGroup);
 
+  logic [    NQ-1:0]            eligible;
+  logic [Groups-1:0]            group_any;
+  logic [Groups-1:0][SlotW-1:0] group_slot;
+  logic [    NQ-1:0]            group_first;  // lowest eligible CQ of each group
+  logic [Groups-1:0][ CtxW-1:0] group_head;
+  logic [Groups-1:0]            group_any_q;
+  logic [Groups-1:0][SlotW-1:0] group_slot_q;
+  logic [    NQ-1:0]            group_first_q;
+  logic [Groups-1:0][ CtxW-1:0] group_head_q;
+  logic [    NQ-1:0]            pick_hot;
+  logic [   CqW-1:0]            pick_cq_next;
+  logic [  CtxW-1:0]            pick_head_next;
+  logic [   CqW-1:0]            pick_cq_q;
+  logic [    NQ-1:0]            pick_hot_q;  // the registered pick, one-hot
+  logic [  CtxW-1:0]            pick_head;
+  logic                         pick_valid;
+  logic [       1:0]            load_hist;  // list heads written one and two cycles ago
+  logic [       1:0][  CqW-1:0] load_cq_hist;
+  logic                         head_stale;
+  logic [  CtxW-1:0]            next_rdata;
+  logic [  RecW-1:0]            rec_rdata;
+
+  assign eligible = waiters & ~inflight & ~full;
+
+  // Lowest in each group
   always_comb begin
-    pick_valid = 1'b0;
-    pick_cq = '0;
-    for (int c = NQ - 1; c >= 0; c--) begin
-      if (waiters[c] && !inflight[c] && !full[c]) begin
-        pick_valid = 1'b1;
-        pick_cq = CqW'(c);
+    group_any   = '0;
+    group_slot  = '0;
+    group_first = '0;
+    group_head  = '0;
+    for (int g = 0; g < Groups; g++) begin
+      for (int k = PickGroup - 1; k >= 0; k--) begin
+        if ((g * PickGroup + k < NQ) && eligible[g*PickGroup+k]) begin
+          group_any[g]  = 1'b1;
+          group_slot[g] = SlotW'(k);
+        end
+      end
+      for (int k = 0; k < PickGroup; k++) begin
+        if (g * PickGroup + k < NQ) begin
+          group_first[g*PickGroup+k] = eligible[g*PickGroup+k] && (group_slot[g] == SlotW'(k));
+          group_head[g] = group_head[g]
+              | (list_head[g*PickGroup+k] & {CtxW{group_first[g*PickGroup+k]}});
+        end
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      group_any_q   <= '0;
+      group_slot_q  <= '0;
+      group_first_q <= '0;
+      group_head_q  <= '0;
+    end else begin
+      group_any_q   <= group_any;
+      group_slot_q  <= group_slot;
+      group_first_q <= group_first;
+      group_head_q  <= group_head;
+    end
+  end
+
+  // Lowest group
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    pick_hot = '0;
+    pick_cq_next = '0;
+    pick_head_next = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (group_any_q[g] && !found) begin
+        found = 1'b1;
+        pick_cq_next = CqW'(g * PickGroup + int'(group_slot_q[g]));
+        pick_head_next = group_head_q[g];
+        for (int k = 0; k < PickGroup; k++) begin
+          if (g * PickGroup + k < NQ) begin
+            pick_hot[g*PickGroup+k] = group_first_q[g*PickGroup+k];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pick_cq_q    <= '0;
+      pick_hot_q   <= '0;
+      pick_head    <= '0;
+      load_hist    <= '0;
+      load_cq_hist <= '0;
+    end else begin
+      pick_cq_q    <= pick_cq_next;
+      pick_hot_q   <= pick_hot;
+      pick_head    <= pick_head_next;
+      load_hist    <= {load_hist[0], head_load};
+      load_cq_hist <= {load_cq_hist[0], head_load_cq};
+    end
+  end
+
+  // Check of the pick. The head of a CQ being popped also changes, but that CQ is not eligible.
+  assign head_stale = (load_hist[0] && (load_cq_hist[0] == pick_cq_q))
+      || (load_hist[1] && (load_cq_hist[1] == pick_cq_q));
+
+  always_comb begin
+    pick_valid = 1'b0;
+    for (int c = 0; c < NQ; c++) begin
+      pick_valid = pick_valid | (pick_hot_q[c] && eligible[c]);
+    end
+    pick_valid = pick_valid && !head_stale;
+  end
+
+  assign pick_cq   = pick_cq_q;
 
   assign pop_start = pick_valid && !pop_valid && !resume_valid;
 

@@ -19,8 +19,10 @@ rtl/cpl/unv_cpl.sv
 rtl/chk/unv_ram_chk.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_cpl_chk.sv
+rtl/chk/unv_cpl_wait_chk.sv
 rtl/chk/unv_cpl_write_chk.sv
 rtl/chk/unv_cpl_bind.sv
+rtl/chk/unv_cpl_wait_bind.sv
 rtl/chk/unv_cpl_write_bind.sv
 
 // TESTBENCH
