@@ -230,8 +230,15 @@ unv_fetch
     longer needs the whole landing buffer free for a full burst. Admin grants may also use
     the admin share of ``NUM_CTX / 64`` contexts.
   - Read responses are registered before the tag table gives the landing slot, because the
-    tag arrives late from the DMA unit's routing. The issue, base and output queues are the
-    shared FIFO.
+    tag arrives late from the DMA unit's routing. The slot is registered again with the data
+    in front of the landing RAM. Delivery of a burst starts the cycle after its last beat is
+    registered and reads from its first beat, so every beat is written before it is read
+    and the extra stage adds no latency.
+  - The landing read address is a register that steps with each beat read and skips a dropped
+    burst. Landing space is taken and freed in grant order, so it always points at the head
+    burst without a tag table lookup.
+  - The landing buffer, the tag table and in-order delivery are in ``unv_fetch_land``. The
+    issue, base and output queues are the shared FIFO.
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
@@ -394,8 +401,9 @@ unv_pi
 
 unv_cpl
   An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base
-  FIFOs and the CQE write, each queue a ``unv_fifo``. The wait lists are in ``unv_cpl_wait``
-  and the CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ
+  FIFOs and the CQE write, each queue a ``unv_fifo``. The outcome and base FIFOs, the CQE
+  register and the interrupt event FIFO are in ``unv_cpl_write``, the wait lists in
+  ``unv_cpl_wait`` and the CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ
   through AND-OR lookups that read zero past the last CQ. A completion that finds the input FIFO
   empty goes straight to the CQ read stage, and a slot decision whose base is known goes
   straight to the CQE register, so the CQE is requested three cycles after the completion.
@@ -403,6 +411,12 @@ unv_cpl
   the base of its CQ when the port is free, so a read's completion finds it. A completion
   that finds its CQ full, or finds waiters on it, joins that CQ's wait list, a linked list
   through the context index in a 1R1W RAM. The list resumes whenever its CQ has a free slot.
+  The CQ to resume is picked over two registered stages, the lowest eligible CQ of each group
+  of 16 with its list head and then the lowest group. The pick is checked against the current
+  flags before the pop, and a pick whose list head was written since it was read waits for the
+  next one. A completion therefore leaves its list two cycles later than with a single-cycle
+  pick. The slot stage reads the list tail one stage early, with the tail written by the
+  completion ahead of it forwarded.
   Slots are still taken in the order completions arrive, so CQEs to one CQ keep the order in
   which their commands became ready.
 
