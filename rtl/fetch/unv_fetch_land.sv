@@ -145,7 +145,7 @@ module unv_fetch_land
   // DELIVERY
   // Bursts leave in grant order, which keeps every SQ in order and frees tags and landing
   // space in the order they were taken.
-  // The beat count of the delivered burst is not needed here
+  // The beat count and landing slot of the head burst are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t                           head_tag;
   /* verilator lint_on UNUSEDSIGNAL */
