@@ -400,25 +400,23 @@ unv_pi
   follows only when both are taken.
 
 unv_cpl
-  An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base
-  FIFOs and the CQE write, each queue a ``unv_fifo``. The outcome and base FIFOs, the CQE
-  register and the interrupt event FIFO are in ``unv_cpl_write``, the wait lists in
-  ``unv_cpl_wait`` and the CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ
-  through AND-OR lookups that read zero past the last CQ. A completion that finds the input FIFO
-  empty goes straight to the CQ read stage, and a slot decision whose base is known goes
-  straight to the CQE register, so the CQE is requested three cycles after the completion.
-  The base of the CQ last read is kept and used without a read. A hint from the gate reads
-  the base of its CQ when the port is free, so a read's completion finds it. A completion
-  that finds its CQ full, or finds waiters on it, joins that CQ's wait list, a linked list
-  through the context index in a 1R1W RAM. The list resumes whenever its CQ has a free slot.
-  The CQ to resume is picked over two registered stages, the lowest eligible CQ of each group
-  of 16 with its list head and then the lowest group. The pick is checked against the current
-  flags before the pop, and a pick whose list head was written since it was read waits for the
-  next one. A completion therefore leaves its list two cycles later than with a single-cycle
-  pick. The slot stage reads the list tail one stage early, with the tail written by the
-  completion ahead of it forwarded.
-  Slots are still taken in the order completions arrive, so CQEs to one CQ keep the order in
-  which their commands became ready.
+  An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base FIFOs
+  and the CQE write, each queue a ``unv_fifo``. The outcome and base FIFOs, the CQE register and
+  the interrupt event FIFO are in ``unv_cpl_write``, the wait lists in ``unv_cpl_wait`` and the
+  CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ through AND-OR
+  lookups that read zero past the last CQ. A completion that finds the input FIFO empty goes
+  straight to the CQ read stage, and a slot decision whose base is known goes straight to the
+  CQE register, so the CQE is requested three cycles after the completion. The base of the CQ
+  last read is kept and used without a read. A hint from the gate reads the base of its CQ when
+  the port is free, so a read's completion finds it. A completion that finds its CQ full, or
+  finds waiters on it, joins that CQ's wait list, a linked list through the context index in a
+  1R1W RAM. The list resumes whenever its CQ has a free slot. The CQ to resume is picked over
+  two registered stages, the lowest eligible CQ of each group of 16 with its list head and then
+  the lowest group. The pick is checked against the current flags before the pop, and a pick
+  whose list head was written since it was read waits for the next one. The two pick stages add
+  two cycles to a resume. The slot stage reads the list tail one stage early, with the tail
+  written by the completion ahead of it forwarded. Slots are still taken in the order
+  completions arrive, so CQEs to one CQ keep the order in which their commands became ready.
 
 unv_irq
   The MSI-X table and PBA in flops, one counter and the aggregation state per vector, a
