@@ -44,6 +44,7 @@ rtl/ram/unv_ram_1r1w.sv
 rtl/regs/unv_regs.sv
 rtl/doorbell/unv_doorbell.sv
 rtl/arb/unv_arb.sv
+rtl/fetch/unv_fetch_land.sv
 rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
@@ -83,6 +84,7 @@ rtl/pi/unv_pi_egr.sv
 rtl/pi/unv_pi_ing.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv
 rtl/irq/unv_irq.sv
 rtl/fw/unv_fw.sv

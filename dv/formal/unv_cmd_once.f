@@ -2,6 +2,7 @@
 -f dv/formal/unv_queue_formal.f
 rtl/cmd/unv_cmd_pkg.sv
 rtl/arb/unv_arb.sv
+rtl/fetch/unv_fetch_land.sv
 rtl/fetch/unv_fetch.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
@@ -20,4 +21,5 @@ rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
+rtl/cpl/unv_cpl_write.sv
 rtl/cpl/unv_cpl.sv
