@@ -88,7 +88,19 @@ Top level
        requests, 600 cycles of host latency with data out of order between IDs, the FTL at
        full rate, PI type 1 on 512 B + 8 B (or none). Data bytes each way are counted over
        40,000 cycles after 6,000 of warm-up, PI not counted, and each figure must reach
-       13.5 GB/s.
+       13.5 GB/s. Over the same window each test counts the read and write requests into the
+       commands' buffers and divides each by the 512 B blocks moved that way. Each ratio must
+       stay at or below 1.25. With 512 B payloads and read requests, a 4 KiB unit of eight
+       blocks carries 4,160 B in extended LBA (4,096 B and a 64 B metadata piece with
+       separate metadata), so it needs at least nine requests, 1.125 a block, and a little
+       more where a cut misses a 512 B boundary. A PI piece moved as a request of its own
+       brings the ratio near two.
+   * - joined host writes
+     - ``join_reads`` (idle 4 KiB reads on PI type 1, 512 B blocks, in extended LBA and with
+       separate metadata, at 128 B, 256 B and 512 B payloads and at buffer offsets 000h, 040h
+       and 1F8h). The data writes of each read must number exactly the fewest that its
+       buffer allows, cutting each host range at 4 KiB pages and at the payload size, and
+       the scoreboard checks every buffer byte at the CQE.
    * - arbitration
      - ``wrr_class_shares`` (high, medium and low backlogged with Flush commands while slow SQE
        reads pace the controller; over 40 rounds each class gets its weight in fetch reads

@@ -732,6 +732,8 @@ bit [63:0] tput_aw_addr[$];
 int unsigned tput_w_beat = 0;
 longint unsigned tput_ftl_write_beats = 0;
 longint unsigned tput_ftl_read_beats = 0;
+longint unsigned tput_data_ars = 0;  // read requests into the commands' buffers
+longint unsigned tput_data_aws = 0;  // write requests into the commands' buffers
 
 function automatic void tput_register(input unv_tb_xfer xfer, input unv_tb_cmd cmd);
   longint unsigned stream;
@@ -784,6 +786,10 @@ always @(posedge clk) begin
   if (rst_n && tput_counting) begin
     if (ftl_wr_tvalid && ftl_wr_tready) tput_ftl_write_beats++;
     if (ftl_rd_tvalid && ftl_rd_tready) tput_ftl_read_beats++;
+    if (host_arvalid && host_arready && host_arid < ARID_FETCH_BASE &&
+        tput_pages.exists(host_araddr[63:12]))
+      tput_data_ars++;
+    if (host_awvalid && host_awready && tput_pages.exists(host_awaddr[63:12])) tput_data_aws++;
   end
   if (rst_n && tput_pages.num() != 0) begin
     if (host_arvalid && host_arready && host_arid < ARID_FETCH_BASE)
@@ -826,6 +832,13 @@ localparam longint unsigned TPUT_WARMUP = 6000;
 localparam longint unsigned TPUT_WINDOW = 40000;
 localparam real TPUT_TARGET_GBPS = 13.5;
 
+// Host requests for the buffers, per 512 B block moved each way. With 512 B payloads and read
+// requests, a 4 KiB unit of eight 512 B blocks carries 4,160 B in extended LBA (4,096 B and a
+// 64 B metadata piece in separate layout), so it needs at least nine requests, 1.125 a block,
+// and a little more where a cut misses a 512 B boundary. We allow ten a unit. A PI piece sent
+// or fetched on its own costs one more request a block and ends near two.
+localparam real TPUT_MAX_REQUESTS_PER_BLOCK = 1.25;
+
 task automatic test_throughput(input int unsigned layout);
   unv_tb_cmd cmds[$];
   unv_tb_cmd cmd;
@@ -837,6 +850,8 @@ task automatic test_throughput(input int unsigned layout);
   longint unsigned writes_done_before;
   real read_gbps;
   real write_gbps;
+  real ar_per_block;
+  real aw_per_block;
   data_bring_up(4, 32);
   ep_max_payload <= 3'd2;
   ep_max_read_req <= 3'd2;
@@ -888,6 +903,20 @@ task automatic test_throughput(input int unsigned layout);
   $display("FTL streams in the window: %.2f GB/s read stream, %.2f GB/s write stream",
            0.6 * 32.0 * real'(tput_ftl_read_beats) / real'(TPUT_WINDOW),
            0.6 * 32.0 * real'(tput_ftl_write_beats) / real'(TPUT_WINDOW));
+  ar_per_block = real'(tput_data_ars) / (real'(tput_read_bytes) / 512.0);
+  aw_per_block = real'(tput_data_aws) / (real'(tput_write_bytes) / 512.0);
+  $display("MEASURE throughput_%s requests per 512 B block: %.3f AR (%0d), %.3f AW (%0d), limit %.2f",
+           choose(layout == 0, "nopi", choose(layout == 1, "pi_separate", "pi_extended")),
+           ar_per_block, tput_data_ars, aw_per_block, tput_data_aws,
+           TPUT_MAX_REQUESTS_PER_BLOCK);
+  if (tput_read_bytes == 0 || tput_write_bytes == 0)
+    tb_fail("throughput: no data moved in one direction inside the window");
+  if (ar_per_block > TPUT_MAX_REQUESTS_PER_BLOCK)
+    tb_fail($sformatf("throughput: %.3f read requests a block, above %.2f", ar_per_block,
+                      TPUT_MAX_REQUESTS_PER_BLOCK));
+  if (aw_per_block > TPUT_MAX_REQUESTS_PER_BLOCK)
+    tb_fail($sformatf("throughput: %.3f write requests a block, above %.2f", aw_per_block,
+                      TPUT_MAX_REQUESTS_PER_BLOCK));
   if (reads_done_before == 12 || writes_done_before == 12)
     tb_fail("throughput: one direction ran out of commands inside the window");
   if (read_gbps < TPUT_TARGET_GBPS)
@@ -1005,6 +1034,84 @@ task automatic test_read_cut_landing();
   end
 endtask
 
+// JOINED HOST WRITES
+// Fewest writes that can carry a buffer: each range is cut at 4 KiB pages, and each piece
+// into payloads of at most max_payload bytes
+function automatic int unsigned fewest_writes(input unv_tb_cmd cmd, input int unsigned max_payload);
+  int unsigned count;
+  count = 0;
+  foreach (cmd.ranges[i]) begin
+    bit [63:0] addr;
+    int unsigned left;
+    addr = cmd.ranges[i].addr;
+    left = cmd.ranges[i].length;
+    while (left != 0) begin
+      int unsigned piece;
+      piece = PAGE_BYTES - addr[11:0];
+      if (piece > left) piece = left;
+      count += (piece + max_payload - 1) / max_payload;
+      addr += piece;
+      left -= piece;
+    end
+  end
+  return count;
+endfunction
+
+bit join_counting = 1'b0;
+int unsigned join_data_aws = 0;
+
+always @(posedge clk)
+  if (rst_n && join_counting && host_awvalid && host_awready) begin
+    unv_tb_window window;
+    window = model.find_window(host_awaddr);
+    if (window != null && window.kind == WIN_DATA) join_data_aws++;
+  end
+
+// Idle 4 KiB reads on PI type 1, 512 B blocks, in extended LBA and with separate metadata,
+// at each payload size and at buffer offsets that put the page cut at and off 512 B. Data
+// and tuples must leave joined, in the fewest writes the payload size and the pages allow.
+// The scoreboard checks every byte of the buffers at the CQE, and any write outside them.
+task automatic test_join_reads();
+  int unsigned offsets[3] = '{12'h000, 12'h040, 12'h1F8};
+  data_bring_up(1, 16);
+  for (int payload_code = 0; payload_code < 3; payload_code++)
+    for (int ext = 0; ext < 2; ext++)
+      foreach (offsets[o]) begin
+        unv_tb_cmd cmd;
+        unv_tb_xfer xfer;
+        int unsigned nsid;
+        int unsigned max_payload;
+        int unsigned fewest;
+        bit [63:0] lba;
+        ep_max_payload <= 3'(payload_code);
+        max_payload = 128 << payload_code;
+        wait_cycles(20);
+        nsid = pi_nsid(1, 1'b0, ext);
+        lba = 64'd64 * (o + 3 * (ext + 2 * payload_code));
+        data_model.preload_pi(nsid, lba, 8, 16'h5A00 + 16'(nsid), 32'(lba));
+        xfer = new_xfer(OPC_READ, nsid, lba, 8);
+        protect(xfer, 1'b0);
+        xfer.first_offset = offsets[o];
+        xfer.mptr_offset = offsets[o] + 8;
+        cmd = data_build(xfer, 1);
+        fewest = fewest_writes(cmd, max_payload);
+        join_data_aws = 0;
+        join_counting = 1'b1;
+        data_submit(xfer, cmd);
+        wait_done(cmd);
+        wait_cycles(50);
+        join_counting = 1'b0;
+        $display("MEASURE join_reads %s payload %0d offset %03h: %0d data writes, fewest %0d",
+                 choose(ext, "extended", "separate"), max_payload, offsets[o], join_data_aws,
+                 fewest);
+        if (join_data_aws != fewest)
+          tb_fail($sformatf("join_reads: %s read at payload %0d and offset %03h took %0d host writes, fewest %0d",
+                            choose(ext, "extended", "separate"), max_payload, offsets[o],
+                            join_data_aws, fewest));
+      end
+  drain();
+endtask
+
 // SELECTION
 task automatic run_data_test(input string name);
   case (name)
@@ -1030,6 +1137,7 @@ task automatic run_data_test(input string name);
     "read_cut_draining": test_read_cut_draining();
     "read_cut_guard_last": test_read_cut_guard_last();
     "read_cut_landing": test_read_cut_landing();
+    "join_reads": test_join_reads();
     default: run_arb_test(name);
   endcase
 endtask
