@@ -127,7 +127,11 @@ Top level
        other is issued after the winning Write completes), ``fused_with_writes`` (plain
        overlapping writes before and after a pair, in FTL order), ``fused_errors`` (a failed
        Compare, a missing or lone half, FUSE 11b, halves that differ), ``fused_lock_full``
-       (eight pairs against four lock entries with slow FTL completions), ``fused_reset``
+       (eight pairs against four lock entries with slow FTL completions, then four pairs on
+       four SQs with the FTL holding every Write completion and a fifth pair and plain writes
+       over held and free ranges behind them; it counts the pairs whose Compare reached the
+       FTL while the fifth waits and fails unless the table was full, and checks that each
+       Compare waits for the Writes issued before it and no longer), ``fused_reset``
        (CC.EN cleared with pairs waiting, then the same ranges again)
    * - abort
      - ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already

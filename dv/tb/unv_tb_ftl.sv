@@ -50,6 +50,7 @@ module unv_tb_ftl
   bit out_of_order = 1'b0;  // completions and read packets of different tags
   int abandon_reply = 0;  // status returned for an abandoned command
   int unsigned cpl_batch = 0;  // hold completions until this many are ready, then send back to back
+  bit hold_writes = 1'b0;  // Write completions wait until this is cleared
 
   // Counters for the tests
   int unsigned commands = 0;
@@ -74,6 +75,7 @@ module unv_tb_ftl
   longint unsigned tag_ready[CTX_MAX];
 
   int read_tags[$];
+  int held_tags[$];
   int cpl_tags[$];
   longint unsigned cpl_ready_cycle[$];
 
@@ -124,6 +126,7 @@ module unv_tb_ftl
   function automatic void clear_all();
     for (int i = 0; i < CTX_MAX; i++) tag_active[i] = 1'b0;
     read_tags.delete();
+    held_tags.delete();
     cpl_tags.delete();
     cpl_ready_cycle.delete();
     packet_tag = -1;
@@ -236,7 +239,8 @@ module unv_tb_ftl
           if (tag_moved[tag] == tag_blocks[tag]) begin
             if (tag_mismatch[tag] && tag_status[tag] == 0)
               tag_status[tag] = status_of(SCT_MEDIA, SC_COMPARE_FAIL);
-            schedule_completion(tag);
+            if (hold_writes && tag_opc[tag] == FTL_WRITE) held_tags.push_back(tag);
+            else schedule_completion(tag);
           end
         end
       end
@@ -324,6 +328,8 @@ module unv_tb_ftl
       end
 
       // completions
+      if (!hold_writes)
+        while (held_tags.size() != 0) schedule_completion(held_tags.pop_front());
       if (cpl_valid && cpl_ready) begin
         cpl_valid <= 1'b0;
         completions++;

@@ -1373,12 +1373,10 @@ endtask
 
 // More pairs than lock entries, with slow write completions: a Compare is issued only while
 // fewer than four other pairs still hold their entry
-task automatic test_fused_lock_full();
+task automatic fused_slow_completions();
   unv_tb_cmd compare[$];
   unv_tb_cmd write[$];
-  unv_tb_cmd cmd;
   longint unsigned start;
-  bring_up(4, 16);
   ftl.cpl_latency_min = 2000;
   ftl.cpl_latency_max = 4000;
   ftl.out_of_order = 1'b1;
@@ -1420,6 +1418,140 @@ task automatic test_fused_lock_full();
     if (holding >= 4)
       tb_fail($sformatf("pair %0d: Compare issued while %0d other pairs held lock entries", pair, holding));
   end
+  ftl.cpl_latency_min = 1;
+  ftl.cpl_latency_max = 1;
+  ftl.out_of_order = 1'b0;
+endtask
+
+// Cycle at which the FTL took a command, or all ones
+function automatic longint unsigned ftl_issue_cycle(input bit [63:0] slba, input unv_ftl_op_e opcode,
+                                                    input longint unsigned after);
+  int index;
+  index = ftl_command_after(slba, opcode, after);
+  return index < 0 ? 64'hFFFF_FFFF_FFFF_FFFF : ftl_log_cycle[index];
+endfunction
+
+localparam int unsigned LOCK_ENTRIES = 4;
+localparam int unsigned LOCK_HOLD_CYCLES = 3000;
+localparam int unsigned LOCK_SLACK = 64;  // issue pipeline after the last thing a Compare waits for
+
+// Four pairs on their own ranges and SQs, then on SQ 5 a clear write, a fifth pair, a write
+// over pair 0's range and another clear write. The FTL holds every Write completion at first,
+// and the test counts the pairs whose Compare reached the FTL while the fifth waits. A full
+// table needs four. Then the FTL lets go, and the order and the wait of every Compare and
+// plain write are checked against the issue rules.
+task automatic fused_table_full();
+  bit [63:0] base;
+  unv_tb_cmd compare[LOCK_ENTRIES + 1];
+  unv_tb_cmd write[LOCK_ENTRIES + 1];
+  unv_tb_cmd clear_before;
+  unv_tb_cmd overlapping;
+  unv_tb_cmd clear_after;
+  longint unsigned start;
+  longint unsigned previous_write;
+  longint unsigned overlapping_issue;
+  int unsigned most_issued;
+  base = 64'd12000;
+  start = cycle;
+  ftl.hold_writes = 1'b1;
+
+  for (int unsigned pair = 0; pair < LOCK_ENTRIES; pair++) begin
+    fused_half(compare[pair], 1 + pair, OPC_COMPARE, 2'b01, 1, base + 64'd32 * pair, 8);
+    fused_half(write[pair], 1 + pair, OPC_WRITE, 2'b10, 1, base + 64'd32 * pair, 8);
+    submit(compare[pair], 1'b0);
+    submit(write[pair]);
+    write_landed(write[pair]);
+  end
+  wait_cycles(1000);
+
+  io(clear_before, OPC_WRITE, 5, 1, base + 64'd200, 8, 0, 0, 1'b0);
+  fused_half(compare[LOCK_ENTRIES], 5, OPC_COMPARE, 2'b01, 1, base + 64'd160, 8);
+  fused_half(write[LOCK_ENTRIES], 5, OPC_WRITE, 2'b10, 1, base + 64'd160, 8);
+  submit(compare[LOCK_ENTRIES], 1'b0);
+  submit(write[LOCK_ENTRIES], 1'b0);
+  write_landed(write[LOCK_ENTRIES]);
+  io(overlapping, OPC_WRITE, 5, 1, base + 64'd4, 8, 0, 0, 1'b0);
+  io(clear_after, OPC_WRITE, 5, 1, base + 64'd240, 8, 0, 0, 1'b0);
+  ring_sq(5);
+  wait_cycles(300);
+
+  // pairs whose Compare reached the FTL while the fifth waits
+  most_issued = 0;
+  repeat (LOCK_HOLD_CYCLES) begin
+    int unsigned issued;
+    @(posedge clk);
+    if (ftl_command_after(compare[LOCK_ENTRIES].slba, FTL_COMPARE, start) >= 0) break;
+    issued = 0;
+    for (int unsigned pair = 0; pair < LOCK_ENTRIES; pair++)
+      if (ftl_command_after(compare[pair].slba, FTL_COMPARE, start) >= 0 && !write[pair].done)
+        issued++;
+    if (issued > most_issued) most_issued = issued;
+  end
+  $display("MEASURE fused_lock_full pairs with their Compare at the FTL while the fifth waited: %0d of %0d",
+           most_issued, LOCK_ENTRIES);
+  if (most_issued < LOCK_ENTRIES)
+    tb_fail($sformatf("lock table never full: at most %0d of %0d pairs had their Compare at the FTL while the fifth pair waited",
+                      most_issued, LOCK_ENTRIES));
+  if (ftl_command_after(overlapping.slba, FTL_WRITE, start) >= 0)
+    tb_fail("a write over a held range was issued while the pair's Write was still at the FTL");
+
+  ftl.hold_writes = 1'b0;
+  for (int unsigned pair = 0; pair <= LOCK_ENTRIES; pair++) begin
+    wait_done(compare[pair]);
+    wait_done(write[pair]);
+  end
+  wait_done(clear_before);
+  wait_done(overlapping);
+  wait_done(clear_after);
+
+  // every Compare waits for the Writes issued before it, for the previous pair's Write to
+  // be issued, and no longer
+  previous_write = 0;
+  for (int unsigned pair = 0; pair <= LOCK_ENTRIES; pair++) begin
+    int index;
+    longint unsigned issue;
+    longint unsigned waited_for;
+    index = ftl_command_after(compare[pair].slba, FTL_COMPARE, start);
+    if (index < 0) begin
+      tb_fail($sformatf("pair %0d: its Compare never reached the FTL", pair));
+      continue;
+    end
+    issue = ftl_log_cycle[index];
+    waited_for = previous_write;
+    for (int i = 0; i < index; i++)
+      if (ftl_log_cycle[i] > start && ftl_log_opc[i] == FTL_WRITE) begin
+        longint unsigned done_at;
+        done_at = ftl_completion_after(ftl_log_tag[i], ftl_log_cycle[i]);
+        if (done_at > issue)
+          tb_fail($sformatf("pair %0d: Compare issued at %0d before the write of LBA %0d issued at %0d completed",
+                            pair, issue, ftl_log_slba[i], ftl_log_cycle[i]));
+        else if (done_at > waited_for) waited_for = done_at;
+      end
+    if (pair != 0 && issue > waited_for + LOCK_SLACK)
+      tb_fail($sformatf("pair %0d: Compare issued %0d cycles after the last thing it waited for",
+                        pair, issue - waited_for));
+    previous_write = ftl_issue_cycle(write[pair].slba, FTL_WRITE, start);
+    if (previous_write < ftl_completion_after(ftl_log_tag[index], issue))
+      tb_fail($sformatf("pair %0d: Write issued before its Compare completed", pair));
+  end
+
+  // plain writes keep their order behind the fifth pair, and the overlapping one waits for
+  // pair 0's Write
+  overlapping_issue = ftl_issue_cycle(overlapping.slba, FTL_WRITE, start);
+  if (overlapping_issue < ftl_issue_cycle(compare[LOCK_ENTRIES].slba, FTL_COMPARE, start))
+    tb_fail("the write behind the fifth pair passed its Compare");
+  if (overlapping_issue < ftl_completion_after(ftl_log_tag[ftl_command_after(write[0].slba, FTL_WRITE, start)],
+                                               ftl_issue_cycle(write[0].slba, FTL_WRITE, start)))
+    tb_fail("the write over pair 0's range was issued before that pair's Write completed");
+  if (ftl_issue_cycle(clear_after.slba, FTL_WRITE, start) < overlapping_issue)
+    tb_fail("the last write passed the write ahead of it");
+  drain();
+endtask
+
+task automatic test_fused_lock_full();
+  bring_up(6, 64);
+  fused_slow_completions();
+  fused_table_full();
 endtask
 
 // CC.EN cleared while pairs wait and hold entries; afterwards the lock table is empty
