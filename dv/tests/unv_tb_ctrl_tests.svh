@@ -1439,8 +1439,9 @@ localparam int unsigned LOCK_SLACK = 64;  // issue pipeline after the last thing
 // over pair 0's range and another clear write. The FTL holds every Write completion at first,
 // and the test counts the pairs whose Compare reached the FTL while the fifth waits. A full
 // table needs four. Then the FTL lets go, and the order and the wait of every Compare and
-// plain write are checked against the issue rules.
-task automatic fused_table_full();
+// plain write are checked against the issue rules. fused_lock_order runs the same case
+// without failing on the count, so that the order checks are not hidden behind its failure.
+task automatic fused_table_full(input bit need_full);
   bit [63:0] base;
   unv_tb_cmd compare[LOCK_ENTRIES + 1];
   unv_tb_cmd write[LOCK_ENTRIES + 1];
@@ -1489,7 +1490,7 @@ task automatic fused_table_full();
   end
   $display("MEASURE fused_lock_full pairs with their Compare at the FTL while the fifth waited: %0d of %0d",
            most_issued, LOCK_ENTRIES);
-  if (most_issued < LOCK_ENTRIES)
+  if (need_full && most_issued < LOCK_ENTRIES)
     tb_fail($sformatf("lock table never full: at most %0d of %0d pairs had their Compare at the FTL while the fifth pair waited",
                       most_issued, LOCK_ENTRIES));
   if (ftl_command_after(overlapping.slba, FTL_WRITE, start) >= 0)
@@ -1527,6 +1528,9 @@ task automatic fused_table_full();
                             pair, issue, ftl_log_slba[i], ftl_log_cycle[i]));
         else if (done_at > waited_for) waited_for = done_at;
       end
+    if (pair != 0)
+      $display("MEASURE fused_lock_full pair %0d Compare issued %0d cycles after the last thing it waited for",
+               pair, issue - waited_for);
     if (pair != 0 && issue > waited_for + LOCK_SLACK)
       tb_fail($sformatf("pair %0d: Compare issued %0d cycles after the last thing it waited for",
                         pair, issue - waited_for));
@@ -1548,10 +1552,10 @@ task automatic fused_table_full();
   drain();
 endtask
 
-task automatic test_fused_lock_full();
+task automatic test_fused_lock_full(input bit need_full);
   bring_up(6, 64);
   fused_slow_completions();
-  fused_table_full();
+  fused_table_full(need_full);
 endtask
 
 // CC.EN cleared while pairs wait and hold entries; afterwards the lock table is empty
@@ -2049,7 +2053,7 @@ function automatic bit is_ctrl_test(input string name);
                       "reset_flr_in_nssr_clear", "reset_rst_in_cc_clear", "wrr_class_shares",
                       "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled",
                       "fused_two_pairs", "fused_with_writes", "fused_errors", "fused_lock_full",
-                      "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
+                      "fused_lock_order", "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
                       "features", "lba_formats"};
 endfunction
 
@@ -2076,7 +2080,8 @@ task automatic run_ctrl_test(input string name);
     "fused_two_pairs": test_fused_two_pairs();
     "fused_with_writes": test_fused_with_writes();
     "fused_errors": test_fused_errors();
-    "fused_lock_full": test_fused_lock_full();
+    "fused_lock_full": test_fused_lock_full(1'b1);
+    "fused_lock_order": test_fused_lock_full(1'b0);
     "fused_reset": test_fused_reset();
     "abort_cases": test_abort_cases();
     "abort_slots": test_abort_slots();
