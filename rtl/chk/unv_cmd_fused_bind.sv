@@ -1,6 +1,7 @@
 // Binds the checkers of the fused lock, abort slots, issue stage and pairing entries.
 bind unv_cmd_lock unv_cmd_lock_chk #(
-    .CountW(CountW)
+    .CountW (CountW),
+    .BUCKETS(BUCKETS)
 ) lock_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -10,6 +11,8 @@ bind unv_cmd_lock unv_cmd_lock_chk #(
     .cancel    (cancel),
     .valid     (valid),
     .last_index(last_index),
+    .query_mask(query_mask),
+    .ready     (ready),
     .dec       (dec),
     .in_flight (in_flight)
 );

@@ -2,7 +2,8 @@
 module unv_cmd_lock_chk
   import unv_cmd_pkg::*;
 #(
-    parameter int unsigned CountW = 11
+    parameter int unsigned CountW  = 11,
+    parameter int unsigned BUCKETS = 16
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -12,8 +13,10 @@ module unv_cmd_lock_chk
     input logic                         cancel,
     input logic [     LOCK_ENTRIES-1:0] valid,
     input logic [$clog2(LOCK_ENTRIES)-1:0] last_index,
-    input logic [1:0]                   dec,
-    input logic [1:0][CountW-1:0]       in_flight
+    input logic [BUCKETS-1:0]           query_mask,
+    input logic [BUCKETS-1:0]           ready,
+    input logic [BUCKETS-1:0][1:0]      dec,
+    input logic [BUCKETS-1:0][1:0][CountW-1:0] in_flight
 );
 
   default clocking cb @(posedge clk);
@@ -25,8 +28,13 @@ module unv_cmd_lock_chk
   assert property (bind_valid |-> valid[last_index]);
   assert property (cancel |-> valid[last_index]);
 
+  // A bucket flips only when the epoch it reuses is empty
+  assert property (take |-> &(ready | ~query_mask));
+
   // An epoch counter never goes below zero
-  assert property (dec[0] |-> in_flight[0] != '0);
-  assert property (dec[1] |-> in_flight[1] != '0);
+  for (genvar b = 0; b < BUCKETS; b++) begin : g_bucket
+    assert property (dec[b][0] |-> in_flight[b][0] != '0);
+    assert property (dec[b][1] |-> in_flight[b][1] != '0);
+  end
 
 endmodule

@@ -91,6 +91,8 @@ module unv_cmd_issue
 );
 
   localparam logic [NSID_W-1:0] NsidAll = '1;
+  localparam int unsigned LockBuckets = 16;
+  localparam int unsigned LockRegionShift = 5;  // 32 blocks a bucket region
 
   typedef enum logic [1:0] {
     LOCK_IDLE,
@@ -115,7 +117,8 @@ module unv_cmd_issue
 
   // ISSUE STAGE
   // Commands wait here before FTL issue, in order. A fused Compare takes its lock entry and
-  // drains the earlier writes here, and a Write that overlaps a held entry waits here.
+  // drains the earlier writes of its buckets here, and a Write that overlaps a held entry
+  // waits here.
   unv_cmd_dec_t issue;
   logic issue_load;
   logic issue_hold;
@@ -163,7 +166,7 @@ module unv_cmd_issue
 
   assign lock_take = issue_valid && (issue.fuse == FUSE_FIRST) && !issue_abort
       && (lock_state == LOCK_IDLE) && !partner_failed && partner_ready && !lock_overlap
-      && lock_entry_free && (hold_state == HOLD_IDLE);
+      && lock_entry_free && lock_drained && (hold_state == HOLD_IDLE);
   assign lock_cancel = issue_fail && (issue.fuse == FUSE_FIRST) && (lock_state == LOCK_DRAIN);
 
   always_comb begin
@@ -244,9 +247,14 @@ module unv_cmd_issue
   logic out_load;
   logic [CTX_W-1:0] out_load_ctx;
   logic out_load_counted;
+  logic [LockBuckets-1:0] lock_mask;  // buckets of the issue-stage command
+  logic [LockBuckets-1:0] hold_mask;
+  logic [LockBuckets-1:0] out_load_mask;
 
   unv_cmd_lock #(
-      .NUM_CTX(NUM_CTX)
+      .NUM_CTX     (NUM_CTX),
+      .BUCKETS     (LockBuckets),
+      .BUCKET_SHIFT(LockRegionShift)
   ) u_lock (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -255,7 +263,9 @@ module unv_cmd_issue
       .query_nsid   (s3.nsid),
       .query_slba   (s3.slba),
       .query_elba   (s3_elba),
+      .query_nlb    (s3.nlb),
       .overlap      (lock_overlap),
+      .query_mask   (lock_mask),
       .entry_free   (lock_entry_free),
       .take         (lock_take),
       .take_nsid    (issue.nsid),
@@ -268,6 +278,7 @@ module unv_cmd_issue
       .issue_valid  (out_load),
       .issue_ctx    (out_load_ctx),
       .issue_counted(out_load_counted),
+      .issue_mask   (out_load_mask),
       .done_valid   (ftl_done_valid),
       .done_ctx     (ftl_done_ctx),
       .release_valid(cpl_done_valid),
@@ -324,6 +335,7 @@ module unv_cmd_issue
     end
     if (issue_hold) begin
       hold <= issue;
+      hold_mask <= lock_mask;
     end
   end
 
@@ -409,6 +421,7 @@ module unv_cmd_issue
   assign out_rec = hold_issue ? hold : issue;
   assign out_load = issue_load || hold_issue || flush_take;
   assign out_load_ctx = flush_take ? pref_head : out_rec.ctx;
+  assign out_load_mask = hold_issue ? hold_mask : lock_mask;
   assign out_load_counted = !flush_take
       && ((out_rec.opc == FTL_WRITE) || (out_rec.opc == FTL_WZEROES));
 

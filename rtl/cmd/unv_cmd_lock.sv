@@ -3,21 +3,25 @@ module unv_cmd_lock
   import unv_pkg::*;
   import unv_cmd_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = 1024
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned BUCKETS = 16,
+    parameter int unsigned BUCKET_SHIFT = 5  // a bucket region is 2**BUCKET_SHIFT blocks
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
     // Range of the command entering the issue stage
-    input  logic              query_load,
-    input  logic [NSID_W-1:0] query_nsid,
-    input  logic [ LBA_W-1:0] query_slba,
-    input  logic [ LBA_W-1:0] query_elba,
-    output logic              overlap,     // the issue-stage command overlaps a held entry
-    output logic              entry_free,
+    input  logic               query_load,
+    input  logic [ NSID_W-1:0] query_nsid,
+    input  logic [  LBA_W-1:0] query_slba,
+    input  logic [  LBA_W-1:0] query_elba,
+    input  logic [  NLB_W-1:0] query_nlb,
+    output logic               overlap,     // the issue-stage command overlaps a held entry
+    output logic [BUCKETS-1:0] query_mask,  // buckets of the issue-stage command
+    output logic               entry_free,
 
-    // Pair at the issue stage
+    // Pair at the issue stage, the command of the last query
     input  logic              take,
     input  logic [NSID_W-1:0] take_nsid,
     input  logic [ LBA_W-1:0] take_slba,
@@ -25,14 +29,15 @@ module unv_cmd_lock
     input  logic              cancel,      // drop the entry taken last
     input  logic              bind_valid,  // the pair's Write reached its hold
     input  logic [ CTX_W-1:0] bind_ctx,
-    output logic              drained,     // writes issued before the last take have completed
+    output logic              drained,     // writes before the take in its buckets have completed
 
     // Commands issued to the FTL and FTL completions
-    input logic             issue_valid,
-    input logic [CTX_W-1:0] issue_ctx,
-    input logic             issue_counted,  // Write or Write Zeroes
-    input logic             done_valid,
-    input logic [CTX_W-1:0] done_ctx,
+    input logic               issue_valid,
+    input logic [  CTX_W-1:0] issue_ctx,
+    input logic               issue_counted,  // Write or Write Zeroes
+    input logic [BUCKETS-1:0] issue_mask,
+    input logic               done_valid,
+    input logic [  CTX_W-1:0] done_ctx,
 
     // Completion requests released by the gate
     input logic             release_valid,
@@ -149,44 +154,88 @@ module unv_cmd_lock
     end
   end
 
+  // BUCKETS
+  // A range counts in every bucket its regions fall in, taken modulo BUCKETS, so ranges that
+  // overlap always share a bucket. The mask of the issue-stage command is built at its load
+  // from the start offset in its region and the block count.
+  localparam int unsigned BucketW = $clog2(BUCKETS);
+  localparam int unsigned ReachW = NLB_W + 1;
+
+  logic [ReachW-1:0] query_reach;
+  logic [ReachW-1:0] query_extra;  // regions past the first
+  logic [BucketW-1:0] query_first;
+  logic [BUCKETS-1:0][BucketW-1:0] query_offset;
+  logic [BUCKETS-1:0] query_mask_next;
+
+  assign query_reach = ReachW'(query_slba[BUCKET_SHIFT-1:0]) + ReachW'(query_nlb);
+  assign query_extra = query_reach >> BUCKET_SHIFT;
+  assign query_first = query_slba[BUCKET_SHIFT+:BucketW];
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      query_offset[b] = BucketW'(b) - query_first;
+      query_mask_next[b] = (query_extra >= ReachW'(BUCKETS - 1))
+          || (ReachW'(query_offset[b]) <= query_extra);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (query_load) begin
+      query_mask <= query_mask_next;
+    end
+  end
+
   // WRITE EPOCHS
-  // Each counted write records its epoch by context, read back when the FTL completes it. The
-  // issue is counted a cycle late to keep the FTL ready signal off the counters, so a counted
-  // issue still in that register holds drained low.
-  logic epoch;
+  // Each bucket has two epochs with an in-flight counter each. A counted write records its
+  // buckets and their epochs by context, read back when the FTL completes it. A take flips
+  // the epochs of the pair's buckets, and the pair then waits for the old epochs to drain.
+  // The issue is counted a cycle late to keep the FTL ready signal off the counters, so a
+  // counted issue still in that register holds drained low when it shares a bucket.
+  //
+  // A bucket may flip only when its other epoch has drained, or writes from before the
+  // previous flip would land in the new epoch and escape the wait. The issue stage keeps a
+  // single pair in its drain state, and the pair normally leaves it only once drained. An
+  // abort in the drain state ends it early, so the take also waits for drained, which before
+  // the flip covers exactly the epochs that the flip will reuse.
+  logic [BUCKETS-1:0] epoch;
   logic issue_q;
   logic [CTX_W-1:0] issued_ctx;
-  logic issue_counted_q;
-  logic issue_epoch_q;
-  logic [1:0][CountW-1:0] in_flight;
+  logic [BUCKETS-1:0] issue_mask_q;  // zero for a command that is not counted
+  logic [BUCKETS-1:0] issue_epoch_q;
+  logic [BUCKETS-1:0][1:0][CountW-1:0] in_flight;
   logic done_q;
-  logic [1:0] done_rdata;
-  logic [1:0] dec;
-  logic [1:0] inc;
+  logic [BUCKETS-1:0] done_mask;
+  logic [BUCKETS-1:0] done_epoch;
+  logic [BUCKETS-1:0][1:0] dec;
+  logic [BUCKETS-1:0][1:0] inc;
+  logic [BUCKETS-1:0] ready;  // the epoch a take would reuse is empty
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(2)
+      .WIDTH(2 * BUCKETS)
   ) u_epoch_ram (
       .clk  (clk),
       .re   (done_valid),
       .raddr(CtxAddrW'(done_ctx)),
-      .rdata(done_rdata),
+      .rdata({done_mask, done_epoch}),
       .we   (issue_q),
       .waddr(CtxAddrW'(issued_ctx)),
-      .wdata({issue_counted_q, issue_epoch_q})
+      .wdata({issue_mask_q, issue_epoch_q})
   );
 
   always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      inc[e] = issue_q && issue_counted_q && (issue_epoch_q == 1'(e));
-      dec[e] = done_q && done_rdata[1] && (done_rdata[0] == 1'(e));
+    for (int b = 0; b < BUCKETS; b++) begin
+      for (int e = 0; e < 2; e++) begin
+        inc[b][e] = issue_q && issue_mask_q[b] && (issue_epoch_q[b] == 1'(e));
+        dec[b][e] = done_q && done_mask[b] && (done_epoch[b] == 1'(e));
+      end
+      ready[b] = (in_flight[b][!epoch[b]] == '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      epoch <= 1'b0;
+      epoch <= '0;
       in_flight <= '0;
       done_q <= 1'b0;
       issue_q <= 1'b0;
@@ -194,10 +243,12 @@ module unv_cmd_lock
       done_q <= done_valid;
       issue_q <= issue_valid;
       if (take) begin
-        epoch <= !epoch;
+        epoch <= epoch ^ query_mask;
       end
-      for (int e = 0; e < 2; e++) begin
-        in_flight[e] <= in_flight[e] + CountW'(inc[e]) - CountW'(dec[e]);
+      for (int b = 0; b < BUCKETS; b++) begin
+        for (int e = 0; e < 2; e++) begin
+          in_flight[b][e] <= in_flight[b][e] + CountW'(inc[b][e]) - CountW'(dec[b][e]);
+        end
       end
     end
   end
@@ -205,11 +256,11 @@ module unv_cmd_lock
   always_ff @(posedge clk) begin
     if (issue_valid) begin
       issued_ctx <= issue_ctx;
-      issue_counted_q <= issue_counted;
+      issue_mask_q <= issue_counted ? issue_mask : '0;
       issue_epoch_q <= epoch;
     end
   end
 
-  assign drained = (in_flight[!epoch] == '0) && !(issue_q && issue_counted_q);
+  assign drained = (&(ready | ~query_mask)) && !(issue_q && (|(issue_mask_q & query_mask)));
 
 endmodule

@@ -5,6 +5,8 @@ module tb_unv_cmd_lock;
 
   localparam int unsigned NumCtx = 64;
   localparam int unsigned DoneDelay = 2;  // completion to counter update
+  localparam int unsigned Buckets = 16;
+  localparam int unsigned RegionShift = 5;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -15,7 +17,9 @@ module tb_unv_cmd_lock;
   logic [NSID_W-1:0] query_nsid;
   logic [LBA_W-1:0] query_slba;
   logic [LBA_W-1:0] query_elba;
+  logic [NLB_W-1:0] query_nlb;
   logic overlap;
+  logic [Buckets-1:0] query_mask;
   logic entry_free;
   logic take;
   logic [NSID_W-1:0] take_nsid;
@@ -28,13 +32,16 @@ module tb_unv_cmd_lock;
   logic issue_valid;
   logic [CTX_W-1:0] issue_ctx;
   logic issue_counted;
+  logic [Buckets-1:0] issue_mask;
   logic done_valid;
   logic [CTX_W-1:0] done_ctx;
   logic release_valid;
   logic [CTX_W-1:0] release_ctx;
 
   unv_cmd_lock #(
-      .NUM_CTX(NumCtx)
+      .NUM_CTX     (NumCtx),
+      .BUCKETS     (Buckets),
+      .BUCKET_SHIFT(RegionShift)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -43,7 +50,9 @@ module tb_unv_cmd_lock;
       .query_nsid   (query_nsid),
       .query_slba   (query_slba),
       .query_elba   (query_elba),
+      .query_nlb    (query_nlb),
       .overlap      (overlap),
+      .query_mask   (query_mask),
       .entry_free   (entry_free),
       .take         (take),
       .take_nsid    (take_nsid),
@@ -56,6 +65,7 @@ module tb_unv_cmd_lock;
       .issue_valid  (issue_valid),
       .issue_ctx    (issue_ctx),
       .issue_counted(issue_counted),
+      .issue_mask   (issue_mask),
       .done_valid   (done_valid),
       .done_ctx     (done_ctx),
       .release_valid(release_valid),
@@ -77,6 +87,7 @@ module tb_unv_cmd_lock;
     int         issued;  // cycle
     int         done;  // cycle the FTL completed it, or -1
     bit         counted;
+    logic [15:0] mask;
   } cmd_t;
 
   lock_t locks[$];
@@ -86,13 +97,16 @@ module tb_unv_cmd_lock;
   logic [63:0] q_slba;
   logic [63:0] q_elba;
   bit query_live;
-  int last_take;
+  bit query_taken;
+  int flip[Buckets];  // cycle of the last take in each bucket
   int next_id;
   int cycle;
   int errors;
   int checks;
   int takes;
   int overlaps_seen;
+  int waits_seen;
+  int directed_waits;
   bit ctx_busy[NumCtx];
   int seed;
 
@@ -114,29 +128,49 @@ module tb_unv_cmd_lock;
     return 1'b0;
   endfunction
 
-  // Writes issued at or before the last take that the counters have not yet seen complete,
-  // and any counted write issued in the previous cycle, which is counted a cycle late
+  // Buckets of a range, region by region
+  function automatic logic [Buckets-1:0] model_mask(input logic [63:0] slba,
+                                                    input logic [63:0] elba);
+    logic [Buckets-1:0] mask = '0;
+    logic [63:0] region = slba >> RegionShift;
+    for (int step = 0; step < Buckets && region <= (elba >> RegionShift); step++) begin
+      mask[region%Buckets] = 1'b1;
+      region++;
+    end
+    return mask;
+  endfunction
+
+  // Writes in the query's buckets issued at or before the bucket's last take that the
+  // counters have not yet seen complete, and any counted write in those buckets issued in
+  // the previous cycle, which is counted a cycle late
   function automatic bit model_drained();
+    logic [Buckets-1:0] mask = model_mask(q_slba, q_elba);
     foreach (inflight[i]) begin
-      if (inflight[i].counted && inflight[i].issued == cycle - 1) return 1'b0;
+      if (inflight[i].counted && inflight[i].issued == cycle - 1 && |(inflight[i].mask & mask)) begin
+        return 1'b0;
+      end
     end
     foreach (inflight[i]) begin
-      if (inflight[i].counted && inflight[i].issued <= last_take
-          && (inflight[i].done < 0 || cycle - inflight[i].done < DoneDelay)) begin
-        return 1'b0;
+      if (inflight[i].counted && (inflight[i].done < 0 || cycle - inflight[i].done < DoneDelay)) begin
+        for (int b = 0; b < Buckets; b++) begin
+          if (mask[b] && inflight[i].mask[b] && inflight[i].issued <= flip[b]) return 1'b0;
+        end
       end
     end
     return 1'b1;
   endfunction
 
-  // Ranges drawn from a small space so that they meet often, some across the 32-bit boundary
+  // Ranges drawn from a small space so that they meet often, some across the 32-bit boundary,
+  // a few past the bucket wrap and a few over more regions than there are buckets
   task automatic random_range(output logic [31:0] nsid, output logic [63:0] slba,
                               output logic [63:0] elba);
     logic [63:0] base;
     nsid = 32'($urandom_range(1, 2));
     base = ($urandom_range(0, 3) == 0) ? 64'h0000_0000_FFFF_FFF0 : 64'h0;
+    if ($urandom_range(0, 7) == 0) base += 64'(Buckets) << RegionShift;
     slba = base + 64'($urandom_range(0, 60));
-    elba = slba + 64'($urandom_range(0, 12));
+    elba = slba + (($urandom_range(0, 31) == 0) ? 64'($urandom_range(0, 700))
+                                                 : 64'($urandom_range(0, 12)));
   endtask
 
   task automatic check(input bit condition, input string message);
@@ -155,6 +189,65 @@ module tb_unv_cmd_lock;
     return -1;
   endfunction
 
+  // DIRECTED BUCKET CASES
+  // A write is left at the FTL, a pair takes an entry, and drained shows whether the pair
+  // waits for it. Epochs carry from case to case, and the write completes and the entry is
+  // cancelled before the next.
+  task automatic bucket_case(input string name, input logic [63:0] write_slba,
+                             input int write_nlb, input logic [63:0] pair_slba,
+                             input int pair_nlb, input bit expect_wait);
+    @(negedge clk);
+    issue_valid = 1'b1;
+    issue_ctx = 10'd1;
+    issue_counted = 1'b1;
+    issue_mask = model_mask(write_slba, write_slba + 64'(write_nlb));
+    query_load = 1'b1;
+    query_nsid = 32'd1;
+    query_slba = pair_slba;
+    query_elba = pair_slba + 64'(pair_nlb);
+    query_nlb = NLB_W'(pair_nlb);
+    @(negedge clk);
+    {issue_valid, query_load} = '0;
+    check(query_mask == model_mask(query_slba, query_elba),
+          $sformatf("%s: query mask %h differs", name, query_mask));
+    @(negedge clk);
+    check(drained, $sformatf("%s: a take would wait before the flip", name));
+    take = 1'b1;
+    take_nsid = query_nsid;
+    take_slba = query_slba;
+    take_elba = query_elba;
+    @(negedge clk);
+    take = 1'b0;
+    repeat (3) @(negedge clk);
+    check(drained == !expect_wait, $sformatf("%s: drained %b with the write at the FTL", name,
+                                             drained));
+    if (!drained) directed_waits++;
+    done_valid = 1'b1;
+    done_ctx = 10'd1;
+    @(negedge clk);
+    done_valid = 1'b0;
+    repeat (DoneDelay + 1) @(negedge clk);
+    check(drained, $sformatf("%s: not drained after the write completed", name));
+    cancel = 1'b1;
+    @(negedge clk);
+    cancel = 1'b0;
+  endtask
+
+  task automatic bucket_cases();
+    bucket_case("other bucket", 64'd0, 7, 64'd64, 7, 1'b0);
+    bucket_case("same bucket, no overlap", 64'd8, 7, 64'd20, 7, 1'b1);
+    bucket_case("same bucket past the wrap", 64'd40, 7, 64'd552, 7, 1'b1);
+    bucket_case("pair over every bucket", 64'd1000, 7, 64'd0, 599, 1'b1);
+    bucket_case("write over two regions", 64'd30, 3, 64'd32, 7, 1'b1);
+    bucket_case("overlapping ranges", 64'd100, 7, 64'd104, 7, 1'b1);
+    bucket_case("next region", 64'd100, 3, 64'd128, 7, 1'b0);
+    check(directed_waits == 5, $sformatf("%0d directed waits, expected 5", directed_waits));
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
   // STIMULUS AND CHECKS
   initial begin
     int max_cycles;
@@ -165,13 +258,14 @@ module tb_unv_cmd_lock;
     rst_n = 1'b0;
     clear = 1'b0;
     {query_load, take, cancel, bind_valid, issue_valid, done_valid, release_valid} = '0;
-    {query_nsid, query_slba, query_elba, take_nsid, take_slba, take_elba} = '0;
-    {bind_ctx, issue_ctx, issue_counted, done_ctx, release_ctx} = '0;
-    last_take = -1;
+    {query_nsid, query_slba, query_elba, query_nlb, take_nsid, take_slba, take_elba} = '0;
+    {bind_ctx, issue_ctx, issue_counted, issue_mask, done_ctx, release_ctx} = '0;
+    foreach (flip[b]) flip[b] = -1;
     pending_bind = -1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    bucket_cases();
 
     for (cycle = 0; cycle < max_cycles; cycle++) begin
       @(negedge clk);
@@ -179,10 +273,13 @@ module tb_unv_cmd_lock;
 
       // Outputs of the previous edge against the model
       check(entry_free == (locks.size() < LOCK_ENTRIES), "entry_free differs");
-      check(drained == model_drained(), $sformatf("drained %b differs", drained));
       if (query_live) begin
+        check(drained == model_drained(), $sformatf("drained %b differs", drained));
         check(overlap == model_overlap(), $sformatf("overlap %b differs", overlap));
+        check(query_mask == model_mask(q_slba, q_elba),
+              $sformatf("query mask %h differs", query_mask));
         if (overlap) overlaps_seen++;
+        if (!drained) waits_seen++;
       end
 
       // A new query now and then
@@ -192,13 +289,17 @@ module tb_unv_cmd_lock;
         query_nsid = q_nsid;
         query_slba = q_slba;
         query_elba = q_elba;
+        query_nlb = NLB_W'(q_elba - q_slba);
       end
 
-      // A pair takes an entry only once the last one has drained, and never with a query
-      if (!query_load && pending_bind < 0 && locks.size() < LOCK_ENTRIES && drained
-          && $urandom_range(0, 3) == 0) begin
+      // The command of the last query takes an entry as a pair, once drained, and never with
+      // a new query
+      if (!query_load && query_live && !query_taken && pending_bind < 0
+          && locks.size() < LOCK_ENTRIES && drained && $urandom_range(0, 3) == 0) begin
         lock_t entry;
-        random_range(entry.nsid, entry.slba, entry.elba);
+        entry.nsid = q_nsid;
+        entry.slba = q_slba;
+        entry.elba = q_elba;
         entry.id = next_id++;
         entry.bound = 1'b0;
         take = 1'b1;
@@ -206,7 +307,10 @@ module tb_unv_cmd_lock;
         take_slba = entry.slba;
         take_elba = entry.elba;
         locks.push_back(entry);
-        last_take = cycle;
+        for (int b = 0; b < Buckets; b++) begin
+          if (query_mask[b]) flip[b] = cycle;
+        end
+        query_taken = 1'b1;
         pending_bind = entry.id;
         takes++;
       end else if (pending_bind >= 0 && $urandom_range(0, 2) == 0) begin
@@ -235,13 +339,19 @@ module tb_unv_cmd_lock;
         automatic int c = free_ctx();
         if (c >= 0) begin
           cmd_t command;
+          logic [31:0] nsid;
+          logic [63:0] slba;
+          logic [63:0] elba;
           command.ctx = 10'(c);
           command.issued = cycle;
           command.done = -1;
+          random_range(nsid, slba, elba);
           command.counted = ($urandom_range(0, 2) != 0);
+          command.mask = model_mask(slba, elba);
           issue_valid = 1'b1;
           issue_ctx = 10'(c);
           issue_counted = command.counted;
+          issue_mask = command.mask;
           ctx_busy[c] = 1'b1;
           inflight.push_back(command);
         end
@@ -286,13 +396,15 @@ module tb_unv_cmd_lock;
           if (!(take && locks[i].id == pending_bind)) query_ids.push_back(locks[i].id);
         end
         query_live = 1'b1;
+        query_taken = 1'b0;
       end
 
       @(posedge clk);
     end
 
-    $display("lock: %0d checks, %0d takes, %0d overlaps seen", checks, takes, overlaps_seen);
-    if (errors == 0 && takes > 50 && overlaps_seen > 50) begin
+    $display("lock: %0d checks, %0d takes, %0d overlaps seen, %0d cycles not drained", checks,
+             takes, overlaps_seen, waits_seen);
+    if (errors == 0 && takes > 50 && overlaps_seen > 50 && waits_seen > 50) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
