@@ -262,10 +262,15 @@ unv_cmd
   the two halves always pass decode back to back and the lookup by SQ stays off the decode
   path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
   injected the same way and completed with an error. The issue stage holds the Compare until no lock entry overlaps
-  it and then takes one of four entries. It flips the write epoch and waits for the
-  in-flight counter of the old epoch to reach zero, which covers every Write and Write
-  Zeroes issued before it. The epoch of each issued command is kept by context in a 1R1W RAM
-  and read back on its FTL completion. The Write then leaves the issue stage for a one-entry
+  it and then takes one of four entries. The write epochs are kept in 16 buckets, each
+  with two epochs and an in-flight counter for each. A Write or Write Zeroes counts in the
+  buckets of its LBA regions (32 blocks, region mod 16), and one over 16 regions or more
+  counts in all. The Compare flips the epochs of its own buckets and waits for their old
+  counters to reach zero, which covers every write issued before it that could overlap it.
+  The bucket mask and epochs of each issued command are kept by context in a 1R1W RAM and
+  read back on its FTL completion. The mask of a command is built as it enters the issue
+  stage. A take waits until the epochs it will reuse are empty, since a Compare aborted
+  while it drains leaves them unfinished. The Write then leaves the issue stage for a one-entry
   hold, where it waits for the Compare's completion request without blocking the stage.
   Overlap of a command against the lock entries is compared in two stages, partial 32-bit
   compares as it enters the issue stage and the combination there. The issue stage and the

@@ -149,8 +149,10 @@ Second review
      - high
      - A pair waits at the issue stage, before it takes a lock entry or issues its Compare,
        until no held entry overlaps its range, and then waits for every write issued before
-       it (write epochs). Its own Write bypasses the lock through the fused hold.
-     - unit test ``cmd/lock_random``; ``tests/fused_smoke`` (pairs against plain writes
+       it in its lock buckets (write epochs by LBA region). Its own Write bypasses the lock
+       through the fused hold.
+     - unit test ``cmd/lock_random``; ``tests/fused_lock_full`` (four pairs hold the
+       table); ``tests/fused_smoke`` (pairs against plain writes
        before and after them); ``tests/fused_overlap`` (two pairs on one range from two SQs,
        exactly one Compare matches)
    * - R2-4

@@ -1304,8 +1304,8 @@ issued to the FTL until the Write's completion is released. The pair runs as fol
 - Both halves pass the decode checks. The Compare then waits at the FTL issue stage until
   no held entry of the same namespace overlaps its range and an entry is free, and takes
   the entry.
-- It then waits until every Write and Write Zeroes issued to the FTL before it has been
-  completed by the FTL, whatever its range, and is issued.
+- It then waits until every Write and Write Zeroes that was issued to the FTL before it and
+  shares a lock bucket with it has been completed by the FTL, and is issued.
 - The Write waits for the Compare's completion. When the Compare completes with success,
   the Write is issued to the FTL. Its own entry never holds it back.
 - The entry is released when the Write's completion is released to the CQ.
@@ -1313,10 +1313,29 @@ issued to the FTL until the Write's completion is released. The pair runs as fol
 While an entry is held, a Write or Write Zeroes of the same namespace whose range overlaps
 it waits at the issue stage until the entry is released. Reads, Compares and Flushes are
 never held. The issue stage is in order, so every hardware command behind a waiting command
-waits with it. A wait therefore lasts at most as long as the FTL takes to complete the
-writes issued before the pair, plus its Compare and Write. Only one pair at a time can
-have its Compare issued and its Write not yet issued, and a second pair waits at the issue
-stage meanwhile.
+waits with it. Only one pair at a time can have its Compare issued and its Write not yet
+issued, and a second pair waits at the issue stage meanwhile.
+
+A pair waits for earlier writes by lock bucket. The blocks of a namespace are grouped in
+regions of 32 blocks (LBA / 32), and region r belongs to bucket r mod 16. A range belongs to the bucket of every region it touches, and a
+range over 16 regions or more belongs to all 16. Ranges that overlap always share a bucket,
+so a pair never passes an overlapping write issued before it. The buckets ignore the
+namespace and the block size, and a pair therefore also waits for writes that share a
+bucket without overlapping its range:
+
+- writes in the same 32-block region, or touching a region that does
+- writes 512 blocks away, or any multiple of it
+- writes of another namespace in the same regions
+- a Write Zeroes or other write over 16 regions or more, which every pair issued after it
+  waits for
+
+A Compare that waits only for writes in other buckets is issued without waiting for them.
+Pairs on their own ranges in different buckets can therefore hold all 4 entries at once
+while the FTL still owes the completions of their Writes. A fifth pair then waits at the
+issue stage, and every command behind it waits with it, until a Write's completion is
+released and its entry is freed. A wait lasts at most as long as the FTL takes to complete
+the writes in the pair's buckets issued before it, or to complete the Write of a pair
+whose entry it needs, plus its own Compare and Write.
 
 .. list-table:: Fused outcomes
    :header-rows: 1
