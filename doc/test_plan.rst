@@ -131,9 +131,9 @@ Top level
        four SQs with the FTL holding every Write completion and a fifth pair and plain writes
        over held and free ranges behind them; it counts the pairs whose Compare reached the
        FTL while the fifth waits and fails unless the table was full, and checks that each
-       Compare waits for the Writes issued before it and no longer), ``fused_lock_order``
-       (the same case, with the count printed but not checked, so that a fault in the order
-       checks shows while ``fused_lock_full`` is a known failure), ``fused_reset``
+       Compare waits for the Writes issued before it in its lock buckets, and the fifth for
+       a free entry, and no longer), ``fused_lock_order`` (the same case, with the count
+       printed but not checked), ``fused_reset``
        (CC.EN cleared with pairs waiting, then the same ranges again)
    * - abort
      - ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already

@@ -445,6 +445,7 @@ module tb_top
   int unsigned ftl_log_opc[$];
   bit [31:0] ftl_log_nsid[$];
   bit [63:0] ftl_log_slba[$];
+  int unsigned ftl_log_nlb[$];
   longint unsigned ftl_log_cycle[$];
   int unsigned ftl_open = 0;
   int unsigned ftl_open_at_flush[$];  // other tags open when each shutdown flush was issued
@@ -457,6 +458,7 @@ module tb_top
         ftl_log_opc.push_back(ftl_cmd_opc);
         ftl_log_nsid.push_back(ftl_cmd_nsid);
         ftl_log_slba.push_back(ftl_cmd_slba);
+        ftl_log_nlb.push_back(ftl_cmd_nlb);
         ftl_log_cycle.push_back(cycle);
         if (ftl_cmd_nsid == 32'hFFFF_FFFF) ftl_open_at_flush.push_back(ftl_open);
         ftl_open++;

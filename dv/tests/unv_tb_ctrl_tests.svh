@@ -1434,12 +1434,25 @@ endfunction
 localparam int unsigned LOCK_ENTRIES = 4;
 localparam int unsigned LOCK_HOLD_CYCLES = 3000;
 localparam int unsigned LOCK_SLACK = 64;  // issue pipeline after the last thing a Compare waits for
+localparam int unsigned LOCK_BUCKETS = 16;
+localparam int unsigned LOCK_REGION_BLOCKS = 32;
+
+// Lock buckets of a range: region LBA / 32 is in bucket region mod 16
+function automatic bit [LOCK_BUCKETS-1:0] lock_buckets(input bit [63:0] slba, input int unsigned nlb);
+  bit [LOCK_BUCKETS-1:0] buckets = '0;
+  for (bit [63:0] region = slba / LOCK_REGION_BLOCKS;
+       region <= (slba + nlb) / LOCK_REGION_BLOCKS && region < slba / LOCK_REGION_BLOCKS + LOCK_BUCKETS;
+       region++)
+    buckets[region % LOCK_BUCKETS] = 1'b1;
+  return buckets;
+endfunction
 
 // Four pairs on their own ranges and SQs, then on SQ 5 a clear write, a fifth pair, a write
 // over pair 0's range and another clear write. The FTL holds every Write completion at first,
 // and the test counts the pairs whose Compare reached the FTL while the fifth waits. A full
 // table needs four. Then the FTL lets go, and the order and the wait of every Compare and
-// plain write are checked against the issue rules. fused_lock_order runs the same case
+// plain write are checked against the issue rules. A Compare waits for the Writes issued
+// before it in its lock buckets, which here are the ones that overlap it. fused_lock_order runs the same case
 // without failing on the count, so that the order checks are not hidden behind its failure.
 task automatic fused_table_full(input bit need_full);
   bit [63:0] base;
@@ -1505,8 +1518,8 @@ task automatic fused_table_full(input bit need_full);
   wait_done(overlapping);
   wait_done(clear_after);
 
-  // every Compare waits for the Writes issued before it, for the previous pair's Write to
-  // be issued, and no longer
+  // every Compare waits for the Writes issued before it in its buckets, for the previous
+  // pair's Write to be issued, and no longer
   previous_write = 0;
   for (int unsigned pair = 0; pair <= LOCK_ENTRIES; pair++) begin
     int index;
@@ -1519,8 +1532,24 @@ task automatic fused_table_full(input bit need_full);
     end
     issue = ftl_log_cycle[index];
     waited_for = previous_write;
+    // the fifth pair also waits for an entry, freed after the first of the four Writes completes
+    if (pair == LOCK_ENTRIES) begin
+      longint unsigned first_free;
+      first_free = 64'hFFFF_FFFF_FFFF_FFFF;
+      for (int unsigned held = 0; held < LOCK_ENTRIES; held++) begin
+        int write_index;
+        longint unsigned done_at;
+        write_index = ftl_command_after(write[held].slba, FTL_WRITE, start);
+        if (write_index < 0) continue;
+        done_at = ftl_completion_after(ftl_log_tag[write_index], ftl_log_cycle[write_index]);
+        if (done_at < first_free) first_free = done_at;
+      end
+      if (first_free > waited_for) waited_for = first_free;
+    end
     for (int i = 0; i < index; i++)
-      if (ftl_log_cycle[i] > start && ftl_log_opc[i] == FTL_WRITE) begin
+      if (ftl_log_cycle[i] > start && ftl_log_opc[i] == FTL_WRITE
+          && (lock_buckets(ftl_log_slba[i], ftl_log_nlb[i])
+              & lock_buckets(ftl_log_slba[index], ftl_log_nlb[index])) != '0) begin
         longint unsigned done_at;
         done_at = ftl_completion_after(ftl_log_tag[i], ftl_log_cycle[i]);
         if (done_at > issue)
