@@ -1317,23 +1317,22 @@ waits with it. Only one pair at a time can have its Compare issued and its Write
 issued, and a second pair waits at the issue stage meanwhile.
 
 A pair waits for earlier writes by lock bucket. The blocks of a namespace are grouped in
-regions of 32 blocks (LBA / 32), and region r belongs to bucket r mod 16. A range belongs to the bucket of every region it touches, and a
-range over 16 regions or more belongs to all 16. Ranges that overlap always share a bucket,
-so a pair never passes an overlapping write issued before it. The buckets ignore the
-namespace and the block size, and a pair therefore also waits for writes that share a
-bucket without overlapping its range:
+regions of 32 blocks (LBA / 32), and region r belongs to bucket r mod 16. A range belongs
+to the bucket of every region it touches, and a range over 16 regions or more belongs to
+all 16. Ranges that overlap always share a bucket, so a pair never passes an overlapping
+write issued before it. The buckets ignore the namespace and the block size, and a pair
+therefore also waits for some writes that do not overlap it:
 
-- writes in the same 32-block region, or touching a region that does
-- writes 512 blocks away, or any multiple of it
-- writes of another namespace in the same regions
-- a Write Zeroes or other write over 16 regions or more, which every pair issued after it
-  waits for
+- writes in the same 32-block regions
+- writes in regions a multiple of 16 regions (512 blocks) away
+- writes of another namespace in those regions
+- every write over 16 regions or more (a large Write Zeroes, for example), and every
+  earlier write when the pair's own range covers 16 regions or more
 
-A Compare that waits only for writes in other buckets is issued without waiting for them.
-Pairs on their own ranges in different buckets can therefore hold all 4 entries at once
-while the FTL still owes the completions of their Writes. A fifth pair then waits at the
-issue stage, and every command behind it waits with it, until a Write's completion is
-released and its entry is freed. A wait lasts at most as long as the FTL takes to complete
+Writes in other buckets never hold a Compare back. Pairs on their own ranges in different
+buckets can therefore hold all 4 entries at once while the FTL still owes the completions
+of their Writes. A fifth pair then waits at the issue stage, and every command behind it
+waits with it, until a Write's completion is released and its entry is freed. A wait lasts at most as long as the FTL takes to complete
 the writes in the pair's buckets issued before it, or to complete the Write of a pair
 whose entry it needs, plus its own Compare and Write.
 
