@@ -836,6 +836,12 @@ endtask
 // WEIGHTED ROUND ROBIN
 // Two SQs in each of high, medium and low stay backlogged with Flush commands. Over a window of
 // whole rounds each class gets its weight in grants, one SQE fetch read a grant.
+
+// Stops the top-up loop forked by the tests below. It is kept in the module rather than in the
+// test task, because Verilator hands a forked process its own copy of a task's local that the
+// process only reads, so a stop written by the parent after the fork is never seen there.
+bit top_up_stop = 1'b0;
+
 task automatic top_up(input int unsigned qid, input int unsigned keep);
   unv_tb_cmd cmd;
   int unsigned placed;
@@ -860,7 +866,6 @@ task automatic test_wrr_class_shares();
   int unsigned first;
   int unsigned burst;
   int class_of[MAX_QUEUES];
-  bit stop;
 
   // HPW 5, MPW 2, LPW 0 and a burst of 4
   weight = '{0, 6, 3, 1};
@@ -873,9 +878,9 @@ task automatic test_wrr_class_shares();
   // slow SQE reads pace the controller, so the SQs stay backlogged
   host.read_latency_min = 1000;
   host.read_latency_max = 1000;
-  stop = 1'b0;
+  top_up_stop = 1'b0;
   fork
-    while (!stop) begin
+    while (!top_up_stop) begin
       for (int unsigned qid = 1; qid <= 6; qid++) top_up(qid, 56);
       wait_cycles(16);
     end
@@ -887,7 +892,7 @@ task automatic test_wrr_class_shares();
   rounds = 40;
   first = fetch_log_cycle.size();
   wait (fetch_log_cycle.size() >= first + rounds * round);
-  stop = 1'b1;
+  top_up_stop = 1'b1;
   wait fork;
 
   foreach (grants[c]) begin
@@ -945,7 +950,6 @@ task automatic test_urgent_bound_under_load(input int unsigned others);
   int unsigned worst_ahead;
   int unsigned least_open;
   int unsigned least_fetching;
-  bit stop;
   int unsigned measured;
 
   trials = 16;
@@ -965,9 +969,9 @@ task automatic test_urgent_bound_under_load(input int unsigned others);
   ftl.cpl_latency_max = 12000;
   ftl.out_of_order = 1'b1;
   reap_pct = 3;
-  stop = 1'b0;
+  top_up_stop = 1'b0;
   fork
-    while (!stop) begin
+    while (!top_up_stop) begin
       for (int unsigned qid = others + 2; qid <= 128; qid++) top_up(qid, 40);
       wait_cycles(64);
     end
@@ -1040,7 +1044,7 @@ task automatic test_urgent_bound_under_load(input int unsigned others);
            least_open, least_fetching);
   if (least_open < CTRL_CONTEXTS / 2)
     tb_fail($sformatf("only %0d commands open at the FTL at a doorbell, no context pressure", least_open));
-  stop = 1'b1;
+  top_up_stop = 1'b1;
   wait fork;
   reap_pct = 100;
   ftl.cpl_latency_min = 1;
