@@ -9,7 +9,9 @@ import time
 from pathlib import Path
 
 ENGINE = "smtbmc bitwuzla"
+COVER_ENGINE = "smtbmc bitwuzla"
 RESULT = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+COVER = re.compile(r"^\s*(?:\w+\s*:\s*)?cover\s*\(", re.MULTILINE)
 
 
 def expand(root, words):
@@ -36,19 +38,46 @@ def expand(root, words):
     return sources
 
 
-def split_engine(words):
-    """Take an optional engine=WORDS off the front of a proof line's sources."""
-    if not words or not words[0].startswith("engine="):
-        return ENGINE, words
-    engine = [words[0].partition("=")[2]]
-    index = 1
-    while index < len(words) and not words[index].startswith("-") and "/" not in words[index]:
-        engine.append(words[index])
-        index += 1
-    engine = [word for word in engine if word]
-    if not engine:
-        raise ValueError("engine= names no engine")
-    return " ".join(engine), words[index:]
+def split_options(words):
+    """Take the optional engine=WORDS, cover=WORDS and reach=N off the front of the sources."""
+    engines = {"engine": ENGINE, "cover": COVER_ENGINE}
+    reach = None
+    while words and "=" in words[0] and words[0].partition("=")[0] in ("engine", "cover", "reach"):
+        key, _, first = words[0].partition("=")
+        if key == "reach":
+            if not first.isdigit():
+                raise ValueError(f"reach= takes a number of steps, not '{first}'")
+            reach = first
+            words = words[1:]
+            continue
+        engine = [first]
+        index = 1
+        while index < len(words) and "=" not in words[index] and not words[index].startswith("-") \
+                and "/" not in words[index]:
+            engine.append(words[index])
+            index += 1
+        engine = [word for word in engine if word]
+        if not engine:
+            raise ValueError(f"{key}= names no engine")
+        engines[key] = " ".join(engine)
+        words = words[index:]
+    return engines["engine"], engines["cover"], reach, words
+
+
+def run_sby(root, folder, name, mode, depth, timeout, engine, sources, top):
+    folder.mkdir(parents=True, exist_ok=True)
+    template = (root / "dv" / "formal" / "template.sby").read_text()
+    script = folder / f"{name}.sby"
+    script.write_text(template.format(mode=mode, depth=depth, timeout=timeout, engine=engine,
+                                      sources=" ".join(sources), top=top))
+    log = folder / "sby.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(["sby", "-f", "-d", str(folder / "work"), str(script)],
+                                stdout=handle, stderr=subprocess.STDOUT, text=True)
+    text = log.read_text()
+    match = RESULT.search(text)
+    status = match.group(1) if match else "NO RESULT"
+    return result.returncode == 0 and status == "PASS", status, result.returncode, text, log
 
 
 def prove(root, build, timeout, entry):
@@ -57,32 +86,47 @@ def prove(root, build, timeout, entry):
         return words[0] if words else entry, "BAD LINE", "expected: name top mode depth sources"
     name, top, mode, depth = words[:4]
     folder = build / name
-    folder.mkdir(parents=True, exist_ok=True)
     if mode not in ("prove", "bmc") or not depth.isdigit():
         return name, "BAD LINE", f"mode must be prove or bmc and depth a number: '{entry}'"
     try:
-        engine, source_words = split_engine(words[4:])
+        engine, cover_engine, reach, source_words = split_options(words[4:])
         if not source_words:
             raise ValueError("no sources after the engine")
         sources = expand(root, source_words)
     except (ValueError, OSError, IndexError) as error:
         return name, "BAD LINE", str(error)
-    template = (root / "dv" / "formal" / "template.sby").read_text()
-    script = folder / f"{name}.sby"
-    script.write_text(template.format(mode=mode, depth=depth, timeout=timeout, engine=engine,
-                                      sources=" ".join(sources), top=top))
-    log = folder / "sby.log"
+
     start = time.monotonic()
-    with open(log, "w") as handle:
-        result = subprocess.run(["sby", "-f", "-d", str(folder / "work"), str(script)],
-                                stdout=handle, stderr=subprocess.STDOUT, text=True)
-    match = RESULT.search(log.read_text())
-    status = match.group(1) if match else "NO RESULT"
-    elapsed = f"{time.monotonic() - start:.0f}s"
-    if result.returncode == 0 and status == "PASS":
-        kind = "proved by induction" if mode == "prove" else "bounded"
-        return name, "PASS", f"{kind}, depth {depth}, {engine}, {elapsed}"
-    return name, "FAIL", f"{status} (sby exit {result.returncode}, {engine}, {elapsed}), see {log}"
+    passed, status, code, _, log = run_sby(root, folder / mode, name, mode, depth, timeout,
+                                           engine, sources, top)
+    proof_time = time.monotonic() - start
+    if not passed:
+        return name, "FAIL", f"{status} (sby exit {code}, {engine}, {proof_time:.0f}s), see {log}"
+    kind = "proved by induction" if mode == "prove" else "bounded"
+    detail = f"{kind}, depth {depth}, {engine}, {proof_time:.0f}s"
+
+    # Every cover of the harness must be reached within the proof's depth or reach=
+    covers = sum(len(COVER.findall(Path(source).read_text())) for source in sources
+                 if source.endswith(".sv") and "/dv/formal/" in source)
+    if not covers:
+        return name, "PASS", f"{detail}, no covers"
+    start = time.monotonic()
+    reach = reach or depth
+    passed, status, code, text, log = run_sby(root, folder / "cover", name, "cover", reach,
+                                              timeout, cover_engine, sources, top)
+    cover_time = time.monotonic() - start
+    if not passed:
+        return name, "FAIL", (f"{detail}, but covers {status} (sby exit {code}, {cover_engine}, "
+                              f"{cover_time:.0f}s), see {log}")
+
+    # sby passes a cover run only when every cover is reached, each with a trace of its own
+    traces = len(re.findall(r"summary: cover trace: ", text))
+    steps = [int(length) - 1 for length in re.findall(r"Converted (\d+) time steps", text)]
+    steps += [int(step) for step in re.findall(r"Reached cover statement in step (\d+)", text)]
+    if not traces or not steps:
+        return name, "FAIL", f"{detail}, but the cover log shows no trace, see {log}"
+    return name, "PASS", (f"{detail}; {traces} covers reached, the last in step {max(steps)}, "
+                          f"{cover_engine}, {cover_time:.0f}s")
 
 
 def read_known(path):
