@@ -4,7 +4,10 @@ module unv_cmd_once_props
 #(
     parameter int unsigned NQ = 5,
     parameter int unsigned NUM_CTX = 8,
-    parameter bit DIRECT_SQE = 1'b0  // a model of the arbiter and fetch hands on the SQEs
+    parameter bit DIRECT_SQE = 1'b0,  // a model of the arbiter and fetch hands on the SQEs
+    parameter bit PROMPT = 1'b0,  // host memory, FTL, firmware and CQ writes answer at once
+    parameter bit PAYLOAD = 1'b1,  // SQE dwords the property does not read are free
+    parameter bit CQE_COVERS = 1'b1  // the depth reaches two CQEs
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,6 +71,8 @@ module unv_cmd_once_props
   logic                 ftl_cmd_pi;
   logic                 ftl_cpl_valid;
   logic                 ftl_cpl_ready;
+  logic                 ftl_cmd_ready;
+  logic [          2:0] ftl_tag;
 
   // Host view of the queues, written under QUEUES below
   logic [NQ-1:0][QSZ_W-1:0] tail;
@@ -224,7 +229,7 @@ module unv_cmd_once_props
       .cplreq        (cplreq.cmd),
       .errlog        (errlog.cmd),
       .ftl_cmd_valid (ftl_cmd_valid),
-      .ftl_cmd_ready (ftl_cmd_ready_in),
+      .ftl_cmd_ready (ftl_cmd_ready),
       .ftl_cmd_tag   (ftl_cmd_tag),
       .ftl_cmd_nsid  (ftl_cmd_nsid),
       .ftl_cmd_slba  (ftl_cmd_slba),
@@ -234,7 +239,7 @@ module unv_cmd_once_props
       .ftl_cmd_pi    (ftl_cmd_pi),
       .ftl_cpl_valid (ftl_cpl_valid),
       .ftl_cpl_ready (ftl_cpl_ready),
-      .ftl_cpl_tag   (CTX_W'(ftl_tag_in)),
+      .ftl_cpl_tag   (CTX_W'(ftl_tag)),
       .ftl_cpl_status(ftl_status_in)
   );
 
@@ -277,7 +282,16 @@ module unv_cmd_once_props
   assign ctrl.iocqes = 4'd4;
   assign ctrl.ams = '0;
   assign ctrl.shutdown = 1'b0;
-  assign fwcfg.arb_burst = burst_in;
+  // With PROMPT the arbitration burst is a free value held from reset
+  logic [2:0] burst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst <= burst_in;
+    end
+  end
+
+  assign fwcfg.arb_burst = PROMPT ? burst : burst_in;
   assign fwcfg.arb_lpw = '0;
   assign fwcfg.arb_mpw = '0;
   assign fwcfg.arb_hpw = '0;
@@ -329,9 +343,9 @@ module unv_cmd_once_props
   assign ing.open_ctx = '0;
   assign ing.open_chunk = '0;
   assign evt.ready = 1'b1;
-  assign cqe_wr.ready = cqe_ready_in;
+  assign cqe_wr.ready = PROMPT || cqe_ready_in;
   assign cqe_wr.beat_done = 1'b0;
-  assign irqev.ready = irq_ready_in;
+  assign irqev.ready = PROMPT || irq_ready_in;
 
   // QUEUES
   // SQ s has 2 to 4 entries at page s + 1, SQs 1 and 2 share CQ 1, and CQ c has 2 or 3
@@ -377,9 +391,9 @@ module unv_cmd_once_props
   logic [2:0] sq_base_qid_q;
   logic [2:0] cq_base_qid_q;
 
-  assign sq_base.req_ready = sq_base_ready_in;
+  assign sq_base.req_ready = PROMPT || sq_base_ready_in;
   assign sq_base.rsp_base  = {48'h0, 1'b0, sq_base_qid_q + 3'd1, 12'h000};
-  assign cq_base.req_ready = cq_base_ready_in;
+  assign cq_base.req_ready = PROMPT || cq_base_ready_in;
   assign cq_base.rsp_base  = {48'h0, 1'b1, cq_base_qid_q + 3'd1, 12'h000};
 
   always_ff @(posedge clk) begin
@@ -406,7 +420,6 @@ module unv_cmd_once_props
   logic [        7:0]              rsp_opcode;
   logic [       31:0]              rsp_nsid;
 
-  assign rsp_addr = beat_addr[rsp_tag_in];
   assign rsp_sq   = rsp_addr[14:12] - 3'd1;
   assign rsp_slot = rsp_addr[7:6];
   assign rsp_kind = slot_kind[rsp_sq][rsp_slot];
@@ -432,12 +445,33 @@ module unv_cmd_once_props
     endcase
   end
 
-  assign rd.req_ready = rd_ready_in;
-  assign rd.rsp_valid = rsp_valid_in && (beats_left[rsp_tag_in] != '0);
-  assign rd.rsp_tag = FTAG_W'(rsp_tag_in);
-  assign rd.rsp_data  = rsp_addr[5] ? {rsp_data_in, 64'h0} :
-      {rsp_data_in, rsp_nsid, {11'd0, rsp_sq, rsp_slot}, 8'h00, rsp_opcode};
-  assign rd.rsp_last = (beats_left[rsp_tag_in] == 8'd1);
+  // With PROMPT every request is taken at once and the lowest busy tag answers, one beat a
+  // cycle from the cycle after the request.
+  logic [       1:0]              rsp_tag;
+  logic                           rsp_any;
+  logic [     191:0]              payload;
+
+  always_comb begin
+    rsp_tag = rsp_tag_in;
+    rsp_any = 1'b0;
+    if (PROMPT) begin
+      for (int t = Tags - 1; t >= 0; t--) begin
+        if (beats_left[t] != '0) begin
+          rsp_tag = 2'(t);
+          rsp_any = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign payload = PAYLOAD ? rsp_data_in : '0;
+  assign rsp_addr = beat_addr[rsp_tag];
+  assign rd.req_ready = PROMPT || rd_ready_in;
+  assign rd.rsp_valid = PROMPT ? rsp_any : rsp_valid_in && (beats_left[rsp_tag] != '0);
+  assign rd.rsp_tag = FTAG_W'(rsp_tag);
+  assign rd.rsp_data  = rsp_addr[5] ? {payload, 64'h0} :
+      {payload, rsp_nsid, {11'd0, rsp_sq, rsp_slot}, 8'h00, rsp_opcode};
+  assign rd.rsp_last = (beats_left[rsp_tag] == 8'd1);
   assign rd.rsp_err = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -445,8 +479,8 @@ module unv_cmd_once_props
       beats_left <= '0;
     end else begin
       if (rd.rsp_valid) begin
-        beats_left[rsp_tag_in] <= beats_left[rsp_tag_in] - 1'b1;
-        beat_addr[rsp_tag_in]  <= rsp_addr + HADDR_W'(32);
+        beats_left[rsp_tag] <= beats_left[rsp_tag] - 1'b1;
+        beat_addr[rsp_tag]  <= rsp_addr + HADDR_W'(32);
       end
       if (rd.req_valid && rd.req_ready) begin
         beats_left[rd.req_tag[1:0]] <= 8'(rd.req_len >> 5);
@@ -459,16 +493,30 @@ module unv_cmd_once_props
   // Every tag the FTL receives is completed exactly once, in any order.
   logic [NUM_CTX-1:0] ftl_held;
 
-  assign ftl_cpl_valid = ftl_cpl_in && int'(ftl_tag_in) < NUM_CTX && ftl_held[CtxW'(ftl_tag_in)];
+  // With PROMPT the FTL completes its lowest held tag from the cycle after it was taken
+  always_comb begin
+    ftl_tag = ftl_tag_in;
+    if (PROMPT) begin
+      for (int t = NUM_CTX - 1; t >= 0; t--) begin
+        if (ftl_held[t]) begin
+          ftl_tag = 3'(t);
+        end
+      end
+    end
+  end
+
+  assign ftl_cmd_ready = PROMPT || ftl_cmd_ready_in;
+  assign ftl_cpl_valid = (PROMPT || ftl_cpl_in) && int'(ftl_tag) < NUM_CTX
+      && ftl_held[CtxW'(ftl_tag)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ftl_held <= '0;
     end else begin
       if (ftl_cpl_valid && ftl_cpl_ready) begin
-        ftl_held[CtxW'(ftl_tag_in)] <= 1'b0;
+        ftl_held[CtxW'(ftl_tag)] <= 1'b0;
       end
-      if (ftl_cmd_valid && ftl_cmd_ready_in) begin
+      if (ftl_cmd_valid && ftl_cmd_ready) begin
         ftl_held[ftl_cmd_tag[CtxW-1:0]] <= 1'b1;
       end
     end
@@ -477,10 +525,22 @@ module unv_cmd_once_props
   // FIRMWARE
   // Firmware completes every command it is handed exactly once, in any order.
   logic [NUM_CTX-1:0] fw_held;
+  logic [        2:0] fw_ctx;
 
-  assign mbox.ready = mbox_ready_in;
-  assign fwcpl.valid = fw_cpl_in && int'(fw_ctx_in) < NUM_CTX && fw_held[CtxW'(fw_ctx_in)];
-  assign fwcpl.ctx = CTX_W'(fw_ctx_in);
+  always_comb begin
+    fw_ctx = fw_ctx_in;
+    if (PROMPT) begin
+      for (int c = NUM_CTX - 1; c >= 0; c--) begin
+        if (fw_held[c]) begin
+          fw_ctx = 3'(c);
+        end
+      end
+    end
+  end
+
+  assign mbox.ready = PROMPT || mbox_ready_in;
+  assign fwcpl.valid = (PROMPT || fw_cpl_in) && int'(fw_ctx) < NUM_CTX && fw_held[CtxW'(fw_ctx)];
+  assign fwcpl.ctx = CTX_W'(fw_ctx);
   assign fwcpl.status = fw_status_in;
   assign fwcpl.dw0 = '0;
   assign fwcpl.dw1 = '0;
@@ -490,7 +550,7 @@ module unv_cmd_once_props
       fw_held <= '0;
     end else begin
       if (fwcpl.valid && fwcpl.ready) begin
-        fw_held[CtxW'(fw_ctx_in)] <= 1'b0;
+        fw_held[CtxW'(fw_ctx)] <= 1'b0;
       end
       if (mbox.valid && mbox.ready) begin
         fw_held[mbox.ctx[CtxW-1:0]] <= 1'b1;
@@ -523,7 +583,7 @@ module unv_cmd_once_props
       for (int q = 0; q < NQ; q++) begin
         logic pop;
         logic push;
-        pop  = host_pop[q] && (unreleased[q] != '0);
+        pop  = (PROMPT || host_pop[q]) && (unreleased[q] != '0);
         push = cqe_fire && (int'(cqe_cq) == q);
         if (pop) begin
           cq_head[q] <= (cq_head[q] == qstate.cq_size[q]) ? '0 : cq_head[q] + 1'b1;
@@ -544,6 +604,24 @@ module unv_cmd_once_props
       if (cqe_fire) begin
         outstanding[cqe_key] <= 1'b0;
       end
+    end
+  end
+
+  // ANSWER TIME
+  // With PROMPT the host consumes every CQE in the next cycle, so while a command is out a
+  // CQE must follow within StallLimit cycles of the last one or of the first delivery.
+  localparam int unsigned StallLimit = 14;
+
+  logic [5:0] stall;
+  logic [1:0] cqes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall <= '0;
+      cqes  <= '0;
+    end else begin
+      stall <= (cqe_fire || outstanding == '0) ? '0 : stall + 6'(stall != '1);
+      cqes  <= cqes + 2'(cqe_fire && cqes != '1);
     end
   end
 
@@ -577,7 +655,13 @@ module unv_cmd_once_props
       a_no_data_path : assert (!xreq.valid && !chunk.alloc_valid && !egr.valid);
       c_ftl_command : cover (ftl_cmd_valid);
       c_firmware_command : cover (mbox.valid);
-      c_cqe_offered : cover (cqe_wr.valid);
+      if (PROMPT) begin
+        a_cqe_follows : assert (int'(stall) < StallLimit);
+      end
+      if (CQE_COVERS) begin
+        c_cqe_offered : cover (cqe_wr.valid);
+        c_second_cqe : cover (cqe_fire && cqes == 2'd1);
+      end
     end
   end
 
