@@ -447,9 +447,9 @@ module unv_cmd_once_props
 
   // With PROMPT every request is taken at once and the lowest busy tag answers, one beat a
   // cycle from the cycle after the request.
-  logic [       1:0]              rsp_tag;
-  logic                           rsp_any;
-  logic [     191:0]              payload;
+  logic [  1:0] rsp_tag;
+  logic         rsp_any;
+  logic [191:0] payload;
 
   always_comb begin
     rsp_tag = rsp_tag_in;
