@@ -121,12 +121,12 @@ def prove(root, build, timeout, entry):
 
     # sby passes a cover run only when every cover is reached, each with a trace of its own
     traces = len(re.findall(r"summary: cover trace: ", text))
-    steps = [int(length) - 1 for length in re.findall(r"Converted (\d+) time steps", text)]
-    steps += [int(step) for step in re.findall(r"Reached cover statement in step (\d+)", text)]
-    if not traces or not steps:
+    lengths = [int(length) for length in re.findall(r"Converted (\d+) time steps", text)]
+    lengths += [int(step) + 1 for step in re.findall(r"Reached cover statement in step (\d+)", text)]
+    if not traces or not lengths:
         return name, "FAIL", f"{detail}, but the cover log shows no trace, see {log}"
-    return name, "PASS", (f"{detail}; {traces} covers reached, the last in step {max(steps)}, "
-                          f"{cover_engine}, {cover_time:.0f}s")
+    return name, "PASS", (f"{detail}; {traces} covers reached, the longest trace {max(lengths)} "
+                          f"steps, {cover_engine}, {cover_time:.0f}s")
 
 
 def read_known(path):
