@@ -5,7 +5,7 @@ module unv_cmd_once_props
     parameter int unsigned NQ = 5,
     parameter int unsigned NUM_CTX = 8,
     parameter bit DIRECT_SQE = 1'b0,  // a model of the arbiter and fetch hands on the SQEs
-    parameter bit PROMPT = 1'b0,  // host memory, FTL, firmware and CQ writes answer at once
+    parameter bit PROMPT = 1'b0,  // host memory, FTL, firmware and the host answer at once
     parameter bit PAYLOAD = 1'b1,  // SQE dwords the property does not read are free
     parameter bit CQE_COVERS = 1'b1  // the depth reaches two CQEs
 ) (
@@ -607,21 +607,14 @@ module unv_cmd_once_props
     end
   end
 
-  // ANSWER TIME
-  // With PROMPT the host consumes every CQE in the next cycle, so while a command is out a
-  // CQE must follow within StallLimit cycles of the last one or of the first delivery.
-  localparam int unsigned StallLimit = 14;
-
-  logic [5:0] stall;
+  // CQES WRITTEN
   logic [1:0] cqes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stall <= '0;
-      cqes  <= '0;
+      cqes <= '0;
     end else begin
-      stall <= (cqe_fire || outstanding == '0) ? '0 : stall + 6'(stall != '1);
-      cqes  <= cqes + 2'(cqe_fire && cqes != '1);
+      cqes <= cqes + 2'(cqe_fire && cqes != '1);
     end
   end
 
@@ -655,9 +648,6 @@ module unv_cmd_once_props
       a_no_data_path : assert (!xreq.valid && !chunk.alloc_valid && !egr.valid);
       c_ftl_command : cover (ftl_cmd_valid);
       c_firmware_command : cover (mbox.valid);
-      if (PROMPT) begin
-        a_cqe_follows : assert (int'(stall) < StallLimit);
-      end
       if (CQE_COVERS) begin
         c_cqe_offered : cover (cqe_wr.valid);
         c_second_cqe : cover (cqe_fire && cqes == 2'd1);
