@@ -7,7 +7,7 @@ module unv_cmd_once_props
     parameter bit DIRECT_SQE = 1'b0,  // a model of the arbiter and fetch hands on the SQEs
     parameter bit PROMPT = 1'b0,  // host memory, FTL, firmware and the host answer at once
     parameter bit PAYLOAD = 1'b1,  // SQE dwords the property does not read are free
-    parameter bit CQE_COVERS = 1'b1  // the depth reaches two CQEs
+    parameter int unsigned COVERS = 3  // covers the depth reaches: firmware, FTL, two CQEs
 ) (
     input logic clk,
     input logic rst_n,
@@ -646,9 +646,11 @@ module unv_cmd_once_props
         a_cqe_own_cq : assert (int'(cqe_cq) == cq_of(int'(cqe_key[4:2])));
       end
       a_no_data_path : assert (!xreq.valid && !chunk.alloc_valid && !egr.valid);
-      c_ftl_command : cover (ftl_cmd_valid);
       c_firmware_command : cover (mbox.valid);
-      if (CQE_COVERS) begin
+      if (COVERS >= 2) begin
+        c_ftl_command : cover (ftl_cmd_valid);
+      end
+      if (COVERS >= 3) begin
         c_cqe_offered : cover (cqe_wr.valid);
         c_second_cqe : cover (cqe_fire && cqes == 2'd1);
       end
