@@ -246,8 +246,8 @@ unv_fetch
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
-  range (the 64-bit compare over two stages) and sends admin and unknown commands to the
-  mailbox. The data part (``unv_cmd_data``) generates write units in ``unv_cmd_wunit`` and
+  range (the 64-bit compare over two stages, in ``unv_cmd_range``) and sends admin and
+  unknown commands to the mailbox. The data part (``unv_cmd_data``) generates write units in ``unv_cmd_wunit`` and
   keeps them in chunk order. For reads it keeps a chunk table entry from the packet's open,
   and a read unit stage (``unv_cmd_runit``) turns each open into the unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
   from the context RAM), or drains the unit without one once the command has failed. A read

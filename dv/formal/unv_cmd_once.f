@@ -12,6 +12,7 @@ rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
 rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
+rtl/cmd/unv_cmd_range.sv
 rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv

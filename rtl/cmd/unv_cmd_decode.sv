@@ -491,82 +491,37 @@ module unv_cmd_decode
   assign info_location = s1_errloc;
 
   // SECOND AND THIRD STAGES: SLBA PLUS NLB AGAINST THE NAMESPACE SIZE
-  unv_cmd_dec_t s2;
   cand_t s2_cand;
-  logic [32:0] s2_sum_lo;
   logic s3_valid;
   unv_cmd_dec_t s3;
   cand_t s3_cand;
-  logic [32:0] s3_sum_hi;
-  logic [31:0] s3_sum_lo;
-  logic s3_lo_ge;
-  logic s3_out_of_range;
   unv_status_t s3_status;
-  logic s3_fail;
-  logic s3_move;
-  logic first_failed;  // the last Compare of a pair failed in decode
+  logic [LBA_W-1:0] s3_elba;
   logic issue_accept;
   logic issue_valid;
   logic grant_s3;
 
-  assign s3_out_of_range = s3.range_check && (s3_sum_hi[32]
-      || (s3_sum_hi[31:0] > s3.nsze[63:32])
-      || ((s3_sum_hi[31:0] == s3.nsze[63:32]) && s3_lo_ge));
-
-  always_comb begin
-    s3_status = s3.status;
-    if (s3.status == STATUS_OK && s3_out_of_range) begin
-      s3_status = mk_status(SCT_GENERIC, SC_LBA_RANGE);
-    end
-    if (s3_status == STATUS_OK && s3.fuse == FUSE_SECOND && first_failed) begin
-      s3_status = mk_status(SCT_GENERIC, SC_FUSED_FAILED);
-    end
-  end
-
-  assign s3_fail = (s3_status != STATUS_OK);
-  assign s3_move = s3_valid && (s3_fail ? grant_s3 : issue_accept);
-  assign s2_move = s2_valid && (!s3_valid || s3_move);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
-      s2_cand <= '0;
-      s3_cand <= '0;
-      first_failed <= 1'b0;
-    end else begin
-      if (s1_take_hw) begin
-        s2_valid <= 1'b1;
-      end else if (s2_move) begin
-        s2_valid <= 1'b0;
-      end
-      if (s2_move) begin
-        s3_valid <= 1'b1;
-      end else if (s3_move) begin
-        s3_valid <= 1'b0;
-      end
-      s2_cand <= s1_take_hw ? cand_update(s1_cand, s1.sqid, slot_mark, slot_finish, slot_sqid)
-                            : cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid);
-      s3_cand <= s2_move ? cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid)
-                         : cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid);
-      if (s3_move && s3.fuse == FUSE_FIRST) begin
-        first_failed <= s3_fail;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_take_hw) begin
-      s2 <= s1;
-      s2_sum_lo <= {1'b0, s1.slba[31:0]} + 33'(s1.nlb);
-    end
-    if (s2_move) begin
-      s3 <= s2;
-      s3_sum_hi <= {1'b0, s2.slba[63:32]} + 33'(s2_sum_lo[32]);
-      s3_sum_lo <= s2_sum_lo[31:0];
-      s3_lo_ge <= (s2_sum_lo[31:0] >= s2.nsze[31:0]);
-    end
-  end
+  unv_cmd_range u_range (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .s1_take     (s1_take_hw),
+      .s1          (s1),
+      .s1_cand     (s1_cand),
+      .s2_valid    (s2_valid),
+      .s2_move     (s2_move),
+      .s2_cand     (s2_cand),
+      .slot_mark   (slot_mark),
+      .slot_finish (slot_finish),
+      .slot_sqid   (slot_sqid),
+      .s3_valid    (s3_valid),
+      .s3          (s3),
+      .s3_status   (s3_status),
+      .s3_elba     (s3_elba),
+      .s3_cand     (s3_cand),
+      .issue_accept(issue_accept),
+      .grant_s3    (grant_s3)
+  );
 
   // CONTEXT ALLOCATION
   logic flush_take;
@@ -653,7 +608,7 @@ module unv_cmd_decode
       .s3_valid        (s3_valid),
       .s3              (s3),
       .s3_status       (s3_status),
-      .s3_elba         ({s3_sum_hi[31:0], s3_sum_lo}),
+      .s3_elba         (s3_elba),
       .s3_cand         (s3_cand),
       .issue_accept    (issue_accept),
       .grant_s3        (grant_s3),
