@@ -190,7 +190,9 @@ unv_regs
   during quiesce or abort joins the drain, and one that comes during the clear restarts it
   with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``rst_n`` starts the
   sequencer in clear. The drain bound holds only while the units keep the promises that the
-  interface specification lists, and the top-level checker asserts each of them.
+  interface specification lists, and the top-level checker asserts each of them. The
+  controller registers and the sequencer are in ``unv_regs_ctrl``, which takes the registered
+  write beat and the read offset from the slave.
 
 unv_doorbell
   A doorbell is captured in one cycle, its queue's fields are looked up in the next, and it is

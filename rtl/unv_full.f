@@ -41,6 +41,7 @@ rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
 
 // UNITS
+rtl/regs/unv_regs_ctrl.sv
 rtl/regs/unv_regs.sv
 rtl/doorbell/unv_doorbell.sv
 rtl/arb/unv_arb.sv

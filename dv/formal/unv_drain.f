@@ -1,5 +1,6 @@
 // Reset sequencer and host DMA, with the proofs' BAR0 master
 -f dv/formal/unv_queue_formal.f
+rtl/regs/unv_regs_ctrl.sv
 rtl/regs/unv_regs.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_pkg.sv

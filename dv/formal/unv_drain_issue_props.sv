@@ -327,12 +327,12 @@ module unv_drain_issue_props
   end
 
   // INDUCTION INVARIANTS
-  // Sequencer states as encoded in unv_regs: 0 to 9, with 7 quiesce, 8 abort and 9 clear. These are proved
-  // like the property, and only let the induction skip unreachable states.
+  // Sequencer states as encoded in unv_regs_ctrl: 0 to 9, with 7 quiesce, 8 abort and 9 clear.
+  // These are proved like the property, and only let the induction skip unreachable states.
   logic [3:0] seq;
   logic       seq_draining;
 
-  assign seq = 4'(u_regs.seq_q);
+  assign seq = 4'(u_regs.u_ctrl.seq_q);
   assign seq_draining = seq == 4'd7 || seq == 4'd8 || seq == 4'd9;
 
   always_ff @(posedge clk) begin

@@ -16,6 +16,7 @@ rtl/if/unv_event_if.sv
 rtl/if/unv_fwcfg_if.sv
 rtl/if/unv_irqev_if.sv
 rtl/if/unv_hwr_if.sv
+rtl/regs/unv_regs_ctrl.sv
 rtl/regs/unv_regs.sv
 rtl/doorbell/unv_doorbell.sv
 rtl/irq/unv_irq.sv
