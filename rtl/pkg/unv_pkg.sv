@@ -418,6 +418,24 @@ package unv_pkg;
     DIR_C2H = 1'b1   // controller to host: read-direction data
   } unv_dir_e;
 
+  // Segment request inside unv_xlat, with the offset sums made at its port
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic               first;
+    logic [CHUNK_W-1:0] chunk;
+    logic [11:0]        byte_off;  // offset in the request's first 4 KiB
+    logic [XLEN_W-1:0]  nbytes;
+    logic [HADDR_W-1:0] prp1;
+    logic [HADDR_W-1:0] prp2;
+    unv_layout_t        layout;
+    logic [31:0]        blk_first;
+    logic [32:0]        lin;  // host linear offset, PI bytes counted in extended LBA
+    logic [12:0]        host_len;
+    logic [32:0]        total_host;
+    logic [32:0]        pi_low;  // separate metadata: MPTR low word plus the block's offset
+  } unv_xlat_req_t;
+
   // FTL command
   typedef struct packed {
     logic [CTX_W-1:0]     tag;
