@@ -21,8 +21,6 @@ after it passes, and an unreached cover fails it.
   after its CQE's data beat). The specification requires the write order of one AXI ID,
   which proof ``irq_order`` shows, and the interrupt address may leave while the CQE's data
   beat is stalled.
-- Proof ``drain_bound`` passes, but its cover run reached ``c_drain_done`` in step 160 and
-  had not finished writing that trace when it was stopped at 964 s.
 - Proof ``drain_issue`` passes by induction, but its covers ``c_write_before`` and
   ``c_window`` are unreached within 20 steps of reset, so the run does not show a DMA write
   near the fall of CC.EN.
