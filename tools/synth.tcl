@@ -66,9 +66,13 @@ foreach assignment $overrides {
 }
 set_reset_inputs rst_n
 set by_unit [expr {[info exists ::env(SYNTH_BY_UNIT)] && $::env(SYNTH_BY_UNIT)}]
-if {$by_unit} {
+set keep_units [expr {$by_unit || ([info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS))}]
+if {$keep_units} {
   set_keep_hierarchy -ports [dict keys $units]
 }
+
+# Registers keep the polarity of the text, so that eqcheck pairs them with the reference
+set_design_rules -same_polarity
 link_design unv_top
 
 # A tenth of the period is held back for layout, so a slack of zero here leaves that margin
@@ -85,7 +89,7 @@ if {$by_unit} {
 }
 
 # Checks before synthesis: units present and every register on the clock
-set separator [expr {$by_unit ? "/" : "."}]
+set separator [expr {$keep_units ? "/" : "."}]
 set checks [open $out_dir/checks.txt w]
 puts $checks "margin $synthesis_margin"
 puts $checks "pin_trees $pin_trees"
@@ -95,7 +99,7 @@ dict for {module instance} $units {
   puts $checks "unit $module $instance [llength [get_cells -quiet $instance$separator*]]"
 }
 
-synthesize -effort medium
+synthesize -effort medium -stages $out_dir/stages
 
 # Checks after synthesis: every port timed, or listed with the paths behind it
 foreach port [all_inputs -no_clocks] {
