@@ -16,6 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmd/unv_cmd_issue.sv" -match "*'out_rec'
 // Package constants serve every unit and the testbenches, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/unv_pkg.sv"
 
+// unv_buf: the ordering view reads only the write flag and word key of each queued request
+lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/unv_buf.sv" -match "*'request'*"
+
 // unv_fw_bus: every firmware register is a dword, so byte lanes come from the write strobes
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fw/unv_fw_bus.sv" -match "*'s_fw_awaddr'[1:0]*"
 

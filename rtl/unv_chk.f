@@ -1,11 +1,12 @@
 // Bound checkers, for simulation and lint only
 rtl/chk/unv_arb_chk.sv
 rtl/chk/unv_buf_chk.sv
-rtl/chk/unv_buf_landq_chk.sv
+rtl/chk/unv_buf_reqq_chk.sv
 rtl/chk/unv_cmd_chk.sv
 rtl/chk/unv_cmd_lock_chk.sv
 rtl/chk/unv_cmd_abort_chk.sv
 rtl/chk/unv_cmd_issue_chk.sv
+rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_cpl_wait_chk.sv
@@ -16,6 +17,7 @@ rtl/chk/unv_fetch_chk.sv
 rtl/chk/unv_fetch_land_chk.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_fw_chk.sv
+rtl/chk/unv_handoff_chk.sv
 rtl/chk/unv_irq_chk.sv
 rtl/chk/unv_pi_chk.sv
 rtl/chk/unv_ram_chk.sv
@@ -35,6 +37,7 @@ rtl/chk/unv_doorbell_bind.sv
 rtl/chk/unv_fetch_bind.sv
 rtl/chk/unv_fetch_land_bind.sv
 rtl/chk/unv_fw_bind.sv
+rtl/chk/unv_handoff_bind.sv
 rtl/chk/unv_irq_bind.sv
 rtl/chk/unv_pi_bind.sv
 rtl/chk/unv_regs_bind.sv

@@ -54,6 +54,7 @@ rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_wait.sv
 rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_range.sv
@@ -72,6 +73,7 @@ rtl/xlat/unv_xlat_sgl.sv
 rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_ar.sv
+rtl/dma/unv_dma_rd_piece.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_bresp.sv
@@ -80,11 +82,13 @@ rtl/dma/unv_dma_wr.sv
 rtl/buf/unv_buf.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf_bank.sv
-rtl/buf/unv_buf_landq.sv
+rtl/buf/unv_buf_reqq.sv
+rtl/buf/unv_buf_order.sv
 rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
 rtl/pi/unv_pi_ing.sv
+rtl/cpl/unv_cpl_select.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
 rtl/cpl/unv_cpl_write.sv

@@ -9,6 +9,8 @@ interface unv_ctrl_if;
   logic             clear;  // soft state being cleared
   logic             clear_start;  // pulse, first cycle of each clear, also a restarted one
   logic             clear_func;  // with clear: function-level reset, features and MSI-X table too
+  logic             clear_flr;  // with clear_func: an FLR asked for this clear
+  logic             clear_nssr;  // with clear_func: an NSSR asked for this clear
   logic [GEN_W-1:0] gen;  // reset generation
   logic [      3:0] iosqes;
   logic [      3:0] iocqes;
@@ -33,7 +35,7 @@ interface unv_ctrl_if;
 
   modport regs(
       output run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
-      output admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      output clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
   );
   modport unit(
@@ -41,7 +43,7 @@ interface unv_ctrl_if;
   );
   modport fw(
       input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
-      input admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      input clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       output admin_load_done, fw_cfs
   );
   modport fetch(
