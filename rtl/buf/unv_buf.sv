@@ -26,181 +26,393 @@ module unv_buf
   localparam int unsigned PiDepth = NumChunks * 2;
   localparam int unsigned PiAddrW = $clog2(PiDepth);
   localparam int unsigned NumPorts = 7;
+  localparam int unsigned NumQueued = 6;  // ports with a request queue of their own
   localparam int unsigned NumTargets = BUF_BANKS + 1;
   localparam int unsigned PiTarget = BUF_BANKS;
-  localparam int unsigned ReadDelay = 3;  // accept to bank read data register
+  localparam int unsigned ReadDelay = 3;  // pop to bank read data register
+  localparam int unsigned PortDepth = 2;
   localparam int unsigned LandDepth = 4;  // landing words queued per target
+  localparam int unsigned NumSlots = NumQueued * PortDepth + NumTargets * LandDepth;
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned KeyW = BUF_WADDR_W + 1;
+  localparam int unsigned WordW = HSTRB_W + HDATA_W;
 
+  // Ports in the order that settles writes taken in the same cycle: landing last
   typedef enum int unsigned {
-    PortLand  = 0,
-    PortSrc   = 1,
-    PortEgr   = 2,
+    PortSrc   = 0,
+    PortEgr   = 1,
+    PortEgrPi = 2,
     PortIng   = 3,
-    PortWin   = 4,
-    PortEgrPi = 5,
-    PortIngPi = 6
+    PortIngPi = 4,
+    PortWin   = 5,
+    PortLand  = 6
   } port_e;
 
-  // PORT REQUESTS
-  logic [   NumPorts-1:0] req;
-  logic [   NumPorts-1:0] req_write;
-  logic [   NumPorts-1:0] req_pi;
-  logic [BUF_WADDR_W-1:0] req_addr    [NumPorts];
-  logic [    HSTRB_W-1:0] req_be      [NumPorts];
-  logic [            2:0] req_target  [NumPorts];
-  logic [  BankAddrW-1:0] req_row     [NumPorts];
-  logic [    PiAddrW-1:0] req_pi_row  [NumPorts];
-  logic [            2:0] win_dword;
-  logic [   NumPorts-1:0] accept;
-  logic [   NumPorts-1:0] req_partial;
+  typedef struct packed {
+    logic                 write;
+    logic                 partial;
+    logic [2:0]           target;
+    logic [2:0]           lane;     // window dword
+    logic [BankAddrW-1:0] row;
+    logic [KeyW-1:0]      key;      // PI flag and word, the same for every access to a word
+  } req_t;
+
+  localparam int unsigned ReqW = $bits(req_t);
+
+  function automatic req_t make_req(logic write, logic pi, logic [BUF_WADDR_W-1:0] addr,
+                                    logic [HSTRB_W-1:0] be, logic [2:0] lane);
+    req_t request;
+    request.write   = write;
+    request.partial = write && (be != '1);
+    request.target  = pi ? 3'(PiTarget) : {1'b0, addr[1:0]};
+    request.lane    = lane;
+    request.row     = pi ? BankAddrW'(addr[PiAddrW-1:0]) : addr[2+:BankAddrW];
+    request.key     = pi ? {1'b1, BUF_WADDR_W'(addr[PiAddrW-1:0])} : {1'b0, addr};
+    return request;
+  endfunction
+
+  // PORT INPUTS
+  logic [NumPorts-1:0] in_valid;
+  logic [NumPorts-1:0] ready;
+  logic [NumPorts-1:0] accept;
+  req_t                in_req    [NumPorts];
+  logic [   WordW-1:0] in_word   [NumPorts];
+  logic [         2:0] win_dword;
+  logic [ HSTRB_W-1:0] win_be;
 
   assign win_dword = win.addr[4:2];
+  assign win_be = HSTRB_W'(4'hF) << {win_dword, 2'b00};
 
   always_comb begin
-    req[PortLand]        = land_wr.valid;
-    req_write[PortLand]  = 1'b1;
-    req_pi[PortLand]     = land_wr.pi;
-    req_addr[PortLand]   = land_wr.addr;
-    req_be[PortLand]     = land_wr.be;
+    in_valid[PortSrc]   = src_rd.req_valid;
+    in_req[PortSrc]     = make_req(1'b0, src_rd.req_pi, src_rd.req_addr, '0, '0);
+    in_word[PortSrc]    = '0;
+    in_valid[PortEgr]   = egr_rd.req_valid;
+    in_req[PortEgr]     = make_req(1'b0, egr_rd.req_pi, egr_rd.req_addr, '0, '0);
+    in_word[PortEgr]    = '0;
+    // The FTL streams reach the PI store through ports of their own, so a tuple never takes a
+    // cycle of the stream's data port. The checker holds their pi flags to 1.
+    in_valid[PortEgrPi] = egr_pi_rd.req_valid;
+    in_req[PortEgrPi]   = make_req(1'b0, 1'b1, egr_pi_rd.req_addr, '0, '0);
+    in_word[PortEgrPi]  = '0;
+    in_valid[PortIng]   = ing_wr.valid;
+    in_req[PortIng]     = make_req(1'b1, ing_wr.pi, ing_wr.addr, ing_wr.be, '0);
+    in_word[PortIng]    = {ing_wr.be, ing_wr.data};
+    in_valid[PortIngPi] = ing_pi_wr.valid;
+    in_req[PortIngPi]   = make_req(1'b1, 1'b1, ing_pi_wr.addr, ing_pi_wr.be, '0);
+    in_word[PortIngPi]  = {ing_pi_wr.be, ing_pi_wr.data};
+    in_valid[PortWin]   = win.valid;
+    in_req[PortWin]     = make_req(win.we, 1'b0, win.addr[CHUNK_W+11:5], win_be, win_dword);
+    in_word[PortWin]    = {win_be, {(HDATA_W / FW_DATA_W) {win.wdata}}};
+    in_valid[PortLand]  = land_wr.valid;
+    in_req[PortLand]    = make_req(1'b1, land_wr.pi, land_wr.addr, land_wr.be, '0);
+    in_word[PortLand]   = {land_wr.be, land_wr.data};
+  end
 
-    req[PortSrc]         = src_rd.req_valid;
-    req_write[PortSrc]   = 1'b0;
-    req_pi[PortSrc]      = src_rd.req_pi;
-    req_addr[PortSrc]    = src_rd.req_addr;
-    req_be[PortSrc]      = '0;
+  assign accept = in_valid & ready;
 
-    req[PortEgr]         = egr_rd.req_valid;
-    req_write[PortEgr]   = 1'b0;
-    req_pi[PortEgr]      = egr_rd.req_pi;
-    req_addr[PortEgr]    = egr_rd.req_addr;
-    req_be[PortEgr]      = '0;
+  // READY FLOPS
+  // A port's ready means its queue holds at most one request, so a push never waits on the
+  // pop of the same cycle. The landing port's means every landing queue has a free slot.
+  logic [ NumQueued-1:0] port_full_next;
+  logic [NumTargets-1:0] land_full_next;
+  logic [  NumPorts-1:0] ready_q;
 
-    req[PortIng]         = ing_wr.valid;
-    req_write[PortIng]   = 1'b1;
-    req_pi[PortIng]      = ing_wr.pi;
-    req_addr[PortIng]    = ing_wr.addr;
-    req_be[PortIng]      = ing_wr.be;
-
-    req[PortWin]         = win.valid;
-    req_write[PortWin]   = win.we;
-    req_pi[PortWin]      = 1'b0;
-    req_addr[PortWin]    = win.addr[CHUNK_W+11:5];
-    req_be[PortWin]      = HSTRB_W'(4'hF) << {win_dword, 2'b00};
-
-    // The FTL streams reach the PI store through ports of their own, so a tuple never
-    // takes a cycle of the stream's data port. Their targets are constant to keep them out
-    // of the bank arbiters; the checker holds their pi flags to 1.
-    req[PortEgrPi]       = egr_pi_rd.req_valid;
-    req_write[PortEgrPi] = 1'b0;
-    req_pi[PortEgrPi]    = 1'b1;
-    req_addr[PortEgrPi]  = egr_pi_rd.req_addr;
-    req_be[PortEgrPi]    = '0;
-
-    req[PortIngPi]       = ing_pi_wr.valid;
-    req_write[PortIngPi] = 1'b1;
-    req_pi[PortIngPi]    = 1'b1;
-    req_addr[PortIngPi]  = ing_pi_wr.addr;
-    req_be[PortIngPi]    = ing_pi_wr.be;
-
-    for (int port = 0; port < NumPorts; port++) begin
-      req_partial[port] = req_write[port] && (req_be[port] != '1);
-      req_target[port] = req_pi[port] ? 3'(PiTarget) : {1'b0, req_addr[port][1:0]};
-      req_row[port]    = req_addr[port][2+:BankAddrW];
-      req_pi_row[port] = req_addr[port][0+:PiAddrW];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '1;
+    end else begin
+      ready_q <= {!(|land_full_next), ~port_full_next};
     end
   end
 
-  // BANK STATUS
-  logic [NumTargets-1:0] busy;
-  logic [2:0] bank_merge_valid[BUF_BANKS];
-  logic [BankAddrW-1:0] bank_merge_addr[BUF_BANKS][3];
-  logic [2:0] pi_merge_valid;
-  logic [PiAddrW-1:0] pi_merge_addr[3];
-  logic [HDATA_W-1:0] target_rdata[NumTargets];
+  // The soft clear comes from a flop of the register unit
+  assign ready               = ctrl.clear ? '0 : ready_q;
+
+  assign src_rd.req_ready    = ready[PortSrc];
+  assign egr_rd.req_ready    = ready[PortEgr];
+  assign egr_pi_rd.req_ready = ready[PortEgrPi];
+  assign ing_wr.ready        = ready[PortIng];
+  assign ing_pi_wr.ready     = ready[PortIngPi];
+  assign win.ready           = ready[PortWin];
+  assign land_wr.ready       = ready[PortLand];
+
+  // PORT QUEUES
+  logic [NumQueued-1:0] port_pop;
+  logic [NumQueued-1:0] port_empty;
+  logic [NumQueued-1:0] port_full;
+  logic [NumQueued-1:0] port_head_slot;
+  logic [NumQueued-1:0] port_tail_slot;
+  req_t port_head[NumQueued];
+  req_t port_after_pop[NumQueued];
+  req_t port_held[NumQueued];
+  logic [WordW-1:0] port_popped[NumQueued];
+  logic [ReqW-1:0] port_slot_info[NumQueued][PortDepth];
+  logic [PortDepth-1:0] port_slot_valid[NumQueued];
+
+  for (genvar port = 0; port < NumQueued; port++) begin : g_port
+    // Read ports keep no data
+    localparam bit Writer = (port == PortIng) || (port == PortIngPi) || (port == PortWin);
+    localparam int unsigned DataW = Writer ? WordW : 1;
+    logic [ ReqW-1:0] head_bits;
+    logic [ ReqW-1:0] after_pop_bits;
+    logic [ ReqW-1:0] held_bits;
+    logic [DataW-1:0] popped_bits;
+
+    unv_buf_reqq #(
+        .DEPTH (PortDepth),
+        .INFO_W(ReqW),
+        .DATA_W(DataW)
+    ) u_queue (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .push          (accept[port]),
+        .push_info     (in_req[port]),
+        .push_data     (in_word[port][DataW-1:0]),
+        .pop           (port_pop[port]),
+        .full          (port_full[port]),
+        .empty         (port_empty[port]),
+        .full_next     (port_full_next[port]),
+        .head_slot     (port_head_slot[port]),
+        .tail_slot     (port_tail_slot[port]),
+        .head_info     (head_bits),
+        .head_after_pop(after_pop_bits),
+        .head_held     (held_bits),
+        .popped_data   (popped_bits),
+        .slot_info     (port_slot_info[port]),
+        .slot_valid    (port_slot_valid[port])
+    );
+
+    assign port_head[port] = req_t'(head_bits);
+    assign port_after_pop[port] = req_t'(after_pop_bits);
+    assign port_held[port] = req_t'(held_bits);
+    assign port_popped[port] = WordW'(popped_bits);
+  end
 
   // LANDING QUEUES
   // Landing words arrive in no bank order, because host read data interleaves between read
-  // IDs, so each target has a queue of its own and the landing port waits only when the queue
-  // of its word's target is full. A queue takes its bank in a cycle no other port wants, or
-  // ahead of them once it is full or holds a word that another port is waiting for.
+  // IDs, so each target has a queue of its own. A queue takes its target in a cycle no other
+  // port wants, or ahead of them once it is full or holds a word that another port waits for.
   logic [2:0] land_target;
   logic [NumTargets-1:0] land_push;
   logic [NumTargets-1:0] land_pop;
   logic [NumTargets-1:0] land_empty;
   logic [NumTargets-1:0] land_full;
-  logic [BUF_BANKS-1:0] bank_full;
-  logic [BUF_WADDR_W-1:0] head_addr[NumTargets];
-  logic [NumTargets-1:0] head_partial;
-  logic [HDATA_W-1:0] popped_data[NumTargets];
-  logic [HSTRB_W-1:0] popped_be[NumTargets];
-  logic [BUF_WADDR_W-1:0] land_queued[NumTargets][LandDepth];
-  logic [LandDepth-1:0] land_queued_valid[NumTargets];
+  logic [1:0] land_head_slot[NumTargets];
+  logic [1:0] land_tail_slot[NumTargets];
+  req_t land_head[NumTargets];
+  req_t land_after_pop[NumTargets];
+  req_t land_held[NumTargets];
+  logic [WordW-1:0] land_popped[NumTargets];
+  logic [ReqW-1:0] land_slot_info[NumTargets][LandDepth];
+  logic [LandDepth-1:0] land_slot_valid[NumTargets];
   logic [NumTargets-1:0] land_urgent;
-  logic [NumTargets-1:0] land_waited;  // a port waited on this queue last cycle
+  logic [NumTargets-1:0] land_waited;  // a port head waited on this queue last cycle
 
-  assign land_target = land_wr.pi ? 3'(PiTarget) : {1'b0, land_wr.addr[1:0]};
-  assign bank_full = land_full[BUF_BANKS-1:0];
-  assign land_wr.ready = !ctrl.clear &&
-      (land_wr.pi ? !land_full[PiTarget] : !bank_full[land_wr.addr[1:0]]);
+  assign land_target = in_req[PortLand].target;
 
   for (genvar target = 0; target < NumTargets; target++) begin : g_land
-    assign land_push[target]   = land_wr.valid && land_wr.ready && (land_target == 3'(target));
+    logic [ReqW-1:0] head_bits;
+    logic [ReqW-1:0] after_pop_bits;
+    logic [ReqW-1:0] held_bits;
+
+    assign land_push[target]   = accept[PortLand] && (land_target == 3'(target));
     assign land_urgent[target] = land_full[target] || land_waited[target];
 
-    unv_buf_landq #(
-        .DEPTH(LandDepth)
+    unv_buf_reqq #(
+        .DEPTH (LandDepth),
+        .INFO_W(ReqW),
+        .DATA_W(WordW)
     ) u_queue (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .push        (land_push[target]),
-        .push_addr   (land_wr.addr),
-        .push_data   (land_wr.data),
-        .push_be     (land_wr.be),
-        .pop         (land_pop[target]),
-        .full        (land_full[target]),
-        .empty       (land_empty[target]),
-        .head_addr   (head_addr[target]),
-        .head_partial(head_partial[target]),
-        .popped_data (popped_data[target]),
-        .popped_be   (popped_be[target]),
-        .queued_addr (land_queued[target]),
-        .queued_valid(land_queued_valid[target])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .push          (land_push[target]),
+        .push_info     (in_req[PortLand]),
+        .push_data     (in_word[PortLand]),
+        .pop           (land_pop[target]),
+        .full          (land_full[target]),
+        .empty         (land_empty[target]),
+        .full_next     (land_full_next[target]),
+        .head_slot     (land_head_slot[target]),
+        .tail_slot     (land_tail_slot[target]),
+        .head_info     (head_bits),
+        .head_after_pop(after_pop_bits),
+        .head_held     (held_bits),
+        .popped_data   (land_popped[target]),
+        .slot_info     (land_slot_info[target]),
+        .slot_valid    (land_slot_valid[target])
     );
+
+    assign land_head[target] = req_t'(head_bits);
+    assign land_after_pop[target] = req_t'(after_pop_bits);
+    assign land_held[target] = req_t'(held_bits);
   end
 
-  // Same word as a queued landing word
-  function automatic logic land_match(logic pi, logic [BUF_WADDR_W-1:0] addr, logic [2:0] target,
-                                      logic [BUF_WADDR_W-1:0] land_addr, logic [2:0] queue_target);
-    if (target != queue_target) return 1'b0;
-    if (pi) return addr[PiAddrW-1:0] == land_addr[PiAddrW-1:0];
-    return addr == land_addr;
+  // ORDERING
+  // Every queued request is ordered against the older queued requests to its word, and a
+  // partial write stays in view through its read and write-back in the bank.
+  function automatic int unsigned port_slot(int unsigned port, int unsigned entry);
+    return port * PortDepth + entry;
   endfunction
 
-  logic [  NumPorts-1:0] land_hazard;
+  function automatic int unsigned land_slot(int unsigned target, int unsigned entry);
+    return NumQueued * PortDepth + target * LandDepth + entry;
+  endfunction
+
+  logic [NumSlots-1:0] slot_valid;
+  logic [NumSlots-1:0] slot_write;
+  logic [    KeyW-1:0] slot_key     [NumSlots];
+  logic [NumSlots-1:0] slot_blocked;
+  logic [NumSlots-1:0] slot_older   [NumSlots];
+  logic [NumPorts-1:0] push_write;
+  logic [    KeyW-1:0] push_key     [NumPorts];
+  logic [   SlotW-1:0] push_slot    [NumPorts];
+
+  always_comb begin
+    for (int port = 0; port < NumQueued; port++) begin
+      for (int entry = 0; entry < PortDepth; entry++) begin
+        req_t request;
+        request = req_t'(port_slot_info[port][entry]);
+        slot_valid[port_slot(port, entry)] = port_slot_valid[port][entry];
+        slot_write[port_slot(port, entry)] = request.write;
+        slot_key[port_slot(port, entry)] = request.key;
+      end
+      push_slot[port] = SlotW'(port_slot(port, int'(port_tail_slot[port])));
+    end
+    for (int target = 0; target < NumTargets; target++) begin
+      for (int entry = 0; entry < LandDepth; entry++) begin
+        req_t request;
+        request = req_t'(land_slot_info[target][entry]);
+        slot_valid[land_slot(target, entry)] = land_slot_valid[target][entry];
+        slot_write[land_slot(target, entry)] = 1'b1;
+        slot_key[land_slot(target, entry)] = request.key;
+      end
+    end
+    push_slot[PortLand] = SlotW'(land_slot(0, 0));
+    for (int target = 0; target < NumTargets; target++) begin
+      if (land_target == 3'(target)) begin
+        push_slot[PortLand] = SlotW'(land_slot(target, int'(land_tail_slot[target])));
+      end
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      push_write[port] = in_req[port].write;
+      push_key[port]   = in_req[port].key;
+    end
+  end
+
+  unv_buf_order #(
+      .NUM_SLOTS  (NumSlots),
+      .NUM_SOURCES(NumPorts),
+      .KEY_W      (KeyW)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_valid(slot_valid),
+      .slot_write(slot_write),
+      .slot_key  (slot_key),
+      .push      (accept),
+      .push_write(push_write),
+      .push_key  (push_key),
+      .push_slot (push_slot),
+      .older     (slot_older),
+      .blocked   (slot_blocked)
+  );
+
+  // BANK STATUS
+  logic [NumTargets-1:0] busy;
+  logic [2:0] merge_valid[NumTargets];
+  logic [BankAddrW-1:0] merge_row[NumTargets][3];
+  logic [HDATA_W-1:0] target_rdata[NumTargets];
+
+  // MERGE LOOK-AHEAD
+  // A partial write between its read and its write-back holds off every access to its word.
+  // Merge stages 1 and 2 of the next cycle are stages 0 and 1 of this one, so each head is
+  // matched against them a cycle early, for both of its next values, and the pop only picks
+  // the flop input. Stage 0 needs no match, because the ordering bits of a popped slot stay
+  // set for the cycle after its pop and hold off every queued access to its word.
+  function automatic logic merge_ahead_at(logic [2:0] target, logic [BankAddrW-1:0] row);
+    logic hit;
+    hit = 1'b0;
+    for (int stage = 0; stage < 2; stage++) begin
+      if (merge_valid[target][stage] && (merge_row[target][stage] == row)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic merge_ahead(req_t request);
+    logic hit;
+    hit = 1'b0;
+    for (int target = 0; target < NumTargets; target++) begin
+      if ((request.target == 3'(target)) && merge_ahead_at(3'(target), request.row)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  logic [ NumQueued-1:0] port_merging;
+  logic [NumTargets-1:0] land_merging;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_merging <= '0;
+      land_merging <= '0;
+    end else begin
+      for (int port = 0; port < NumQueued; port++) begin
+        port_merging[port] <= port_pop[port] ? merge_ahead(port_after_pop[port]) :
+            merge_ahead(port_held[port]);
+      end
+      for (int target = 0; target < NumTargets; target++) begin
+        land_merging[target] <= land_pop[target] ?
+            merge_ahead_at(3'(target), land_after_pop[target].row) :
+            merge_ahead_at(3'(target), land_held[target].row);
+      end
+    end
+  end
+
+  // ARBITRATION
+  // Round robin per target among the queue heads. Streams of consecutive words settle into a
+  // rotation with no conflicts. The landing queue's head takes the target when no other head
+  // asks for it, and ahead of them when the queue is urgent.
+  logic [NumQueued-1:0] head_hazard;
+  logic [NumQueued-1:0] eligible;
+  logic [NumQueued-1:0] claim[NumTargets];
+  logic [NumQueued-1:0] rotate_grant[NumTargets];
+  logic [NumPorts-1:0] target_grant[NumTargets];
+  logic [2:0] last_grant[NumTargets];
+  logic [NumTargets-1:0] land_hazard;
+  logic [NumTargets-1:0] head_ready;
   logic [NumTargets-1:0] land_wait;
 
   always_comb begin
-    land_hazard = '0;
-    land_wait   = '0;
-    for (int port = 0; port < NumPorts; port++) begin
-      if (port != PortLand) begin
-        for (int target = 0; target < NumTargets; target++) begin
-          logic hit;
-          hit = 1'b0;
-          for (int entry = 0; entry < LandDepth; entry++) begin
-            if (land_queued_valid[target][entry] && land_match(
-                    req_pi[port],
-                    req_addr[port],
-                    req_target[port],
-                    land_queued[target][entry],
-                    3'(target)
-                )) begin
-              hit = 1'b1;
-            end
-          end
-          if (hit) begin
-            land_hazard[port] = 1'b1;
-            if (req[port]) land_wait[target] = 1'b1;
+    for (int port = 0; port < NumQueued; port++) begin
+      head_hazard[port] = slot_blocked[port_slot(port, int'(port_head_slot[port]))] ||
+          port_merging[port];
+      eligible[port] = !port_empty[port] && !head_hazard[port];
+      for (int target = 0; target < NumTargets; target++) begin
+        if (busy[target] && (port_head[port].target == 3'(target))) eligible[port] = 1'b0;
+      end
+    end
+    for (int target = 0; target < NumTargets; target++) begin
+      land_hazard[target] = slot_blocked[land_slot(target, int'(land_head_slot[target]))] ||
+          land_merging[target];
+      head_ready[target] = !land_empty[target] && !land_hazard[target] && !busy[target];
+      for (int port = 0; port < NumQueued; port++) begin
+        claim[target][port] = !port_empty[port] && (port_head[port].target == 3'(target));
+      end
+    end
+  end
+
+  // A head that waits on a landing word makes that queue urgent from the next cycle
+  always_comb begin
+    land_wait = '0;
+    for (int port = 0; port < NumQueued; port++) begin
+      for (int target = 0; target < NumTargets; target++) begin
+        for (int entry = 0; entry < LandDepth; entry++) begin
+          if (!port_empty[port] && slot_older[port_slot(
+                  port, int'(port_head_slot[port])
+              )][land_slot(
+                  target, entry
+              )]) begin
+            land_wait[target] = 1'b1;
           end
         end
       end
@@ -212,113 +424,21 @@ module unv_buf
     else land_waited <= land_wait;
   end
 
-  // Nothing reaches a word while a partial write to it is between its read and its write-back
-  logic [  NumPorts-1:0] hazard;
-  logic [NumTargets-1:0] head_hazard;
-
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      hazard[port] = land_hazard[port];
-      for (int stage = 0; stage < 3; stage++) begin
-        if (req_pi[port]) begin
-          if (pi_merge_valid[stage] && (pi_merge_addr[stage] == req_pi_row[port])) begin
-            hazard[port] = 1'b1;
-          end
-        end else begin
-          for (int bank = 0; bank < BUF_BANKS; bank++) begin
-            if ((req_addr[port][1:0] == 2'(bank)) && bank_merge_valid[bank][stage] &&
-                (bank_merge_addr[bank][stage] == req_row[port])) begin
-              hazard[port] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-    hazard[PortLand] = 1'b0;
-    head_hazard = '0;
-    for (int stage = 0; stage < 3; stage++) begin
-      for (int bank = 0; bank < BUF_BANKS; bank++) begin
-        if (bank_merge_valid[bank][stage] &&
-            (bank_merge_addr[bank][stage] == head_addr[bank][2+:BankAddrW])) begin
-          head_hazard[bank] = 1'b1;
-        end
-      end
-      if (pi_merge_valid[stage] && (pi_merge_addr[stage] == head_addr[PiTarget][PiAddrW-1:0])) begin
-        head_hazard[PiTarget] = 1'b1;
-      end
-    end
-  end
-
-  // ARBITRATION
-  // Round robin per target among the other ports. Streams of consecutive words settle into a
-  // rotation with no conflicts. The landing queue's head takes the target when no other port
-  // asks for it, and ahead of them when the queue is urgent.
-  //
-  // The write data is chosen without waiting for the round robin, which comes late because of
-  // the hazard checks. A target's data is the queue head's when it pops, else that of one of
-  // the two other writers that can reach it: the FTL ingress port, and the window on a data
-  // bank or the ingress PI port on the PI store. When both ask, a flag that turns every cycle
-  // picks one, and the other may not write in that cycle.
-  logic [NumPorts-1:0] eligible;
-  logic [NumPorts-1:0] claim[NumTargets];  // requests before hazard checks
-  logic [NumPorts-1:0] target_req[NumTargets];
-  logic [NumPorts-1:0] target_grant[NumTargets];
-  logic [NumPorts-1:0] rotate_grant[NumTargets];
-  logic [2:0] last_grant[NumTargets];
-  logic [NumTargets-1:0] head_ready;
-  logic [NumTargets-1:0] ing_claim;
-  logic [NumTargets-1:0] other_claim;
-  logic [NumTargets-1:0] other_first;
-  logic [NumTargets-1:0] ing_data;  // the ingress port's data goes to the target
-
-  // The writer besides the ingress port that can reach a target
-  function automatic int unsigned other_writer(int unsigned target);
-    return (target == PiTarget) ? PortIngPi : PortWin;
-  endfunction
-
-  always_comb begin
-    for (int target = 0; target < NumTargets; target++) begin
-      for (int port = 0; port < NumPorts; port++) begin
-        claim[target][port] = (port != PortLand) && req[port] && !ctrl.clear &&
-            (req_target[port] == 3'(target));
-      end
-      ing_claim[target] = claim[target][PortIng] && req_write[PortIng];
-      other_claim[target] = claim[target][other_writer(target)] && req_write[other_writer(target)];
-      ing_data[target] = ing_claim[target] && !(other_claim[target] && other_first[target]);
-    end
-    for (int port = 0; port < NumPorts; port++) begin
-      eligible[port] = (port != PortLand) && req[port] && !hazard[port] && !ctrl.clear;
-      for (int target = 0; target < NumTargets; target++) begin
-        if (busy[target] && (req_target[port] == 3'(target))) eligible[port] = 1'b0;
-        if (req_write[port] && (req_target[port] == 3'(target)) &&
-            ((port == PortIng) != ing_data[target]) && (ing_claim[target] || other_claim[target]))
-        begin
-          eligible[port] = 1'b0;
-        end
-      end
-    end
-    for (int target = 0; target < NumTargets; target++) begin
-      head_ready[target] = !land_empty[target] && !head_hazard[target] && !busy[target];
-      for (int port = 0; port < NumPorts; port++) begin
-        target_req[target][port] = eligible[port] && (req_target[port] == 3'(target));
-      end
-    end
-  end
-
   // Ports after the last granted one first, then the rest, lowest index first
   always_comb begin
     for (int target = 0; target < NumTargets; target++) begin
       logic found;
       found = 1'b0;
       rotate_grant[target] = '0;
-      for (int port = 0; port < NumPorts; port++) begin
-        if (!found && target_req[target][port] && (3'(port) > last_grant[target])) begin
+      for (int port = 0; port < NumQueued; port++) begin
+        if (!found && eligible[port] && claim[target][port] && (3'(port) > last_grant[target]))
+        begin
           rotate_grant[target][port] = 1'b1;
           found = 1'b1;
         end
       end
-      for (int port = 0; port < NumPorts; port++) begin
-        if (!found && target_req[target][port]) begin
+      for (int port = 0; port < NumQueued; port++) begin
+        if (!found && eligible[port] && claim[target][port]) begin
           rotate_grant[target][port] = 1'b1;
           found = 1'b1;
         end
@@ -327,175 +447,104 @@ module unv_buf
   end
 
   always_comb begin
+    port_pop = '0;
     for (int target = 0; target < NumTargets; target++) begin
       land_pop[target] = head_ready[target] && (land_urgent[target] || (claim[target] == '0));
-      target_grant[target] = land_pop[target] ? NumPorts'(1) << PortLand : rotate_grant[target];
+      target_grant[target] = land_pop[target] ? NumPorts'(1) << PortLand :
+          {1'b0, rotate_grant[target]};
+      port_pop = port_pop | target_grant[target][NumQueued-1:0];
     end
-  end
-
-  always_comb begin
-    accept = '0;
-    for (int target = 0; target < NumTargets; target++) begin
-      accept = accept | target_grant[target];
-    end
-    accept[PortLand] = land_wr.valid && land_wr.ready;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      other_first <= '0;
       for (int target = 0; target < NumTargets; target++) begin
-        last_grant[target] <= 3'(NumPorts - 1);
+        last_grant[target] <= 3'(NumQueued - 1);
       end
     end else begin
-      other_first <= ~other_first;
       for (int target = 0; target < NumTargets; target++) begin
-        for (int port = 0; port < NumPorts; port++) begin
-          if (target_grant[target][port] && (port != PortLand)) last_grant[target] <= 3'(port);
+        for (int port = 0; port < NumQueued; port++) begin
+          if (rotate_grant[target][port] && !land_pop[target]) last_grant[target] <= 3'(port);
         end
       end
     end
   end
 
-  assign src_rd.req_ready    = accept[PortSrc];
-  assign egr_rd.req_ready    = accept[PortEgr];
-  assign ing_wr.ready        = accept[PortIng];
-  assign win.ready           = accept[PortWin];
-  assign egr_pi_rd.req_ready = accept[PortEgrPi];
-  assign ing_pi_wr.ready     = accept[PortIngPi];
-
   // BANK OPERATIONS
   logic [NumTargets-1:0] op_valid;
   logic [NumTargets-1:0] op_write;
+  logic [NumTargets-1:0] op_partial;
+  logic [ BankAddrW-1:0] op_row     [NumTargets];
   logic [   HSTRB_W-1:0] op_be      [NumTargets];
   logic [   HDATA_W-1:0] op_wdata   [NumTargets];
-  logic [ BankAddrW-1:0] op_row     [ BUF_BANKS];
-  logic [   PiAddrW-1:0] op_pi_row;
-  logic [NumTargets-1:0] op_partial;
-
-  // Write data by the early choice, applied a cycle later from flops
-  typedef enum logic [1:0] {
-    WriteHead  = 2'd0,
-    WriteIng   = 2'd1,
-    WriteOther = 2'd2
-  } write_source_e;
-
-  write_source_e [NumTargets-1:0] write_source;
-  write_source_e [NumTargets-1:0] write_source_last;
-  logic          [NumTargets-1:0] write_partial;
-  logic          [   HDATA_W-1:0] ing_data_last;
-  logic          [   HSTRB_W-1:0] ing_be_last;
-  logic          [   HDATA_W-1:0] ing_pi_data_last;
-  logic          [   HSTRB_W-1:0] ing_pi_be_last;
-  logic          [ FW_DATA_W-1:0] win_data_last;
-  logic          [   HSTRB_W-1:0] win_be_last;
+  logic [           2:0] write_port [NumTargets];  // writer granted in the cycle before
 
   always_comb begin
     for (int target = 0; target < NumTargets; target++) begin
-      if (land_pop[target]) begin
-        write_source[target]  = WriteHead;
-        write_partial[target] = head_partial[target];
-      end else if (ing_data[target]) begin
-        write_source[target]  = WriteIng;
-        write_partial[target] = req_partial[PortIng];
-      end else begin
-        write_source[target]  = WriteOther;
-        write_partial[target] = req_partial[other_writer(target)];
+      op_valid[target]   = |target_grant[target];
+      op_write[target]   = land_pop[target];
+      op_partial[target] = land_head[target].partial;
+      op_row[target]     = land_head[target].row;
+      for (int port = 0; port < NumQueued; port++) begin
+        if (rotate_grant[target][port] && !land_pop[target]) begin
+          op_write[target]   = port_head[port].write;
+          op_partial[target] = port_head[port].partial;
+          op_row[target]     = port_head[port].row;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    write_source_last <= write_source;
-    ing_data_last     <= ing_wr.data;
-    ing_be_last       <= ing_wr.be;
-    ing_pi_data_last  <= ing_pi_wr.data;
-    ing_pi_be_last    <= ing_pi_wr.be;
-    win_data_last     <= win.wdata;
-    win_be_last       <= req_be[PortWin];
-  end
-
-  always_comb begin
     for (int target = 0; target < NumTargets; target++) begin
-      case (write_source_last[target])
-        WriteHead: begin
-          op_wdata[target] = popped_data[target];
-          op_be[target]    = popped_be[target];
-        end
-        WriteIng: begin
-          op_wdata[target] = ing_data_last;
-          op_be[target]    = ing_be_last;
-        end
-        default: begin
-          if (target == PiTarget) begin
-            op_wdata[target] = ing_pi_data_last;
-            op_be[target]    = ing_pi_be_last;
-          end else begin
-            op_wdata[target] = {(HDATA_W / FW_DATA_W) {win_data_last}};
-            op_be[target]    = win_be_last;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_comb begin
-    op_pi_row = '0;
-    for (int target = 0; target < NumTargets; target++) begin
-      op_valid[target]   = |target_grant[target];
-      op_write[target]   = land_pop[target];
-      op_partial[target] = write_partial[target];
-      if (target < BUF_BANKS) op_row[target] = head_addr[target][2+:BankAddrW];
-      else op_pi_row = head_addr[target][PiAddrW-1:0];
-      for (int port = 0; port < NumPorts; port++) begin
-        if (rotate_grant[target][port] && !land_pop[target]) begin
-          op_write[target] = req_write[port];
-          if (target < BUF_BANKS) op_row[target] = req_row[port];
-          else op_pi_row = req_pi_row[port];
-        end
+      write_port[target] <= 3'(PortLand);
+      for (int port = 0; port < NumQueued; port++) begin
+        if (target_grant[target][port]) write_port[target] <= 3'(port);
       end
     end
   end
 
-  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
+  // The popped slots still hold their words, so the data reach the RAM from flops
+  always_comb begin
+    for (int target = 0; target < NumTargets; target++) begin
+      case (write_port[target])
+        3'(PortIng): {op_be[target], op_wdata[target]} = port_popped[PortIng];
+        3'(PortIngPi): {op_be[target], op_wdata[target]} = port_popped[PortIngPi];
+        3'(PortWin): {op_be[target], op_wdata[target]} = port_popped[PortWin];
+        default: {op_be[target], op_wdata[target]} = land_popped[target];
+      endcase
+    end
+  end
+
+  for (genvar target = 0; target < NumTargets; target++) begin : g_target
+    localparam int unsigned Depth = (target == PiTarget) ? PiDepth : BankDepth;
+    localparam int unsigned RowW = $clog2(Depth);
+    logic [RowW-1:0] row_stage[3];
+
     unv_buf_bank #(
-        .DEPTH(BankDepth)
+        .DEPTH(Depth)
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
-        .op_valid   (op_valid[bank]),
-        .op_write   (op_write[bank]),
-        .op_partial (op_partial[bank]),
-        .op_be      (op_be[bank]),
-        .op_addr    (op_row[bank]),
-        .op_wdata   (op_wdata[bank]),
-        .busy       (busy[bank]),
-        .merge_valid(bank_merge_valid[bank]),
-        .merge_addr (bank_merge_addr[bank]),
-        .rdata      (target_rdata[bank])
+        .op_valid   (op_valid[target]),
+        .op_write   (op_write[target]),
+        .op_partial (op_partial[target]),
+        .op_be      (op_be[target]),
+        .op_addr    (op_row[target][RowW-1:0]),
+        .op_wdata   (op_wdata[target]),
+        .busy       (busy[target]),
+        .merge_valid(merge_valid[target]),
+        .merge_addr (row_stage),
+        .rdata      (target_rdata[target])
     );
+
+    for (genvar stage = 0; stage < 3; stage++) begin : g_stage
+      assign merge_row[target][stage] = BankAddrW'(row_stage[stage]);
+    end
   end
 
-  unv_buf_bank #(
-      .DEPTH(PiDepth)
-  ) u_pi_store (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .op_valid   (op_valid[PiTarget]),
-      .op_write   (op_write[PiTarget]),
-      .op_partial (op_partial[PiTarget]),
-      .op_be      (op_be[PiTarget]),
-      .op_addr    (op_pi_row),
-      .op_wdata   (op_wdata[PiTarget]),
-      .busy       (busy[PiTarget]),
-      .merge_valid(pi_merge_valid),
-      .merge_addr (pi_merge_addr),
-      .rdata      (target_rdata[PiTarget])
-  );
-
   // READ RESPONSES
-
-  // Every read answers exactly ReadDelay + 1 cycles after it was accepted.
+  // Every read answers exactly ReadDelay + 1 cycles after it leaves its queue.
   logic [ReadDelay-1:0] src_pending;
   logic [ReadDelay-1:0] egr_pending;
   logic [ReadDelay-1:0] win_pending;
@@ -507,6 +556,9 @@ module unv_buf
   logic [  HDATA_W-1:0] src_word;
   logic [  HDATA_W-1:0] egr_word;
   logic [  HDATA_W-1:0] win_word;
+  logic                 win_read_pop;
+
+  assign win_read_pop = port_pop[PortWin] && !port_head[PortWin].write;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -519,10 +571,10 @@ module unv_buf
       egr_rd.rsp_valid    <= 1'b0;
       win.rsp_valid       <= 1'b0;
     end else begin
-      src_pending         <= {src_pending[ReadDelay-2:0], accept[PortSrc]};
-      egr_pending         <= {egr_pending[ReadDelay-2:0], accept[PortEgr]};
-      win_pending         <= {win_pending[ReadDelay-2:0], accept[PortWin] && !win.we};
-      egr_pi_pending      <= {egr_pi_pending[ReadDelay-2:0], accept[PortEgrPi]};
+      src_pending         <= {src_pending[ReadDelay-2:0], port_pop[PortSrc]};
+      egr_pending         <= {egr_pending[ReadDelay-2:0], port_pop[PortEgr]};
+      win_pending         <= {win_pending[ReadDelay-2:0], win_read_pop};
+      egr_pi_pending      <= {egr_pi_pending[ReadDelay-2:0], port_pop[PortEgrPi]};
       egr_pi_rd.rsp_valid <= egr_pi_pending[ReadDelay-1];
       src_rd.rsp_valid    <= src_pending[ReadDelay-1];
       egr_rd.rsp_valid    <= egr_pending[ReadDelay-1];
@@ -531,10 +583,10 @@ module unv_buf
   end
 
   always_ff @(posedge clk) begin
-    src_target[0] <= req_target[PortSrc];
-    egr_target[0] <= req_target[PortEgr];
-    win_target[0] <= req_target[PortWin];
-    win_lane[0]   <= win_dword;
+    src_target[0] <= port_head[PortSrc].target;
+    egr_target[0] <= port_head[PortEgr].target;
+    win_target[0] <= port_head[PortWin].target;
+    win_lane[0]   <= port_head[PortWin].lane;
     for (int stage = 1; stage < ReadDelay; stage++) begin
       src_target[stage] <= src_target[stage-1];
       egr_target[stage] <= egr_target[stage-1];
