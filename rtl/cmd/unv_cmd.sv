@@ -82,6 +82,8 @@ module unv_cmd
   logic release_issue;
   logic release_err;
   unv_status_t release_status;
+  logic [NLB_W-1:0] release_pos;
+  logic [NLB_W-1:0] cpl_pos;
   logic term_valid;
   logic term_ready;
   logic [CTX_W-1:0] term_ctx;
@@ -122,6 +124,7 @@ module unv_cmd
       .sq_valid       (qstate.sq_valid),
       .sq_tail        (qstate.sq_tail),
       .sq_head        (qstate.sq_head),
+      .sq_fhead       (qstate.sq_fhead),
       .sq_size        (qstate.sq_size),
       .sqe_valid      (sqe.valid),
       .sqe_ready      (sqe.ready),
@@ -136,6 +139,7 @@ module unv_cmd
       .cfg_valid      (ing.cfg_valid),
       .cfg_ctx        (ing.cfg_ctx),
       .cfg_lba4k      (ing.cfg_lba4k),
+      .cfg_nlb        (ing.cfg_nlb),
       .cfg_pi_en      (ing.cfg_pi_en),
       .cfg_picfg      (ing.cfg_picfg),
       .ftl_cmd_valid  (ftl_cmd_valid),
@@ -201,6 +205,7 @@ module unv_cmd
   assign blk_in.chunk = ing.blk_chunk;
   assign blk_in.last = ing.blk_last;
   assign blk_in.status = ing.blk_status;
+  assign blk_in.pos = ing.blk_pos;
 
   unv_cmd_data #(
       .NUM_CTX (NUM_CTX),
@@ -241,11 +246,13 @@ module unv_cmd
       .egr_lba4k         (egr.lba4k),
       .egr_pi_en         (egr.pi_en),
       .egr_picfg         (egr.picfg),
+      .egr_first_blk     (egr.first_blk),
       .egr_abandon       (egr.abandon),
       .egr_done_valid    (egr.done_valid),
       .egr_done_ctx      (egr.done_ctx),
       .egr_done_chunk    (egr.done_chunk),
       .egr_done_status   (egr.done_status),
+      .egr_done_pos      (egr.done_pos),
       .open_valid        (ing.open_valid),
       .open_ctx          (ing.open_ctx),
       .open_chunk        (ing.open_chunk),
@@ -270,6 +277,7 @@ module unv_cmd
       .release_issue     (release_issue),
       .release_err       (release_err),
       .release_status    (release_status),
+      .release_pos       (release_pos),
       .term_valid        (term_valid),
       .term_ready        (term_ready),
       .term_ctx          (term_ctx),
@@ -331,6 +339,7 @@ module unv_cmd
       .cplreq_valid     (cplreq.valid),
       .cplreq_ready     (cplreq.ready),
       .cplreq_req       (cplreq.req),
+      .cplreq_pos       (cpl_pos),
       .cplreq_done_valid(cplreq.done_valid),
       .cplreq_done_ctx  (cplreq.done_ctx),
       .cplreq_pre_valid (cplreq.pre_valid),
@@ -355,6 +364,7 @@ module unv_cmd
       .release_issue    (release_issue),
       .release_err      (release_err),
       .release_status   (release_status),
+      .release_pos      (release_pos),
       .term_valid       (term_valid),
       .term_ready       (term_ready),
       .term_ctx         (term_ctx),
@@ -394,6 +404,7 @@ module unv_cmd
       .cpl_sqid     (cplreq.req.sqid),
       .cpl_cid      (cplreq.req.cid),
       .cpl_status   (cplreq.req.status),
+      .cpl_pos      (cpl_pos),
       .errlog       (errlog)
   );
 

@@ -36,7 +36,8 @@ module unv_cmd_abort
     output logic [ABORT_SLOTS-1:0]            mark,       // pulse, candidates in flight join
     input  logic [ABORT_SLOTS-1:0]            match,
     input  logic [ABORT_SLOTS-1:0]            cand_live,
-    output logic [ABORT_SLOTS-1:0]            finish,    // pulse, the slot takes no more matches
+    input  logic [ABORT_SLOTS-1:0]            hold,       // a match waits for its answer
+    output logic [ABORT_SLOTS-1:0]            finish,     // pulse, the slot takes no more matches
 
     // Abort completions
     output logic                    cpl_valid,
@@ -50,6 +51,7 @@ module unv_cmd_abort
   localparam int unsigned QidSpan = 1 << QID_W;
   localparam int unsigned TargetW = QSZ_W + 2;
   localparam logic [7:0] SC_ABORT_LIMIT = 8'h03;
+  localparam int unsigned TimerW = $clog2(ABORT_TIMEOUT + 1);
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -65,6 +67,8 @@ module unv_cmd_abort
   logic [ABORT_SLOTS-1:0] aborted;
   logic [ABORT_SLOTS-1:0] counting;
   logic [ABORT_SLOTS-1:0] resolve;
+  logic [ABORT_SLOTS-1:0][TimerW-1:0] timer;
+  logic [ABORT_SLOTS-1:0] expired;
 
   // Queue fields padded to every queue ID, so an ID past NQ reads an SQ that does not exist
   logic [QidSpan-1:0] valid_pad;
@@ -73,9 +77,9 @@ module unv_cmd_abort
   logic [QidSpan-1:0][QSZ_W-1:0] size_pad;
 
   assign valid_pad = QidSpan'(sq_valid);
-  assign tail_pad = (QidSpan * QSZ_W)'(sq_tail);
-  assign head_pad = (QidSpan * QSZ_W)'(sq_head);
-  assign size_pad = (QidSpan * QSZ_W)'(sq_size);
+  assign tail_pad  = (QidSpan * QSZ_W)'(sq_tail);
+  assign head_pad  = (QidSpan * QSZ_W)'(sq_head);
+  assign size_pad  = (QidSpan * QSZ_W)'(sq_size);
 
   // SLOT CHOICE
   logic [SlotW-1:0] free_slot;
@@ -96,7 +100,7 @@ module unv_cmd_abort
   end
 
   assign arm_qid = QID_W'(arm_sqid);
-  assign sq_ok = (arm_sqid != '0) && (arm_sqid < 16'(NQ)) && valid_pad[arm_qid];
+  assign sq_ok   = (arm_sqid != '0) && (arm_sqid < 16'(NQ)) && valid_pad[arm_qid];
 
   // ARMING PIPELINE
   // Tail minus head, wrapped, plus the SQEs already in the intake FIFO, over three stages.
@@ -153,8 +157,29 @@ module unv_cmd_abort
       armed[k] = (state[k] == SLOT_ACTIVE) || (state[k] == SLOT_ARMING);
       pop_cand[k] = (state[k] == SLOT_ACTIVE) && counting[k] && (pop_sqid == slot_sqid[k]);
       resolve[k] = ((state[k] == SLOT_ARMING) && match[k]) || ((state[k] == SLOT_ACTIVE)
-          && (match[k] || !valid_pad[slot_sqid[k]] || (!counting[k] && !cand_live[k])));
+          && (match[k] || !valid_pad[slot_sqid[k]] || (!counting[k] && !cand_live[k])
+          || (counting[k] && expired[k] && !hold[k])));
       mark[k] = arm_stage[0] && (arm_slot == SlotW'(k));
+    end
+  end
+
+  // TIME-OUT
+  // Counted from the Abort's intake. Only a slot still waiting for commands to be fetched
+  // gives up, and a parked match waiting for its answer holds it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      expired <= '0;
+      timer   <= '0;
+    end else begin
+      for (int k = 0; k < ABORT_SLOTS; k++) begin
+        if (arm_take && sq_ok && any_free && (free_slot == SlotW'(k))) begin
+          expired[k] <= 1'b0;
+          timer[k]   <= '0;
+        end else if (!expired[k]) begin
+          expired[k] <= (timer[k] == TimerW'(ABORT_TIMEOUT - 2));
+          timer[k]   <= timer[k] + TimerW'(1);
+        end
+      end
     end
   end
 
@@ -204,7 +229,7 @@ module unv_cmd_abort
       end
       for (int k = 0; k < ABORT_SLOTS; k++) begin
         if (resolve[k]) begin
-          state[k]   <= SLOT_DONE;
+          state[k]  <= SLOT_DONE;
           finish[k] <= 1'b1;
         end
       end

@@ -51,11 +51,13 @@ module unv_cmd_data
     output logic                          egr_lba4k,
     output logic                          egr_pi_en,
     output unv_picfg_t                    egr_picfg,
+    output logic        [      NLB_W-1:0] egr_first_blk,
     output logic                          egr_abandon,
     input  logic                          egr_done_valid,
     input  logic        [      CTX_W-1:0] egr_done_ctx,
     input  logic        [    CHUNK_W-1:0] egr_done_chunk,
     input  unv_status_t                   egr_done_status,
+    input  logic        [      NLB_W-1:0] egr_done_pos,
 
     // Read packets and blocks from the FTL stream
     input  logic                       open_valid,
@@ -86,6 +88,7 @@ module unv_cmd_data
     output logic                      release_issue,
     output logic                      release_err,
     output unv_status_t               release_status,
+    output logic        [NLB_W-1:0]   release_pos,
 
     // Unit generator gave up a failed command
     output logic             term_valid,
@@ -168,6 +171,8 @@ module unv_cmd_data
   logic [NumChunks-1:0] ch_err;
   logic [CTX_W-1:0] ch_ctx[NumChunks];
   unv_status_t ch_status[NumChunks];
+  logic [NLB_W-1:0] ch_pos[NumChunks];  // failing block of the first error, 0 for the SLBA
+  logic [NLB_W-1:0] ch_first_blk[NumChunks];
   logic [BLK_IN_UNIT_W:0] ch_nblk[NumChunks];
   logic [NumChunks-1:0] ch_lba4k;
   logic [NumChunks-1:0] ch_pi_en;
@@ -314,6 +319,7 @@ module unv_cmd_data
       egr_lba4k <= ch_lba4k[head_chunk];
       egr_pi_en <= ch_pi_en[head_chunk];
       egr_picfg <= ch_picfg[head_chunk];
+      egr_first_blk <= ch_first_blk[head_chunk];
       egr_abandon <= head_abandon;
     end
   end
@@ -385,6 +391,7 @@ module unv_cmd_data
       .table_ctx         (fx_ctx),
       .table_prp1        (ctx_rdata.prp1),
       .table_prp2        (ctx_rdata.prp2),
+      .table_sgl         (ctx_rdata.layout.sgl),
       .rpend_valid       (rpend_valid),
       .rpend             (rpend),
       .rpend_taken       (rpend_taken),
@@ -538,11 +545,14 @@ module unv_cmd_data
         ch_lba4k[c] <= gen_unit.lba4k;
         ch_pi_en[c] <= gen_unit.pi_en;
         ch_picfg[c] <= gen_unit.picfg;
+        ch_first_blk[c] <= gen_unit.first_blk;
         ch_status[c] <= STATUS_OK;
+        ch_pos[c] <= '0;
       end
       if (open_valid && open_chunk == CHUNK_W'(c)) begin
         ch_ctx[c] <= open_ctx;
         ch_status[c] <= STATUS_OK;
+        ch_pos[c] <= '0;
       end
 
       // First error of the chunk
@@ -551,8 +561,10 @@ module unv_cmd_data
           ch_status[c] <= xdone_status;
         end else if (egr_done_use && egr_done_chunk == CHUNK_W'(c) && egr_done_err) begin
           ch_status[c] <= egr_done_status;
+          ch_pos[c] <= egr_done_pos;
         end else if (blk_valid && blk_in.chunk == CHUNK_W'(c) && blk_err) begin
           ch_status[c] <= blk_in.status;
+          ch_pos[c] <= blk_in.pos;
         end
       end
     end
@@ -590,6 +602,7 @@ module unv_cmd_data
   assign release_issue = issue_direct || !ch_release[release_pick];
   assign release_err = ch_err[release_pick];
   assign release_status = ch_status[release_pick];
+  assign release_pos = ch_pos[release_pick];
   assign release_take = release_valid && release_ready;
   assign issue_take = release_take && release_issue;
 

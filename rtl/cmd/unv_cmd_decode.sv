@@ -26,6 +26,7 @@ module unv_cmd_decode
     input logic [NQ-1:0]            sq_valid,
     input logic [NQ-1:0][QSZ_W-1:0] sq_tail,
     input logic [NQ-1:0][QSZ_W-1:0] sq_head,
+    input logic [NQ-1:0][QSZ_W-1:0] sq_fhead,
     input logic [NQ-1:0][QSZ_W-1:0] sq_size,
 
     // SQE intake and context credits
@@ -46,6 +47,7 @@ module unv_cmd_decode
     output logic                   cfg_valid,
     output logic       [CTX_W-1:0] cfg_ctx,
     output logic                   cfg_lba4k,
+    output logic       [NLB_W-1:0] cfg_nlb,
     output logic                   cfg_pi_en,
     output unv_picfg_t             cfg_picfg,
 
@@ -117,17 +119,6 @@ module unv_cmd_decode
 
   typedef unv_cand_t cand_t;
 
-  typedef enum logic [1:0] {
-    LOCK_IDLE,
-    LOCK_DRAIN
-  } lock_state_e;
-
-  typedef enum logic [1:0] {
-    HOLD_IDLE,
-    HOLD_AWAIT,  // Compare issued, its Write not here yet
-    HOLD_WAIT    // Write held until the Compare completes
-  } hold_state_e;
-
   // FREE CONTEXTS
   logic pref_pop;
   logic pref_valid;
@@ -156,6 +147,7 @@ module unv_cmd_decode
   logic [SqeRecW-1:0] sqe_entries[2];
   logic [1:0] sqe_entry_valid;
   logic sqe_pop;
+  logic [1:0][QID_W-1:0] queued_sqid;
 
   unv_fifo #(
       .WIDTH(SqeRecW),
@@ -176,6 +168,8 @@ module unv_cmd_decode
   );
 
   assign sqe_ready = !sqe_full && !clear;
+  assign queued_sqid[0] = sqe_entries[0][SQE_W+:QID_W];
+  assign queued_sqid[1] = sqe_entries[1][SQE_W+:QID_W];
 
   // INTAKE HEAD
   unv_sqe_t head_entry;
@@ -202,6 +196,7 @@ module unv_cmd_decode
   cand_t slot_match;
   cand_t cand_live;
   cand_t slot_finish;
+  cand_t match_hold;
   logic abort_cpl_valid;
   logic abort_cpl_ready;
   logic [CTX_W-1:0] abort_cpl_ctx;
@@ -245,6 +240,7 @@ module unv_cmd_decode
       .mark      (slot_mark),
       .match     (slot_match),
       .cand_live (cand_live),
+      .hold      (match_hold),
       .finish    (slot_finish),
       .cpl_valid (abort_cpl_valid),
       .cpl_ready (abort_cpl_ready),
@@ -275,6 +271,10 @@ module unv_cmd_decode
       .clear       (clear),
       .sq_valid    (sq_valid),
       .shutdown    (shutdown),
+      .sq_fhead    (sq_fhead),
+      .sq_head     (sq_head),
+      .queued_valid(sqe_entry_valid),
+      .queued_sqid (queued_sqid),
       .lookup_sqid (head_sqid),
       .hit         (pair_hit),
       .hit_ctx     (pair_hit_ctx),
@@ -591,8 +591,9 @@ module unv_cmd_decode
     end
   end
 
-  // ISSUE STAGE, FUSED HOLD AND FTL COMMAND
+  // ISSUE STAGE, WAIT LIST AND FTL COMMAND
   cand_t issue_cand;
+  cand_t wait_cand;
   logic issue_busy;
 
   unv_cmd_issue #(
@@ -620,6 +621,8 @@ module unv_cmd_decode
       .issue_valid     (issue_valid),
       .issue_cand      (issue_cand),
       .issue_match     (issue_match),
+      .match_hold      (match_hold),
+      .wait_cand       (wait_cand),
       .abort_cpl_valid (abort_cpl_valid),
       .abort_cpl_ready (abort_cpl_ready),
       .abort_cpl_ctx   (abort_cpl_ctx),
@@ -632,6 +635,7 @@ module unv_cmd_decode
       .cfg_valid       (cfg_valid),
       .cfg_ctx         (cfg_ctx),
       .cfg_lba4k       (cfg_lba4k),
+      .cfg_nlb         (cfg_nlb),
       .cfg_pi_en       (cfg_pi_en),
       .cfg_picfg       (cfg_picfg),
       .ftl_cmd_valid   (ftl_cmd_valid),
@@ -667,7 +671,7 @@ module unv_cmd_decode
   // ABORT CANDIDATES IN FLIGHT
   assign cand_live = pair_cand_live | (inject ? inject_cand : '0) | (s2_valid ? s2_cand : '0)
       | (s3_valid ? s3_cand : '0)
-      | (issue_valid ? issue_cand : '0);
+      | (issue_valid ? issue_cand : '0) | wait_cand;
 
   assign decode_busy = !sqe_empty || inject || s2_valid || s3_valid || issue_busy || pair_busy;
 

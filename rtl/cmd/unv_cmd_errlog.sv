@@ -23,6 +23,7 @@ module unv_cmd_errlog
     input logic        [QID_W-1:0]  cpl_sqid,
     input logic        [     15:0]  cpl_cid,
     input unv_status_t              cpl_status,
+    input logic        [NLB_W-1:0]  cpl_pos,  // failing block within the command
 
           unv_errlog_if.cmd    errlog
 );
@@ -35,6 +36,7 @@ module unv_cmd_errlog
   logic [QID_W-1:0] sqid_q;
   logic [15:0] cid_q;
   unv_status_t status_q;
+  logic [NLB_W-1:0] pos_q;
   logic stored_hw;
   logic [NSID_W-1:0] stored_nsid;
   logic [LBA_W-1:0] stored_slba;
@@ -86,6 +88,7 @@ module unv_cmd_errlog
       sqid_q   <= cpl_sqid;
       cid_q    <= cpl_cid;
       status_q <= cpl_status;
+      pos_q    <= cpl_pos;
     end
   end
 
@@ -103,23 +106,65 @@ module unv_cmd_errlog
     end
   end
 
-  // RECORD
+  // FAILING LBA
+  // The block index is added to the low bits here and the carry goes up a cycle later, which
+  // keeps a 64-bit add off the RAM output. The carry then moves through three 16-bit parts,
+  // each told here whether the parts below it are all ones.
+  localparam int unsigned LowW = NLB_W + 1;
+
+  logic lba_valid;
+  logic [LowW-1:0] lba_low;
+  logic [LBA_W-1:NLB_W] lba_high;
+  logic [1:0] lba_ones;  // bits 31:16 and 47:32 of the LBA are all ones
+  logic [QID_W-1:0] lba_sqid;
+  logic [15:0] lba_cid;
+  unv_status_t lba_status;
+  logic [15:0] lba_location;
+  logic [NSID_W-1:0] lba_nsid;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      errlog.valid <= 1'b0;
+      lba_valid <= 1'b0;
     end else begin
-      errlog.valid <= read_q && stored_hw;
+      lba_valid <= read_q && stored_hw;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_q) begin
-      errlog.sqid <= sqid_q;
-      errlog.cid <= cid_q;
-      errlog.status <= status_q;
-      errlog.location <= location;
-      errlog.nsid <= stored_nsid;
-      errlog.slba <= stored_slba;
+      lba_low <= {1'b0, stored_slba[NLB_W-1:0]} + {1'b0, pos_q};
+      lba_high <= stored_slba[LBA_W-1:NLB_W];
+      lba_ones <= {&stored_slba[47:32], &stored_slba[31:16]};
+      lba_sqid <= sqid_q;
+      lba_cid <= cid_q;
+      lba_status <= status_q;
+      lba_location <= location;
+      lba_nsid <= stored_nsid;
+    end
+  end
+
+  // RECORD
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      errlog.valid <= 1'b0;
+    end else begin
+      errlog.valid <= lba_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lba_valid) begin
+      errlog.sqid <= lba_sqid;
+      errlog.cid <= lba_cid;
+      errlog.status <= lba_status;
+      errlog.location <= lba_location;
+      errlog.nsid <= lba_nsid;
+      errlog.slba <= {
+        lba_high[63:48] + 16'(lba_low[NLB_W] && (lba_ones == 2'b11)),
+        lba_high[47:32] + 16'(lba_low[NLB_W] && lba_ones[0]),
+        lba_high[31:16] + 16'(lba_low[NLB_W]),
+        lba_low[NLB_W-1:0]
+      };
     end
   end
 

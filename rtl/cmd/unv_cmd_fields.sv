@@ -127,8 +127,10 @@ module unv_cmd_fields
     fields.data.nlb = nlb;
     fields.range_check = !is_flush;
     fields.nsze = fmt.nsze;
+    // Firmware transfers move data bytes alone, through an SGL only for I/O commands
     if (to_firmware) begin
       fields.data.layout = '0;
+      fields.data.layout.sgl = SGL_EN && io && (sqe_psdt(entry) inside {2'b01, 2'b10});
       fields.data.total_bytes = '0;
     end
   end

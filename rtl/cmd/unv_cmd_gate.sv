@@ -25,22 +25,23 @@ module unv_cmd_gate
     input  logic                    fwxfer_busy,
 
     // Completion requests to the CQ path
-    output logic                    cplreq_valid,
-    input  logic                    cplreq_ready,
-    output unv_cplreq_t             cplreq_req,
-    input  logic                    cplreq_done_valid,
-    input  logic        [CTX_W-1:0] cplreq_done_ctx,
-    output logic                    cplreq_pre_valid,
-    output logic        [QID_W-1:0] cplreq_pre_sqid,
+    output logic cplreq_valid,
+    input logic cplreq_ready,
+    output unv_cplreq_t cplreq_req,
+    output logic [NLB_W-1:0] cplreq_pos,  // failing block of the status, for the error log
+    input logic cplreq_done_valid,
+    input logic [CTX_W-1:0] cplreq_done_ctx,
+    output logic cplreq_pre_valid,
+    output logic [QID_W-1:0] cplreq_pre_sqid,
 
     // Context allocation
-    input logic             alloc_valid,
-    input logic [CTX_W-1:0] alloc_ctx,
-    input logic [QID_W-1:0] alloc_sqid,
-    input logic [     15:0] alloc_cid,
-    input logic             alloc_uncounted,
-    input logic [NUM_CTX-1:0] alloc_bits,  // one-hot allocated context
-    input logic [NUM_CTX-1:0] alloc_read_bits,  // the same for a read
+    input logic               alloc_valid,
+    input logic [  CTX_W-1:0] alloc_ctx,
+    input logic [  QID_W-1:0] alloc_sqid,
+    input logic [       15:0] alloc_cid,
+    input logic               alloc_uncounted,
+    input logic [NUM_CTX-1:0] alloc_bits,           // one-hot allocated context
+    input logic [NUM_CTX-1:0] alloc_read_bits,      // the same for a read
     input logic [NUM_CTX-1:0] alloc_uncounted_bits,
 
     // Decode failures
@@ -58,6 +59,7 @@ module unv_cmd_gate
     input  logic                      release_issue,
     input  logic                      release_err,
     input  unv_status_t               release_status,
+    input  logic        [  NLB_W-1:0] release_pos,
 
     // Unit generator gave up a failed command
     input  logic             term_valid,
@@ -182,17 +184,22 @@ module unv_cmd_gate
   logic ev_flush;
   logic ev_err;
   unv_status_t ev_status;
+  logic [NLB_W-1:0] ev_pos;
   logic [31:0] ev_dw0;
   logic [31:0] ev_dw1;
   logic [CtxAddrW-1:0] ev_addr;
   logic ev_ftl_done;
+  logic ev_sent;
   logic pipe_free;
+  logic sent_pending;  // a release not yet in sent_q
+  logic [CtxAddrW-1:0] sent_pending_addr;
 
   always_comb begin
     ev = EV_NONE;
     ev_ctx = '0;
     ev_err = 1'b0;
     ev_status = STATUS_OK;
+    ev_pos = '0;
     ev_dw0 = '0;
     ev_dw1 = '0;
     if (release_valid && release_issue) begin
@@ -203,6 +210,7 @@ module unv_cmd_gate
       ev_ctx = release_ctx;
       ev_err = release_err;
       ev_status = release_status;
+      ev_pos = release_pos;
     end else if (ftl_in_valid) begin
       ev = EV_FTL;
       ev_ctx = ftl_in_tag;
@@ -231,6 +239,7 @@ module unv_cmd_gate
   assign ev_addr = CtxAddrW'(ev_ctx);
   assign ev_flush = (ev == EV_FTL) && flush_active && (ev_ctx == flush_ctx);
   assign ev_ftl_done = ftl_done_q[ev_addr] || (ev == EV_FTL);
+  assign ev_sent = sent_q[ev_addr] || (sent_pending && (sent_pending_addr == ev_addr));
 
   assign query_ctx = ev_ctx;
   assign query_exclude = (ev == EV_RELEASE);
@@ -243,7 +252,7 @@ module unv_cmd_gate
     ev_open = 1'b0;
     unique case (ev)
       EV_RELEASE, EV_ISSUE, EV_FTL, EV_TERM: begin
-        ev_open = !ev_flush && !sent_q[ev_addr] && ev_ftl_done
+        ev_open = !ev_flush && !ev_sent && ev_ftl_done
             && (is_read_q[ev_addr] ? !query_pending : !query_busy);
       end
       EV_FW, EV_FAIL: ev_open = 1'b1;
@@ -269,6 +278,7 @@ module unv_cmd_gate
   logic [CtxAddrW-1:0] read_addr;
   logic read_enable;
   unv_status_t data_rdata;
+  logic [NLB_W-1:0] data_pos_rdata;
   unv_status_t ftl_rdata;
   logic [QID_W+16-1:0] ident_rdata;
 
@@ -277,25 +287,31 @@ module unv_cmd_gate
   assign read_enable = ev_take && ev_open;
   assign read_addr   = ev_addr;
 
+  // The tables are read on every take, opened or not, to keep the gate's lookup off the read
+  // enables. Stage one is then empty or moving, so the words it waits for are never lost.
+  logic table_read;
+
+  assign table_read = ev_take;
+
   // A read whose FTL completion finds its data still leaving names its SQ to the CQ path,
   // which then fetches the CQ base while the last writes go out
   logic prep_read;
   logic prep_q;
 
   assign prep_read = ev_take && (ev == EV_FTL) && !ev_open && !ev_flush && is_read_q[ev_addr]
-      && !sent_q[ev_addr];
+      && !ev_sent;
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(STATUS_W)
+      .WIDTH(NLB_W + STATUS_W)
   ) u_data_status (
       .clk  (clk),
-      .re   (read_enable),
+      .re   (table_read),
       .raddr(read_addr),
-      .rdata(data_rdata),
+      .rdata({data_pos_rdata, data_rdata}),
       .we   (data_write),
       .waddr(ev_addr),
-      .wdata(ev_status)
+      .wdata({ev_pos, ev_status})
   );
 
   unv_ram_1r1w #(
@@ -303,7 +319,7 @@ module unv_cmd_gate
       .WIDTH(STATUS_W)
   ) u_ftl_status (
       .clk  (clk),
-      .re   (read_enable),
+      .re   (table_read),
       .raddr(read_addr),
       .rdata(ftl_rdata),
       .we   (ftl_write),
@@ -317,7 +333,7 @@ module unv_cmd_gate
       .WIDTH(QID_W + 16)
   ) u_ident (
       .clk  (clk),
-      .re   (read_enable || prep_read),
+      .re   (table_read),
       .raddr(read_addr),
       .rdata(ident_rdata),
       .we   (alloc_valid),
@@ -326,13 +342,32 @@ module unv_cmd_gate
   );
 
   // FLAG UPDATES
+  // A release is written into sent_q a cycle late, from sent_pending, so the gate's lookup
+  // does not drive the decode of every context. ev_sent forwards it to the next event.
   logic [NUM_CTX-1:0] ev_bits;
+  logic [NUM_CTX-1:0] pending_bits;
 
   always_comb begin
     ev_bits = '0;
     if (ev_take) begin
       ev_bits[ev_addr] = 1'b1;
     end
+    pending_bits = '0;
+    if (sent_pending) begin
+      pending_bits[sent_pending_addr] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sent_pending <= 1'b0;
+    end else begin
+      sent_pending <= read_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_pending_addr <= ev_addr;
   end
 
   always_ff @(posedge clk) begin
@@ -347,7 +382,7 @@ module unv_cmd_gate
       ftl_done_q <= (ftl_done_q & ~alloc_bits) | ((ev == EV_FTL) ? ev_bits : '0);
       ftl_err_q <= (ftl_err_q & ~alloc_bits) | ((ev == EV_FTL && ev_err) ? ev_bits : '0);
       stored_q <= (stored_q & ~alloc_bits) | (data_write ? ev_bits : '0);
-      sent_q <= (sent_q & ~alloc_bits) | (ev_open ? ev_bits : '0);
+      sent_q <= (sent_q | pending_bits) & ~alloc_bits;
       is_read_q <= (is_read_q & ~alloc_bits) | alloc_read_bits;
       uncounted_q <= (uncounted_q & ~alloc_bits) | alloc_uncounted_bits;
     end
@@ -374,6 +409,7 @@ module unv_cmd_gate
   logic [CTX_W-1:0] p1_ctx;
   status_source_e p1_source;
   unv_status_t p1_status;
+  logic [NLB_W-1:0] p1_pos;
   logic [31:0] p1_dw0;
   logic [31:0] p1_dw1;
   logic p1_move;
@@ -414,10 +450,11 @@ module unv_cmd_gate
   end
 
   always_ff @(posedge clk) begin
-    if (read_enable) begin
+    if (table_read) begin
       p1_ctx <= ev_ctx;
       p1_source <= ev_source;
       p1_status <= (ev == EV_FW || ev == EV_FAIL || ev_err) ? ev_status : STATUS_OK;
+      p1_pos <= ev_err ? ev_pos : '0;
       p1_dw0 <= ev_dw0;
       p1_dw1 <= ev_dw1;
     end
@@ -429,6 +466,11 @@ module unv_cmd_gate
         SRC_DATA: cplreq_req.status <= data_rdata;
         SRC_FTL:  cplreq_req.status <= ftl_rdata;
         default:  cplreq_req.status <= p1_status;
+      endcase
+      unique case (p1_source)
+        SRC_DATA: cplreq_pos <= data_pos_rdata;
+        SRC_FTL:  cplreq_pos <= '0;
+        default:  cplreq_pos <= p1_pos;
       endcase
       cplreq_req.dw0 <= p1_dw0;
       cplreq_req.dw1 <= p1_dw1;

@@ -1,9 +1,9 @@
-// Issue stage: lock waits, fused Write hold, completions without the FTL and the FTL command.
+// Issue stage: wait list, fused pairs, completions without the FTL and the FTL command.
 module unv_cmd_issue
   import unv_pkg::*;
   import unv_cmd_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned NUM_CTX  = 1024,
     parameter int unsigned WQ_DEPTH = 2
 ) (
     input logic clk,
@@ -23,19 +23,21 @@ module unv_cmd_issue
     output logic                     grant_s3,      // a failing command may complete
 
     // Abort slots
-    input  logic      [ABORT_SLOTS-1:0]            slot_armed,
-    input  logic      [ABORT_SLOTS-1:0][QID_W-1:0] slot_sqid,
-    input  logic      [ABORT_SLOTS-1:0][     15:0] slot_cid,
-    input  unv_cand_t                              slot_mark,
-    input  unv_cand_t                              slot_finish,
-    output logic                                   issue_valid,
-    output unv_cand_t                              issue_cand,
-    output unv_cand_t                              issue_match,  // matched and aborted here
-    input  logic                                   abort_cpl_valid,
-    output logic                                   abort_cpl_ready,
-    input  logic      [      CTX_W-1:0]            abort_cpl_ctx,
-    input  unv_status_t                            abort_cpl_status,
-    input  logic      [           31:0]            abort_cpl_dw0,
+    input logic [ABORT_SLOTS-1:0] slot_armed,
+    input logic [ABORT_SLOTS-1:0][QID_W-1:0] slot_sqid,
+    input logic [ABORT_SLOTS-1:0][15:0] slot_cid,
+    input unv_cand_t slot_mark,
+    input unv_cand_t slot_finish,
+    output logic issue_valid,
+    output unv_cand_t issue_cand,
+    output unv_cand_t issue_match,  // matched and aborted here
+    output unv_cand_t match_hold,  // a parked match awaits its answer
+    output unv_cand_t wait_cand,  // candidates in the wait list
+    input logic abort_cpl_valid,
+    output logic abort_cpl_ready,
+    input logic [CTX_W-1:0] abort_cpl_ctx,
+    input unv_status_t abort_cpl_status,
+    input logic [31:0] abort_cpl_dw0,
 
     // Free contexts, for the shutdown flush
     input  logic             pref_valid,
@@ -47,6 +49,7 @@ module unv_cmd_issue
     output logic                   cfg_valid,
     output logic       [CTX_W-1:0] cfg_ctx,
     output logic                   cfg_lba4k,
+    output logic       [NLB_W-1:0] cfg_nlb,
     output logic                   cfg_pi_en,
     output unv_picfg_t             cfg_picfg,
 
@@ -91,19 +94,6 @@ module unv_cmd_issue
 );
 
   localparam logic [NSID_W-1:0] NsidAll = '1;
-  localparam int unsigned LockBuckets = 16;
-  localparam int unsigned LockRegionShift = 5;  // 32 blocks a bucket region
-
-  typedef enum logic [1:0] {
-    LOCK_IDLE,
-    LOCK_DRAIN
-  } lock_state_e;
-
-  typedef enum logic [1:0] {
-    HOLD_IDLE,
-    HOLD_AWAIT,  // Compare issued, its Write not here yet
-    HOLD_WAIT    // Write held until the Compare completes
-  } hold_state_e;
 
   logic s3_fail;
   logic s3_move;
@@ -116,34 +106,30 @@ module unv_cmd_issue
   assign s3_move = s3_valid && (s3_fail ? grant_s3 : issue_accept);
 
   // ISSUE STAGE
-  // Commands wait here before FTL issue, in order. A fused Compare takes its lock entry and
-  // drains the earlier writes of its buckets here, and a Write that overlaps a held entry
-  // waits here.
+  // The head goes to the FTL, parks in the wait list or completes here. It waits only for a
+  // free list entry, the FTL command register and the write queue.
   unv_cmd_dec_t issue;
   logic issue_load;
-  logic issue_hold;
   logic issue_fail;
   logic issue_abort;
   logic issue_counted;
-  logic issue_go;
-  unv_status_t issue_fail_status;
   logic grant_issue;
-  lock_state_e lock_state;
   logic partner_failed;  // the Write of the pair at the issue stage failed in decode
   logic partner_ready;
-  logic pair_broken;  // the Compare left the issue stage without FTL issue
-  logic lock_overlap;
-  logic lock_entry_free;
-  logic lock_take;
-  logic lock_cancel;
-  logic lock_drained;
+  logic pair_broken;  // the Compare left the issue stage with an error
+  logic head_blocked;
+  logic head_go;
+  logic park;
+  logic park_write;
+  logic park_first;
+  logic park_second;
+  logic head_take;
+  unv_wait_e park_kind;
   logic out_valid;
   logic out_wdata;
   logic out_flush;
   logic out_free;
   logic out_move;
-  logic hold_issue;
-  hold_state_e hold_state;
 
   // The FTL command register is loaded only when empty, so the FTL's ready signal reaches
   // nothing but the register's own valid bit
@@ -158,47 +144,51 @@ module unv_cmd_issue
     end
   end
 
-  assign issue_match = (issue_fail && issue_abort) ? cid_match : '0;
-
-  assign issue_abort = issue_valid && (issue.fuse != FUSE_SECOND) && (|cid_match);
+  assign issue_abort   = issue_valid && (issue.fuse != FUSE_SECOND) && (|cid_match);
   assign issue_counted = (issue.opc == FTL_WRITE) || (issue.opc == FTL_WZEROES);
   assign partner_ready = s3_valid && (s3.fuse == FUSE_SECOND) && !s3_fail;
 
-  assign lock_take = issue_valid && (issue.fuse == FUSE_FIRST) && !issue_abort
-      && (lock_state == LOCK_IDLE) && !partner_failed && partner_ready && !lock_overlap
-      && lock_entry_free && lock_drained && (hold_state == HOLD_IDLE);
-  assign lock_cancel = issue_fail && (issue.fuse == FUSE_FIRST) && (lock_state == LOCK_DRAIN);
+  // Wait list and lock signals used here
+  logic lock_entry_free;
+  logic lock_drained;
+  logic wait_free_one;
+  logic wait_free_two;
+  logic wait_take;
+  logic wait_issue;
+  logic wait_busy;
+
+  assign head_go = issue_valid && !issue_abort && (issue.fuse == FUSE_NONE)
+      && !(issue_counted && head_blocked);
+  assign issue_load = head_go && out_free && !quiesce && !wait_issue
+      && (!issue.wdata || (wq_free != '0));
+
+  assign park_write = issue_valid && !issue_abort && (issue.fuse == FUSE_NONE) && issue_counted
+      && head_blocked && wait_free_one;
+  assign park_first = issue_valid && !issue_abort && (issue.fuse == FUSE_FIRST)
+      && !partner_failed && partner_ready && wait_free_two;
+  assign park_second = issue_valid && (issue.fuse == FUSE_SECOND) && !pair_broken && wait_free_one;
+  assign park = park_write || park_first || park_second;
+  assign head_take = park_first && !head_blocked && lock_entry_free && lock_drained && !wait_take;
 
   always_comb begin
-    issue_go = 1'b0;
-    unique case (issue.fuse)
-      FUSE_FIRST: issue_go = (lock_state == LOCK_DRAIN) && lock_drained;
-      FUSE_SECOND: issue_go = 1'b0;
-      default: issue_go = !(issue_counted && lock_overlap);
-    endcase
-  end
-
-  assign issue_load = issue_valid && !issue_abort && issue_go && !quiesce && out_free
-      && !hold_issue && (!issue.wdata || (wq_free != '0));
-  assign issue_hold = issue_valid && (issue.fuse == FUSE_SECOND) && !pair_broken
-      && (hold_state == HOLD_AWAIT);
-
-  always_comb begin
-    issue_fail_status = mk_status(SCT_GENERIC, SC_FUSED_FAILED);
-    if (issue_abort) begin
-      issue_fail_status = mk_status(SCT_GENERIC, SC_ABORT_REQUESTED);
+    park_kind = WAIT_LOCK;
+    if (park_write) begin
+      park_kind = WAIT_WRITE;
+    end else if (park_second) begin
+      park_kind = WAIT_PAIR;
+    end else if (head_take) begin
+      park_kind = WAIT_DRAIN;
     end
   end
 
-  assign issue_fail = grant_issue;
-  assign issue_leave = issue_load || issue_hold || issue_fail;
+  assign issue_fail  = grant_issue;
+  assign issue_leave = issue_load || park || issue_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       issue_valid <= 1'b0;
       issue_cand <= '0;
       cfg_valid <= 1'b0;
-      lock_state <= LOCK_IDLE;
       partner_failed <= 1'b0;
       pair_broken <= 1'b0;
     end else begin
@@ -212,12 +202,6 @@ module unv_cmd_issue
           : cand_update(issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid);
       cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
 
-      if (lock_take) begin
-        lock_state <= LOCK_DRAIN;
-      end else if (issue_load || issue_fail) begin
-        lock_state <= LOCK_IDLE;
-      end
-
       if (s3_move && !s3_fail && s3.fuse == FUSE_FIRST) begin
         partner_failed <= 1'b0;
       end else if (s3_move && s3_fail && s3.fuse == FUSE_SECOND) begin
@@ -226,7 +210,7 @@ module unv_cmd_issue
 
       if (issue_fail && issue.fuse == FUSE_FIRST) begin
         pair_broken <= 1'b1;
-      end else if (issue_load && issue.fuse == FUSE_FIRST) begin
+      end else if (park_first) begin
         pair_broken <= 1'b0;
       end
     end
@@ -238,8 +222,36 @@ module unv_cmd_issue
       issue.elba <= s3_elba;
       cfg_ctx <= s3.ctx;
       cfg_lba4k <= s3.lba4k;
+      cfg_nlb <= s3.nlb;
       cfg_pi_en <= s3.pi_en;
       cfg_picfg <= s3.picfg;
+    end
+  end
+
+  // COMPARE RESULT FOR THE PAIR'S WRITE
+  // Followed from the Compare's park until its Write parks right behind it.
+  logic [CTX_W-1:0] compare_ctx;
+  logic compare_seen;
+  logic compare_ok;
+  logic compare_done_now;
+
+  assign compare_done_now = cpl_done_valid && (cpl_done_ctx == compare_ctx);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      compare_seen <= 1'b0;
+      compare_ok   <= 1'b0;
+    end else if (park_first) begin
+      compare_seen <= 1'b0;
+    end else if (compare_done_now && !compare_seen) begin
+      compare_seen <= 1'b1;
+      compare_ok   <= (cpl_done_status == STATUS_OK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_first) begin
+      compare_ctx <= issue.ctx;
     end
   end
 
@@ -247,118 +259,150 @@ module unv_cmd_issue
   logic out_load;
   logic [CTX_W-1:0] out_load_ctx;
   logic out_load_counted;
-  logic [LockBuckets-1:0] lock_mask;  // buckets of the issue-stage command
-  logic [LockBuckets-1:0] hold_mask;
-  logic [LockBuckets-1:0] out_load_mask;
+  logic [LOCK_BUCKETS-1:0] lock_mask;  // buckets of the issue-stage command
+  logic [LOCK_BUCKETS-1:0] out_load_mask;
+  logic [LOCK_ENTRIES-1:0] lock_hits;
+  logic lock_overlap_unused;
+  logic lock_take;
+  logic [LOCK_ENTRIES-1:0] lock_take_onehot;
+  logic [LOCK_BUCKETS-1:0] lock_ready;
+  logic [LOCK_ENTRIES-1:0] lock_releases;
+  logic [NSID_W-1:0] wait_take_nsid;
+  logic [LBA_W-1:0] wait_take_slba;
+  logic [LBA_W-1:0] wait_take_elba;
+  logic [LOCK_BUCKETS-1:0] wait_take_mask;
+  logic [CTX_W-1:0] wait_take_write_ctx;
+
+  assign lock_take = wait_take || head_take;
 
   unv_cmd_lock #(
-      .NUM_CTX     (NUM_CTX),
-      .BUCKETS     (LockBuckets),
-      .BUCKET_SHIFT(LockRegionShift)
+      .NUM_CTX(NUM_CTX)
   ) u_lock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .query_load   (s3_move && !s3_fail),
-      .query_nsid   (s3.nsid),
-      .query_slba   (s3.slba),
-      .query_elba   (s3_elba),
-      .query_nlb    (s3.nlb),
-      .overlap      (lock_overlap),
-      .query_mask   (lock_mask),
-      .entry_free   (lock_entry_free),
-      .take         (lock_take),
-      .take_nsid    (issue.nsid),
-      .take_slba    (issue.slba),
-      .take_elba    (issue.elba),
-      .cancel       (lock_cancel),
-      .bind_valid   (issue_hold),
-      .bind_ctx     (issue.ctx),
-      .drained      (lock_drained),
-      .issue_valid  (out_load),
-      .issue_ctx    (out_load_ctx),
-      .issue_counted(out_load_counted),
-      .issue_mask   (out_load_mask),
-      .done_valid   (ftl_done_valid),
-      .done_ctx     (ftl_done_ctx),
-      .release_valid(cpl_done_valid),
-      .release_ctx  (cpl_done_ctx)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .query_load    (s3_move && !s3_fail),
+      .query_nsid    (s3.nsid),
+      .query_slba    (s3.slba),
+      .query_elba    (s3_elba),
+      .query_nlb     (s3.nlb),
+      .hits          (lock_hits),
+      .overlap       (lock_overlap_unused),
+      .query_mask    (lock_mask),
+      .entry_free    (lock_entry_free),
+      .take          (lock_take),
+      .take_nsid     (wait_take ? wait_take_nsid : issue.nsid),
+      .take_slba     (wait_take ? wait_take_slba : issue.slba),
+      .take_elba     (wait_take ? wait_take_elba : issue.elba),
+      .take_mask     (wait_take ? wait_take_mask : lock_mask),
+      .take_write_ctx(wait_take ? wait_take_write_ctx : s3.ctx),
+      .take_onehot   (lock_take_onehot),
+      .ready         (lock_ready),
+      .drained       (lock_drained),
+      .releases      (lock_releases),
+      .issue_valid   (out_load),
+      .issue_ctx     (out_load_ctx),
+      .issue_counted (out_load_counted),
+      .issue_mask    (out_load_mask),
+      .done_valid    (ftl_done_valid),
+      .done_ctx      (ftl_done_ctx),
+      .release_valid (cpl_done_valid),
+      .release_ctx   (cpl_done_ctx)
   );
 
-  // FUSED WRITE HOLD
-  // The pair's Write waits here, off the issue stage, for its Compare's completion.
-  unv_cmd_dec_t hold;
-  logic [CTX_W-1:0] hold_compare_ctx;
-  logic hold_result_valid;
-  logic hold_result_ok;
-  logic hold_fail;
-  logic grant_hold;
+  // WAIT LIST
+  unv_cmd_dec_t wait_rec;
+  logic [LOCK_BUCKETS-1:0] wait_mask;
+  logic wait_fail_req;
+  logic grant_wait;
+  logic [CTX_W-1:0] wait_fail_ctx;
+  unv_status_t wait_fail_status;
+  unv_cand_t wait_match;
+  unv_cand_t head_match;
 
-  assign hold_issue = (hold_state == HOLD_WAIT) && hold_result_valid && hold_result_ok
-      && !quiesce && out_free && (!hold.wdata || (wq_free != '0));
-  assign hold_fail = grant_hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      hold_state <= HOLD_IDLE;
-      hold_result_valid <= 1'b0;
-      hold_result_ok <= 1'b0;
-    end else begin
-      unique case (hold_state)
-        HOLD_IDLE: begin
-          if (issue_load && issue.fuse == FUSE_FIRST) begin
-            hold_state <= HOLD_AWAIT;
-            hold_result_valid <= 1'b0;
-          end
-        end
-        HOLD_AWAIT: begin
-          if (issue_hold) begin
-            hold_state <= HOLD_WAIT;
-          end
-        end
-        default: begin
-          if (hold_issue || hold_fail) begin
-            hold_state <= HOLD_IDLE;
-          end
-        end
-      endcase
-      if (hold_state != HOLD_IDLE && cpl_done_valid && cpl_done_ctx == hold_compare_ctx) begin
-        hold_result_valid <= 1'b1;
-        hold_result_ok <= (cpl_done_status == STATUS_OK);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_load && issue.fuse == FUSE_FIRST) begin
-      hold_compare_ctx <= issue.ctx;
-    end
-    if (issue_hold) begin
-      hold <= issue;
-      hold_mask <= lock_mask;
-    end
-  end
+  unv_cmd_wait u_wait (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .query_load       (s3_move && !s3_fail),
+      .query_nsid       (s3.nsid),
+      .query_slba       (s3.slba),
+      .query_elba       (s3_elba),
+      .query_lock_hits  (lock_hits),
+      .head_blocked     (head_blocked),
+      .park             (park),
+      .park_kind        (park_kind),
+      .park_rec         (issue),
+      .park_mask        (lock_mask),
+      .park_cand        (issue_cand),
+      .park_partner_ctx (s3.ctx),
+      .park_cmp_ctx     (compare_ctx),
+      .park_result_valid(compare_seen || compare_done_now),
+      .park_result_ok   (compare_seen ? compare_ok : (cpl_done_status == STATUS_OK)),
+      .free_one         (wait_free_one),
+      .free_two         (wait_free_two),
+      .lock_entry_free  (lock_entry_free),
+      .lock_ready       (lock_ready),
+      .lock_take_onehot (lock_take_onehot),
+      .lock_releases    (lock_releases),
+      .take_valid       (wait_take),
+      .take_nsid        (wait_take_nsid),
+      .take_slba        (wait_take_slba),
+      .take_elba        (wait_take_elba),
+      .take_mask        (wait_take_mask),
+      .take_write_ctx   (wait_take_write_ctx),
+      .issue_allow      (out_free && !quiesce),
+      .wq_room          (wq_free != '0),
+      .issue_valid      (wait_issue),
+      .issue_rec        (wait_rec),
+      .issue_mask       (wait_mask),
+      .fail_req         (wait_fail_req),
+      .fail_grant       (grant_wait),
+      .fail_ctx         (wait_fail_ctx),
+      .fail_status      (wait_fail_status),
+      .cpl_done_valid   (cpl_done_valid),
+      .cpl_done_ctx     (cpl_done_ctx),
+      .cpl_done_status  (cpl_done_status),
+      .slot_armed       (slot_armed),
+      .slot_sqid        (slot_sqid),
+      .slot_cid         (slot_cid),
+      .slot_mark        (slot_mark),
+      .slot_finish      (slot_finish),
+      .match            (wait_match),
+      .match_hold       (match_hold),
+      .cand_live        (wait_cand),
+      .busy             (wait_busy)
+  );
 
   // COMPLETIONS WITHOUT THE FTL
-  // Abort answers first, then the held Write, the issue stage and decode failures.
+  // Abort answers first, then the wait list, the issue stage and decode failures.
   logic fail_free;
-  logic want_hold;
   logic want_issue;
+  unv_status_t issue_fail_status;
+
+  always_comb begin
+    issue_fail_status = mk_status(SCT_GENERIC, SC_FUSED_FAILED);
+    if (issue_abort) begin
+      issue_fail_status = mk_status(SCT_GENERIC, SC_ABORT_REQUESTED);
+    end
+  end
 
   assign fail_free = !fail_valid || fail_ready;
-  assign want_hold = (hold_state == HOLD_WAIT) && hold_result_valid && !hold_result_ok;
   assign want_issue = issue_valid && (issue_abort || (issue.fuse == FUSE_SECOND && pair_broken)
-      || (issue.fuse == FUSE_FIRST && lock_state == LOCK_IDLE && partner_failed));
+      || (issue.fuse == FUSE_FIRST && partner_failed));
   assign abort_cpl_ready = fail_free;
-  assign grant_hold = fail_free && !abort_cpl_valid && want_hold;
-  assign grant_issue = fail_free && !abort_cpl_valid && !want_hold && want_issue;
-  assign grant_s3 = fail_free && !abort_cpl_valid && !want_hold && !want_issue && s3_valid
+  assign grant_wait = fail_free && !abort_cpl_valid && wait_fail_req;
+  assign grant_issue = fail_free && !abort_cpl_valid && !wait_fail_req && want_issue;
+  assign grant_s3 = fail_free && !abort_cpl_valid && !wait_fail_req && !want_issue && s3_valid
       && s3_fail;
+
+  assign head_match = (issue_fail && issue_abort) ? cid_match : '0;
+  assign issue_match = head_match | wait_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       fail_valid <= 1'b0;
-    end else if ((abort_cpl_valid && fail_free) || grant_hold || grant_issue || grant_s3) begin
+    end else if ((abort_cpl_valid && fail_free) || grant_wait || grant_issue || grant_s3) begin
       fail_valid <= 1'b1;
     end else if (fail_ready) begin
       fail_valid <= 1'b0;
@@ -370,9 +414,9 @@ module unv_cmd_issue
       fail_ctx <= abort_cpl_ctx;
       fail_status <= abort_cpl_status;
       fail_dw0 <= abort_cpl_dw0;
-    end else if (grant_hold) begin
-      fail_ctx <= hold.ctx;
-      fail_status <= mk_status(SCT_GENERIC, SC_FUSED_FAILED);
+    end else if (grant_wait) begin
+      fail_ctx <= wait_fail_ctx;
+      fail_status <= wait_fail_status;
       fail_dw0 <= '0;
     end else if (grant_issue) begin
       fail_ctx <= issue.ctx;
@@ -390,7 +434,7 @@ module unv_cmd_issue
   logic flush_done_seen;
 
   assign flush_take = shutdown && !cmd_busy && !flush_active && !flush_done_seen && !clear
-      && !quiesce && !issue_valid && out_free && pref_valid && intake_idle && !hold_issue;
+      && !quiesce && !issue_valid && out_free && pref_valid && intake_idle && !wait_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -416,12 +460,13 @@ module unv_cmd_issue
   end
 
   // FTL COMMAND
+  // A parked command whose condition has cleared goes ahead of the head of the issue stage.
   unv_cmd_dec_t out_rec;
 
-  assign out_rec = hold_issue ? hold : issue;
-  assign out_load = issue_load || hold_issue || flush_take;
+  assign out_rec = wait_issue ? wait_rec : issue;
+  assign out_load = issue_load || wait_issue || flush_take;
   assign out_load_ctx = flush_take ? pref_head : out_rec.ctx;
-  assign out_load_mask = hold_issue ? hold_mask : lock_mask;
+  assign out_load_mask = wait_issue ? wait_mask : lock_mask;
   assign out_load_counted = !flush_take
       && ((out_rec.opc == FTL_WRITE) || (out_rec.opc == FTL_WZEROES));
 
@@ -436,7 +481,7 @@ module unv_cmd_issue
   end
 
   always_ff @(posedge clk) begin
-    if (issue_load || hold_issue) begin
+    if (issue_load || wait_issue) begin
       ftl_cmd_tag <= out_rec.ctx;
       ftl_cmd_nsid <= out_rec.nsid;
       ftl_cmd_slba <= out_rec.slba;
@@ -469,6 +514,6 @@ module unv_cmd_issue
   assign wq_push = out_move && out_wdata;
 
 
-  assign busy = issue_valid || fail_valid || (out_valid && !out_flush) || (hold_state != HOLD_IDLE);
+  assign busy = issue_valid || fail_valid || (out_valid && !out_flush) || wait_busy;
 
 endmodule

@@ -4,32 +4,35 @@ module unv_cmd_lock
   import unv_cmd_pkg::*;
 #(
     parameter int unsigned NUM_CTX = 1024,
-    parameter int unsigned BUCKETS = 16,
-    parameter int unsigned BUCKET_SHIFT = 5  // a bucket region is 2**BUCKET_SHIFT blocks
+    parameter int unsigned BUCKETS = LOCK_BUCKETS,
+    parameter int unsigned BUCKET_SHIFT = LOCK_REGION_SHIFT  // a region is 2**BUCKET_SHIFT blocks
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
     // Range of the command entering the issue stage
-    input  logic               query_load,
-    input  logic [ NSID_W-1:0] query_nsid,
-    input  logic [  LBA_W-1:0] query_slba,
-    input  logic [  LBA_W-1:0] query_elba,
-    input  logic [  NLB_W-1:0] query_nlb,
-    output logic               overlap,     // the issue-stage command overlaps a held entry
-    output logic [BUCKETS-1:0] query_mask,  // buckets of the issue-stage command
-    output logic               entry_free,
+    input  logic                    query_load,
+    input  logic [      NSID_W-1:0] query_nsid,
+    input  logic [       LBA_W-1:0] query_slba,
+    input  logic [       LBA_W-1:0] query_elba,
+    input  logic [       NLB_W-1:0] query_nlb,
+    output logic [LOCK_ENTRIES-1:0] hits,        // held entries the issue-stage command overlaps
+    output logic                    overlap,
+    output logic [     BUCKETS-1:0] query_mask,  // buckets of the issue-stage command
+    output logic                    entry_free,
 
-    // Pair at the issue stage, the command of the last query
-    input  logic              take,
-    input  logic [NSID_W-1:0] take_nsid,
-    input  logic [ LBA_W-1:0] take_slba,
-    input  logic [ LBA_W-1:0] take_elba,
-    input  logic              cancel,      // drop the entry taken last
-    input  logic              bind_valid,  // the pair's Write reached its hold
-    input  logic [ CTX_W-1:0] bind_ctx,
-    output logic              drained,     // writes before the take in its buckets have completed
+    // A pair takes an entry, from the issue stage or the wait list
+    input  logic                    take,
+    input  logic [      NSID_W-1:0] take_nsid,
+    input  logic [       LBA_W-1:0] take_slba,
+    input  logic [       LBA_W-1:0] take_elba,
+    input  logic [     BUCKETS-1:0] take_mask,
+    input  logic [       CTX_W-1:0] take_write_ctx,  // the pair's Write releases the entry
+    output logic [LOCK_ENTRIES-1:0] take_onehot,     // the entry a take gets this cycle
+    output logic [     BUCKETS-1:0] ready,           // the epoch a flip would reuse is empty
+    output logic                    drained,         // ready in every bucket of the query
+    output logic [LOCK_ENTRIES-1:0] releases,
 
     // Commands issued to the FTL and FTL completions
     input logic               issue_valid,
@@ -49,7 +52,6 @@ module unv_cmd_lock
   localparam int unsigned IndexW = $clog2(LOCK_ENTRIES);
 
   typedef struct packed {
-    logic              bound;  // write_ctx is known
     logic [NSID_W-1:0] nsid;
     logic [LBA_W-1:0]  slba;
     logic [LBA_W-1:0]  elba;
@@ -71,10 +73,7 @@ module unv_cmd_lock
   logic [LOCK_ENTRIES-1:0] valid;
   logic [LOCK_ENTRIES-1:0] seen;  // held when the query was loaded
   partial_t [LOCK_ENTRIES-1:0] partial;
-  logic [IndexW-1:0] last_index;
   logic [IndexW-1:0] free_index;
-  logic [LOCK_ENTRIES-1:0] hits;
-  logic [LOCK_ENTRIES-1:0] releases;
 
   // FREE ENTRY
   always_comb begin
@@ -87,6 +86,11 @@ module unv_cmd_lock
   end
 
   assign entry_free = !(&valid);
+
+  always_comb begin
+    take_onehot = '0;
+    take_onehot[free_index] = take;
+  end
 
   // OVERLAP, TWO STAGES
   always_ff @(posedge clk) begin
@@ -116,41 +120,32 @@ module unv_cmd_lock
   // ENTRIES
   always_comb begin
     for (int e = 0; e < LOCK_ENTRIES; e++) begin
-      releases[e] = release_valid && entries[e].bound && (entries[e].write_ctx == release_ctx);
+      releases[e] = release_valid && valid[e] && (entries[e].write_ctx == release_ctx);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid <= '0;
-      seen <= '0;
-      last_index <= '0;
+      seen  <= '0;
     end else begin
       valid <= valid & ~releases;
       if (query_load) begin
         seen <= valid;
       end
-      if (cancel) begin
-        valid[last_index] <= 1'b0;
-      end
       if (take) begin
         valid[free_index] <= 1'b1;
-        seen[free_index] <= 1'b0;
-        last_index <= free_index;
+        seen[free_index]  <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      entries[free_index].bound <= 1'b0;
       entries[free_index].nsid <= take_nsid;
       entries[free_index].slba <= take_slba;
       entries[free_index].elba <= take_elba;
-    end
-    if (bind_valid) begin
-      entries[last_index].bound <= 1'b1;
-      entries[last_index].write_ctx <= bind_ctx;
+      entries[free_index].write_ctx <= take_write_ctx;
     end
   end
 
@@ -188,15 +183,14 @@ module unv_cmd_lock
   // WRITE EPOCHS
   // Each bucket has two epochs with an in-flight counter each. A counted write records its
   // buckets and their epochs by context, read back when the FTL completes it. A take flips
-  // the epochs of the pair's buckets, and the pair then waits for the old epochs to drain.
-  // The issue is counted a cycle late to keep the FTL ready signal off the counters, so a
-  // counted issue still in that register holds drained low when it shares a bucket.
+  // the epochs of the pair's buckets, and the pair then waits, in the wait list, for the old
+  // epochs to drain. The issue is counted a cycle late to keep the FTL ready signal off the
+  // counters, so a counted issue still in that register holds ready low in its buckets.
   //
   // A bucket may flip only when its other epoch has drained, or writes from before the
-  // previous flip would land in the new epoch and escape the wait. The issue stage keeps a
-  // single pair in its drain state, and the pair normally leaves it only once drained. An
-  // abort in the drain state ends it early, so the take also waits for drained, which before
-  // the flip covers exactly the epochs that the flip will reuse.
+  // previous flip would land in the new epoch and escape the wait. Every take waits for
+  // ready in its buckets, so a pair draining in a bucket that another pair flips since has
+  // already seen its own old epoch empty at that flip.
   logic [BUCKETS-1:0] epoch;
   logic issue_q;
   logic [CTX_W-1:0] issued_ctx;
@@ -208,7 +202,6 @@ module unv_cmd_lock
   logic [BUCKETS-1:0] done_epoch;
   logic [BUCKETS-1:0][1:0] dec;
   logic [BUCKETS-1:0][1:0] inc;
-  logic [BUCKETS-1:0] ready;  // the epoch a take would reuse is empty
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -229,7 +222,7 @@ module unv_cmd_lock
         inc[b][e] = issue_q && issue_mask_q[b] && (issue_epoch_q[b] == 1'(e));
         dec[b][e] = done_q && done_mask[b] && (done_epoch[b] == 1'(e));
       end
-      ready[b] = (in_flight[b][!epoch[b]] == '0);
+      ready[b] = (in_flight[b][!epoch[b]] == '0) && !(issue_q && issue_mask_q[b]);
     end
   end
 
@@ -240,10 +233,10 @@ module unv_cmd_lock
       done_q <= 1'b0;
       issue_q <= 1'b0;
     end else begin
-      done_q <= done_valid;
+      done_q  <= done_valid;
       issue_q <= issue_valid;
       if (take) begin
-        epoch <= epoch ^ query_mask;
+        epoch <= epoch ^ take_mask;
       end
       for (int b = 0; b < BUCKETS; b++) begin
         for (int e = 0; e < 2; e++) begin
@@ -261,6 +254,6 @@ module unv_cmd_lock
     end
   end
 
-  assign drained = (&(ready | ~query_mask)) && !(issue_q && (|(issue_mask_q & query_mask)));
+  assign drained = &(ready | ~query_mask);
 
 endmodule

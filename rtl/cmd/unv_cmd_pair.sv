@@ -11,26 +11,32 @@ module unv_cmd_pair
     input logic [NQ-1:0] sq_valid,
     input logic          shutdown,
 
+    // SQEs fetched and not yet taken from the intake, which a shutdown still delivers
+    input logic [NQ-1:0][QSZ_W-1:0] sq_fhead,
+    input logic [NQ-1:0][QSZ_W-1:0] sq_head,
+    input logic [   1:0]            queued_valid,
+    input logic [   1:0][QID_W-1:0] queued_sqid,
+
     // Lookup by the SQ of the intake head
-    input  logic                   [      QID_W-1:0] lookup_sqid,
-    output logic                                     hit,
-    output logic                   [      CTX_W-1:0] hit_ctx,
-    output unv_sqe_t                                 hit_sqe,
-    output logic                   [ABORT_SLOTS-1:0] hit_cand,
-    output logic                   [      QID_W-1:0] hit_sqid,
-    input  logic                                     take,         // free the selected entry
-    output logic                                     full,
+    input  logic     [      QID_W-1:0] lookup_sqid,
+    output logic                       hit,
+    output logic     [      CTX_W-1:0] hit_ctx,
+    output unv_sqe_t                   hit_sqe,
+    output logic     [ABORT_SLOTS-1:0] hit_cand,
+    output logic     [      QID_W-1:0] hit_sqid,
+    input  logic                       take,         // free the selected entry
+    output logic                       full,
 
     // A first half that can no longer pair: its SQ was deleted, or fetch stopped for shutdown
-    output logic                                     drop,
-    output logic                                     drop_deleted,
+    output logic drop,
+    output logic drop_deleted,
 
     // New first half
-    input logic                   park,
-    input logic [      QID_W-1:0] park_sqid,
-    input logic [      CTX_W-1:0] park_ctx,
-    input unv_sqe_t               park_sqe,
-    input logic [ABORT_SLOTS-1:0] park_cand,
+    input logic                       park,
+    input logic     [      QID_W-1:0] park_sqid,
+    input logic     [      CTX_W-1:0] park_ctx,
+    input unv_sqe_t                   park_sqe,
+    input logic     [ABORT_SLOTS-1:0] park_cand,
 
     // Abort slots
     input  logic [ABORT_SLOTS-1:0]            mark,
@@ -42,6 +48,7 @@ module unv_cmd_pair
 );
 
   localparam int unsigned IndexW = $clog2(PAIR_ENTRIES);
+  localparam int unsigned SettleCycles = 64;  // grants taken before the shutdown reach fhead
 
   logic [PAIR_ENTRIES-1:0] valid;
   logic [PAIR_ENTRIES-1:0][QID_W-1:0] sqid;
@@ -53,9 +60,65 @@ module unv_cmd_pair
   logic [IndexW-1:0] drop_index;
   logic [IndexW-1:0] sel_index;
   logic [(1<<QID_W)-1:0] valid_pad;
+  logic [PAIR_ENTRIES-1:0] fresh;  // parked last cycle, its flags not yet computed
   logic [PAIR_ENTRIES-1:0] deleted;
+  logic [PAIR_ENTRIES-1:0] queued;
+  logic [PAIR_ENTRIES-1:0] drop_ready;
 
   assign valid_pad = (1 << QID_W)'(sq_valid);
+
+  // DROP FLAGS
+  // Registered, which keeps the queue lookup by each entry's SQ ID off the injection choice.
+  // The SQ deletion is a firmware command, and a cycle late changes nothing.
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  logic [SettleW-1:0] settle;
+  logic shutdown_settled;
+  logic [NQ-1:0] undelivered;
+  logic fetched_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      settle <= '0;
+      undelivered <= '0;
+      fetched_any <= 1'b0;
+    end else begin
+      if (!shutdown) begin
+        settle <= '0;
+      end else if (!shutdown_settled) begin
+        settle <= settle + SettleW'(1);
+      end
+      for (int q = 0; q < NQ; q++) begin
+        undelivered[q] <= (sq_fhead[q] != sq_head[q]);
+      end
+      fetched_any <= |undelivered;
+    end
+  end
+
+  assign shutdown_settled = (settle == SettleW'(SettleCycles));
+
+  // A first half still waits at shutdown while any SQE fetched before it is undelivered. The
+  // check covers every SQ, because a fetch held back by a full landing buffer has not yet
+  // moved its own SQ's fetch head.
+  always_comb begin
+    for (int e = 0; e < PAIR_ENTRIES; e++) begin
+      queued[e] = (queued_valid[0] && queued_sqid[0] == sqid[e])
+          || (queued_valid[1] && queued_sqid[1] == sqid[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      deleted <= '0;
+      drop_ready <= '0;
+    end else begin
+      for (int e = 0; e < PAIR_ENTRIES; e++) begin
+        deleted[e] <= !valid_pad[sqid[e]];
+        drop_ready[e] <= !valid_pad[sqid[e]]
+            || (shutdown_settled && !fetched_any && !(|undelivered) && !queued[e]);
+      end
+    end
+  end
 
   // LOOKUP
   // An SQ has at most one waiting first half, so at most one entry hits.
@@ -66,8 +129,7 @@ module unv_cmd_pair
     drop = 1'b0;
     drop_index = '0;
     for (int e = PAIR_ENTRIES - 1; e >= 0; e--) begin
-      deleted[e] = !valid_pad[sqid[e]];
-      if (valid[e] && (deleted[e] || shutdown)) begin
+      if (valid[e] && !fresh[e] && drop_ready[e]) begin
         drop = 1'b1;
         drop_index = IndexW'(e);
       end
@@ -95,7 +157,12 @@ module unv_cmd_pair
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid <= '0;
+      fresh <= '0;
     end else begin
+      fresh <= '0;
+      if (park) begin
+        fresh[free_index] <= 1'b1;
+      end
       if (take) begin
         valid[sel_index] <= 1'b0;
       end
@@ -120,15 +187,15 @@ module unv_cmd_pair
     end else begin
       for (int e = 0; e < PAIR_ENTRIES; e++) begin
         for (int k = 0; k < ABORT_SLOTS; k++) begin
-        if (park && (free_index == IndexW'(e))) begin
-          cand[e][k] <= park_cand[k] && !finish[k];
-        end else if (finish[k]) begin
-          cand[e][k] <= 1'b0;
-        end else if (mark[k] && (sqid[e] == slot_sqid[k])) begin
-          cand[e][k] <= 1'b1;
+          if (park && (free_index == IndexW'(e))) begin
+            cand[e][k] <= park_cand[k] && !finish[k];
+          end else if (finish[k]) begin
+            cand[e][k] <= 1'b0;
+          end else if (mark[k] && (sqid[e] == slot_sqid[k])) begin
+            cand[e][k] <= 1'b1;
+          end
         end
       end
-    end
     end
   end
 

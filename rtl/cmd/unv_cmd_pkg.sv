@@ -26,9 +26,14 @@ package unv_cmd_pkg;
     logic                   lba4k;
     logic                   pi_en;
     unv_picfg_t             picfg;  // reference tag of the unit's first block
+    logic [NLB_W-1:0]       first_blk;
   } unv_cmd_unit_t;
   // Fused pairs and abort
   localparam int unsigned LOCK_ENTRIES = 4;
+  localparam int unsigned LOCK_BUCKETS = 16;
+  localparam int unsigned LOCK_REGION_SHIFT = 5;  // 32 blocks a bucket region
+  localparam int unsigned WAIT_ENTRIES = 8;
+  localparam int unsigned ABORT_TIMEOUT = 65536;  // cycles a slot waits for unfetched commands
   localparam int unsigned PAIR_ENTRIES = 4;
   localparam int unsigned ABORT_SLOTS = 4;
 
@@ -38,12 +43,19 @@ package unv_cmd_pkg;
     FUSE_SECOND  // Write of a formed pair
   } unv_fuse_e;
 
+  typedef enum logic [1:0] {
+    WAIT_WRITE,  // Write or Write Zeroes behind an overlapping lock or parked command
+    WAIT_LOCK,   // Compare of a pair before its lock entry
+    WAIT_DRAIN,  // Compare holding its entry, waiting for earlier writes
+    WAIT_PAIR    // Write of a pair, waiting for its Compare's completion
+  } unv_wait_e;
+
   typedef logic [ABORT_SLOTS-1:0] unv_cand_t;  // abort slots a command can still match
 
   // Candidate bits of a stage, updated as slots arm and finish
-  function automatic unv_cand_t cand_update(input unv_cand_t cand, input logic [QID_W-1:0] stage_sqid,
-                                        input unv_cand_t mark, input unv_cand_t finish,
-                                        input logic [ABORT_SLOTS-1:0][QID_W-1:0] sqids);
+  function automatic unv_cand_t cand_update(
+      input unv_cand_t cand, input logic [QID_W-1:0] stage_sqid, input unv_cand_t mark,
+      input unv_cand_t finish, input logic [ABORT_SLOTS-1:0][QID_W-1:0] sqids);
     unv_cand_t result;
     for (int k = 0; k < ABORT_SLOTS; k++) begin
       result[k] = !finish[k] && (cand[k] || (mark[k] && (stage_sqid == sqids[k])));
@@ -102,6 +114,7 @@ package unv_cmd_pkg;
     logic [CHUNK_W-1:0] chunk;
     logic               last;
     unv_status_t        status;
+    logic [NLB_W-1:0]   pos;  // failing block within the command
   } unv_cmd_blk_t;
 
 endpackage

@@ -32,6 +32,8 @@ module unv_cmd_range
 
   unv_cmd_dec_t s2;
   logic [32:0] s2_sum_lo;
+  logic [16:0] s2_inc_low;  // SLBA bits 47:32 plus one
+  logic [16:0] s2_inc_high;  // SLBA bits 63:48 plus one
   logic [32:0] s3_sum_hi;
   logic [31:0] s3_sum_lo;
   logic s3_lo_ge;
@@ -94,10 +96,20 @@ module unv_cmd_range
     if (s1_take) begin
       s2 <= s1;
       s2_sum_lo <= {1'b0, s1.slba[31:0]} + 33'(s1.nlb);
+      s2_inc_low <= {1'b0, s1.slba[47:32]} + 17'd1;
+      s2_inc_high <= {1'b0, s1.slba[63:48]} + 17'd1;
     end
     if (s2_move) begin
       s3 <= s2;
-      s3_sum_hi <= {1'b0, s2.slba[63:32]} + 33'(s2_sum_lo[32]);
+      // The high word's carry comes from halves incremented a stage early, which keeps a
+      // 32-bit carry chain out of this stage
+      if (!s2_sum_lo[32]) begin
+        s3_sum_hi <= {1'b0, s2.slba[63:32]};
+      end else if (!s2_inc_low[16]) begin
+        s3_sum_hi <= {1'b0, s2.slba[63:48], s2_inc_low[15:0]};
+      end else begin
+        s3_sum_hi <= {s2_inc_high, 16'h0000};
+      end
       s3_sum_lo <= s2_sum_lo[31:0];
       s3_lo_ge <= (s2_sum_lo[31:0] >= s2.nsze[31:0]);
     end

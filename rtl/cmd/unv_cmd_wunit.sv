@@ -142,6 +142,7 @@ module unv_cmd_wunit
     grant_unit.pi_en = gen_cmd.pi_en;
     grant_unit.picfg = gen_cmd.picfg;
     grant_unit.picfg.reftag = gen_reftag;
+    grant_unit.first_blk = gen_cmd.data.layout.lba4k ? gen_unit : (gen_unit << 3);
   end
 
   // SEGMENT REQUEST

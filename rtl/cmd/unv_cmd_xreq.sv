@@ -29,6 +29,7 @@ module unv_cmd_xreq
     output logic [  CTX_W-1:0] table_ctx,
     input  logic [HADDR_W-1:0] table_prp1,
     input  logic [HADDR_W-1:0] table_prp2,
+    input  logic               table_sgl,
 
     // Pending requests of the read blocks and the write units
     input  logic          rpend_valid,
@@ -121,6 +122,7 @@ module unv_cmd_xreq
       fpend.prp1 <= table_prp1;
       fpend.prp2 <= table_prp2;
       fpend.layout <= '0;
+      fpend.layout.sgl <= table_sgl;
     end
     if (fx_done) begin
       fwxfer_done_ctx <= xdone_ctx;
