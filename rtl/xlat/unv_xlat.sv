@@ -37,6 +37,7 @@ module unv_xlat
   logic [NumAll-1:0] engine_bound;
   logic [NumAll-1:0] engine_pending;
   logic [NumAll-1:0] engine_sgl;
+  logic [NumAll-1:0] engine_stale;
   logic [CTX_W-1:0] engine_ctx[NumAll];
   logic [NumAll-1:0] engine_start;
 
@@ -71,6 +72,7 @@ module unv_xlat
       .engine_busy   (engine_busy),
       .engine_bound  (engine_bound),
       .engine_pending(engine_pending),
+      .engine_stale  (engine_stale),
       .engine_sgl    (engine_sgl),
       .engine_ctx    (engine_ctx),
       .disp_valid    (disp_valid),
@@ -147,12 +149,68 @@ module unv_xlat
   assign rd_slot = !rd.req_valid || rd.req_ready;
   assign rd_free = rd_slot && !ctrl.quiesce;
 
+  // LIST READ GENERATIONS
+  // A walk restarted for a new command does not wait for the reads of the old one. Each tag
+  // keeps the generation of the walk that owns it and of its read in flight, and beats of a
+  // read from an older generation are dropped here. A tag takes its next read only after the
+  // last beat of the one in flight, because a list ARID is never reused while outstanding.
+  logic [NumReq-1:0] tag_gen;
+  logic [NumReq-1:0] fly;
+  logic [NumReq-1:0] fly_gen;
+  logic [NumReq-1:0] tag_restart;
+  logic [NumReq-1:0] rsp_fresh;
+  logic [NumReq-1:0] rsp_hit;
+
+  always_comb begin
+    for (int e = 0; e < NumAll; e++) begin
+      if (e < NUM_ENGINES) begin
+        tag_restart[e] = engine_start[e] && disp_req.first;
+      end else begin
+        tag_restart[2*e-NUM_ENGINES] = engine_start[e] && disp_req.first;
+        tag_restart[2*e-NUM_ENGINES+1] = engine_start[e] && disp_req.first;
+      end
+    end
+    for (int r = 0; r < NumReq; r++) begin
+      rsp_fresh[r] = fly[r] && (fly_gen[r] == tag_gen[r]);
+      rsp_hit[r] = rd.rsp_valid && (rd.rsp_tag == LTAG_W'(r)) && rsp_fresh[r];
+    end
+    for (int e = 0; e < NumAll; e++) begin
+      if (e < NUM_ENGINES) begin
+        engine_stale[e] = fly[e] && !rsp_fresh[e];
+      end else begin
+        engine_stale[e] = (fly[2*e-NUM_ENGINES] && !rsp_fresh[2*e-NUM_ENGINES]) ||
+            (fly[2*e-NUM_ENGINES+1] && !rsp_fresh[2*e-NUM_ENGINES+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tag_gen <= '0;
+      fly <= '0;
+      fly_gen <= '0;
+    end else begin
+      for (int r = 0; r < NumReq; r++) begin
+        if (tag_restart[r]) begin
+          tag_gen[r] <= !tag_gen[r];
+        end
+        if (rd.rsp_valid && rd.rsp_last && rd.rsp_tag == LTAG_W'(r)) begin
+          fly[r] <= 1'b0;
+        end
+        if (list_grant[r]) begin
+          fly[r] <= 1'b1;
+          fly_gen[r] <= tag_gen[r];
+        end
+      end
+    end
+  end
+
   // An engine sees its start a cycle after the choice, so a read it has made ready in that
   // cycle belongs to its previous request. Such a read is not granted, and the start clears it.
   logic [NumReq-1:0] list_open;
 
   always_comb begin
-    list_open = list_req;
+    list_open = list_req & ~fly;
     for (int e = 0; e < NumAll; e++) begin
       if (disp_valid && disp_target == EngineW'(e)) begin
         if (e < NUM_ENGINES) begin
@@ -226,6 +284,10 @@ module unv_xlat
   logic job_sep_pi[NumAll];
   logic job_msgl[NumAll];
   logic [HADDR_W-1:0] job_pi_addr[NumAll];
+  logic [NumAll-1:0] job_cont;
+  logic [2:0] job_cont_phase[NumAll];
+  logic [XLEN_W-1:0] job_cont_left[NumAll];
+  logic [6:0] job_cont_sep[NumAll];
 
   // PRP ENGINES
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
@@ -261,7 +323,7 @@ module unv_xlat
         .list_grant     (list_grant[e]),
         .list_addr      (list_addr[e]),
         .list_len       (list_len[e]),
-        .list_rsp_valid (rd.rsp_valid && (rd.rsp_tag == LTAG_W'(e))),
+        .list_rsp_valid (rsp_hit[e]),
         .list_rsp_data  (rd.rsp_data),
         .list_rsp_last  (rd.rsp_last),
         .list_rsp_err   (rd.rsp_err),
@@ -284,19 +346,34 @@ module unv_xlat
         .job_pi_addr    (job_pi_addr[e])
     );
     assign job_msgl[e] = 1'b0;
+    assign job_cont[e] = 1'b0;
+    assign job_cont_phase[e] = '0;
+    assign job_cont_left[e] = '0;
+    assign job_cont_sep[e] = '0;
   end
 
   // SGL ENGINES
-  logic [SglW-1:0] gen_engine;
-  logic [1:0] gen_pop;
-  logic [1:0] gen_wb;
-  logic [HADDR_W-1:0] gen_wb_addr;
-  logic [31:0] gen_wb_len;
-  logic gen_done;
-  logic gen_done_err;
-  unv_status_t gen_done_status;
+  // Each direction has a segment generator of its own, indexed by the direction's value
+  logic [SglW-1:0] gen_engine[2];
+  logic [1:0] gen_owns;  // a job is running, or its end is being reported
+  logic [1:0] gen_pop[2];
+  logic [1:0] gen_wb[2];
+  logic [HADDR_W-1:0] gen_wb_addr[2];
+  logic [31:0] gen_wb_len[2];
+  logic [1:0] gen_done;
+  logic [1:0] gen_done_err;
+  unv_status_t gen_done_status[2];
+  logic [1:0] gen_park;
+  logic [2:0] gen_park_phase[2];
+  logic [XLEN_W-1:0] gen_park_left[2];
+  logic [6:0] gen_park_sep[2];
+  logic [3:0] gen_park_blocks[2];
+  logic [11:0] gen_park_data_boff[2];
+  logic [5:0] gen_park_pi_boff[2];
+  logic [HADDR_W-1:0] gen_park_pi_addr[2];
 
   logic [1:0] walk_head_valid[NumSgl > 0 ? NumSgl : 1];
+  logic [1:0] walk_head_more[NumSgl > 0 ? NumSgl : 1];
   unv_xdesc_e walk_head_kind[NumSgl > 0 ? NumSgl : 1][2];
   logic [HADDR_W-1:0] walk_head_addr[NumSgl > 0 ? NumSgl : 1][2];
   logic [31:0] walk_head_len[NumSgl > 0 ? NumSgl : 1][2];
@@ -304,10 +381,13 @@ module unv_xlat
   for (genvar s = 0; s < NumSgl; s++) begin : g_sgl
     localparam int unsigned E = NUM_ENGINES + s;
     localparam int unsigned R = NUM_ENGINES + 2 * s;
-    logic selected;
+    logic [1:0] mine;
+    logic side;
     logic [HADDR_W-1:0] walk_list_addr[2];
     logic [XLEN_W-1:0] walk_list_len[2];
-    assign selected = (gen_engine == SglW'(s));
+    assign mine[0] = gen_owns[0] && (gen_engine[0] == SglW'(s));
+    assign mine[1] = gen_owns[1] && (gen_engine[1] == SglW'(s));
+    assign side = mine[1];
     assign list_addr[R] = walk_list_addr[0];
     assign list_addr[R+1] = walk_list_addr[1];
     assign list_len[R] = walk_list_len[0];
@@ -333,6 +413,7 @@ module unv_xlat
         .req_prp2      (disp_req.prp2),
         .req_layout    (disp_req.layout),
         .reload_state  (sgl_rdata),
+        .fail          (seg.fail_valid && engine_bound[E] && (engine_ctx[E] == seg.fail_ctx)),
         .busy          (engine_busy[E]),
         .bound         (engine_bound[E]),
         .bound_ctx     (engine_ctx[E]),
@@ -342,10 +423,7 @@ module unv_xlat
         .list_grant    (list_grant[R+1:R]),
         .list_addr     (walk_list_addr),
         .list_len      (walk_list_len),
-        .list_rsp_valid({
-          rd.rsp_valid && (rd.rsp_tag == LTAG_W'(R + 1)),
-          rd.rsp_valid && (rd.rsp_tag == LTAG_W'(R))
-        }),
+        .list_rsp_valid(rsp_hit[R+1:R]),
         .list_rsp_data (rd.rsp_data),
         .list_rsp_last (rd.rsp_last),
         .list_rsp_err  (rd.rsp_err),
@@ -365,17 +443,30 @@ module unv_xlat
         .job_sep_pi    (job_sep_pi[E]),
         .job_msgl      (job_msgl[E]),
         .job_pi_addr   (job_pi_addr[E]),
+        .job_cont      (job_cont[E]),
+        .job_cont_phase(job_cont_phase[E]),
+        .job_cont_left (job_cont_left[E]),
+        .job_cont_sep  (job_cont_sep[E]),
         .head_valid    (walk_head_valid[s]),
+        .head_more     (walk_head_more[s]),
         .head_kind     (walk_head_kind[s]),
         .head_addr     (walk_head_addr[s]),
         .head_len      (walk_head_len[s]),
-        .pop           (selected ? gen_pop : 2'b00),
-        .wb            (selected ? gen_wb : 2'b00),
-        .wb_addr       (gen_wb_addr),
-        .wb_len        (gen_wb_len),
-        .done          (selected && gen_done),
-        .done_err      (gen_done_err),
-        .done_status   (gen_done_status)
+        .pop           (mine[side] ? gen_pop[side] : 2'b00),
+        .wb            (mine[side] ? gen_wb[side] : 2'b00),
+        .wb_addr       (gen_wb_addr[side]),
+        .wb_len        (gen_wb_len[side]),
+        .done          (mine[side] && gen_done[side]),
+        .done_err      (gen_done_err[side]),
+        .done_status   (gen_done_status[side]),
+        .park          (mine[side] && gen_park[side]),
+        .park_phase    (gen_park_phase[side]),
+        .park_left     (gen_park_left[side]),
+        .park_sep      (gen_park_sep[side]),
+        .park_blocks   (gen_park_blocks[side]),
+        .park_data_boff(gen_park_data_boff[side]),
+        .park_pi_boff  (gen_park_pi_boff[side]),
+        .park_pi_addr  (gen_park_pi_addr[side])
     );
     assign job_frames[E] = '0;
     assign job_page_off[E] = '0;
@@ -383,9 +474,18 @@ module unv_xlat
 
   if (NumSgl == 0) begin : g_no_sgl
     logic unused_sgl;
-    assign unused_sgl = ^{sgl_rdata, sgl_save[0], gen_pop, gen_wb, gen_wb_addr, gen_wb_len,
-                          gen_done, gen_done_err, gen_done_status};
+    assign unused_sgl = ^{sgl_rdata, sgl_save[0], gen_owns, gen_pop[0], gen_pop[1], gen_wb[0],
+                          gen_wb[1], gen_wb_addr[0], gen_wb_addr[1], gen_wb_len[0],
+                          gen_wb_len[1], gen_done, gen_done_err, gen_done_status[0],
+                          gen_done_status[1], gen_engine[0], gen_engine[1], gen_park,
+                          gen_park_phase[0], gen_park_phase[1], gen_park_left[0],
+                          gen_park_left[1], gen_park_sep[0], gen_park_sep[1],
+                          gen_park_blocks[0], gen_park_blocks[1], gen_park_data_boff[0],
+                          gen_park_data_boff[1], gen_park_pi_boff[0], gen_park_pi_boff[1],
+                          gen_park_pi_addr[0], gen_park_pi_addr[1], seg.fail_valid,
+                          seg.fail_ctx};
     assign walk_head_valid[0] = '0;
+    assign walk_head_more[0] = '0;
     for (genvar k = 0; k < 2; k++) begin : g_walk
       assign walk_head_kind[0][k] = XD_DATA;
       assign walk_head_addr[0][k] = '0;
@@ -394,95 +494,179 @@ module unv_xlat
   end
 
   // JOB SELECTION
-  logic gen_ready;
-  logic [EngineW-1:0] job_pointer;
-  logic [EngineW-1:0] job_pick;
-  logic job_any;
+  logic [1:0] gen_ready;
+  logic [1:0] room;
+  logic [EngineW-1:0] job_pointer[2];
+  logic [EngineW-1:0] job_pick[2];
+  logic [1:0] job_any;
+
+  assign room[DIR_H2C] = seg.h2c_room;
+  assign room[DIR_C2H] = seg.c2h_room;
 
   always_comb begin
-    logic [EngineW:0] e;
-    job_any  = 1'b0;
-    job_pick = '0;
-    for (int k = NumAll - 1; k >= 0; k--) begin
-      e = (EngineW + 1)'(job_pointer) + (EngineW + 1)'(k);
-      if (e >= (EngineW + 1)'(NumAll)) begin
-        e = e - (EngineW + 1)'(NumAll);
-      end
-      if (job_valid[e[EngineW-1:0]] &&
-          ((job_dir[e[EngineW-1:0]] == DIR_H2C) ? seg.h2c_room : seg.c2h_room)) begin
-        job_any  = 1'b1;
-        job_pick = e[EngineW-1:0];
+    for (int d = 0; d < 2; d++) begin
+      logic [EngineW:0] e;
+      job_any[d]  = 1'b0;
+      job_pick[d] = '0;
+      for (int k = NumAll - 1; k >= 0; k--) begin
+        e = (EngineW + 1)'(job_pointer[d]) + (EngineW + 1)'(k);
+        if (e >= (EngineW + 1)'(NumAll)) begin
+          e = e - (EngineW + 1)'(NumAll);
+        end
+        if (job_valid[e[EngineW-1:0]] && (job_dir[e[EngineW-1:0]] == unv_dir_e'(d)) && room[d])
+        begin
+          job_any[d]  = 1'b1;
+          job_pick[d] = e[EngineW-1:0];
+        end
       end
     end
   end
 
   always_comb begin
     job_ready = '0;
-    job_ready[job_pick] = gen_ready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      job_pointer <= '0;
-    end else if (gen_ready) begin
-      job_pointer <= (job_pick == EngineW'(NumAll - 1)) ? '0 : job_pick + 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      if (gen_ready[d]) begin
+        job_ready[job_pick[d]] = 1'b1;
+      end
     end
   end
 
-  // SEGMENT GENERATOR
-  logic [SglW-1:0] job_sgl_index;
-  assign job_sgl_index = SglW'(job_pick - EngineW'(NUM_ENGINES));
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (!rst_n || clear) begin
+        job_pointer[d] <= '0;
+      end else if (gen_ready[d]) begin
+        job_pointer[d] <= (job_pick[d] == EngineW'(NumAll - 1)) ? '0 : job_pick[d] + 1'b1;
+      end
+    end
+  end
 
-  unv_xlat_gen #(
-      .ENGINE_W(SglW)
-  ) u_gen (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .job_valid    (job_any),
-      .job_ready    (gen_ready),
-      .job_ctx      (job_ctx[job_pick]),
-      .job_dir      (job_dir[job_pick]),
-      .job_chunk    (job_chunk[job_pick]),
-      .job_err      (job_err[job_pick]),
-      .job_status   (job_status[job_pick]),
-      .job_frames   (job_frames[job_pick]),
-      .job_page_off (job_page_off[job_pick]),
-      .job_data_boff(job_data_boff[job_pick]),
-      .job_pi_boff  (job_pi_boff[job_pick]),
-      .job_nbytes   (job_nbytes[job_pick]),
-      .job_nblocks  (job_nblocks[job_pick]),
-      .job_lba4k    (job_lba4k[job_pick]),
-      .job_ext_pi   (job_ext_pi[job_pick]),
-      .job_sep_pi   (job_sep_pi[job_pick]),
-      .job_pi_addr  (job_pi_addr[job_pick]),
-      .job_sgl      (engine_sgl[job_pick]),
-      .job_msgl     (job_msgl[job_pick]),
-      .job_engine   (job_sgl_index),
-      .engine       (gen_engine),
-      .head_valid   (walk_head_valid[gen_engine]),
-      .head_kind    (walk_head_kind[gen_engine]),
-      .head_addr    (walk_head_addr[gen_engine]),
-      .head_len     (walk_head_len[gen_engine]),
-      .pop          (gen_pop),
-      .wb           (gen_wb),
-      .wb_addr      (gen_wb_addr),
-      .wb_len       (gen_wb_len),
-      .done         (gen_done),
-      .done_err     (gen_done_err),
-      .done_status  (gen_done_status),
-      .seg_valid    (seg.valid),
-      .seg_ready    (seg.ready),
-      .seg_ctx      (seg.ctx),
-      .seg_dir      (seg.dir),
-      .seg_haddr    (seg.haddr),
-      .seg_len      (seg.len),
-      .seg_target   (seg.target),
-      .seg_chunk    (seg.chunk),
-      .seg_boff     (seg.boff),
-      .seg_last     (seg.last),
-      .seg_err      (seg.err),
-      .seg_status   (seg.status)
-  );
+  // SEGMENT GENERATORS
+  logic [1:0] out_valid;
+  logic [1:0] out_ready;
+  logic [CTX_W-1:0] out_ctx[2];
+  unv_dir_e out_dir[2];
+  logic [HADDR_W-1:0] out_haddr[2];
+  logic [XLEN_W-1:0] out_len[2];
+  unv_seg_target_e out_target[2];
+  logic [CHUNK_W-1:0] out_chunk[2];
+  logic [11:0] out_boff[2];
+  logic [1:0] out_last;
+  logic [1:0] out_more;
+  logic [1:0] out_err;
+  unv_status_t out_status[2];
+
+  for (genvar d = 0; d < 2; d++) begin : g_gen
+    logic [EngineW-1:0] pick;
+    logic [SglW-1:0] sgl_index;
+    assign pick = job_pick[d];
+    assign sgl_index = SglW'(pick - EngineW'(NUM_ENGINES));
+
+    unv_xlat_gen #(
+        .ENGINE_W(SglW)
+    ) u_gen (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .job_valid     (job_any[d]),
+        .job_ready     (gen_ready[d]),
+        .job_ctx       (job_ctx[pick]),
+        .job_dir       (job_dir[pick]),
+        .job_chunk     (job_chunk[pick]),
+        .job_err       (job_err[pick]),
+        .job_status    (job_status[pick]),
+        .job_frames    (job_frames[pick]),
+        .job_page_off  (job_page_off[pick]),
+        .job_data_boff (job_data_boff[pick]),
+        .job_pi_boff   (job_pi_boff[pick]),
+        .job_nbytes    (job_nbytes[pick]),
+        .job_nblocks   (job_nblocks[pick]),
+        .job_lba4k     (job_lba4k[pick]),
+        .job_ext_pi    (job_ext_pi[pick]),
+        .job_sep_pi    (job_sep_pi[pick]),
+        .job_pi_addr   (job_pi_addr[pick]),
+        .job_sgl       (engine_sgl[pick]),
+        .job_msgl      (job_msgl[pick]),
+        .job_engine    (sgl_index),
+        .job_cont      (job_cont[pick]),
+        .job_cont_phase(job_cont_phase[pick]),
+        .job_cont_left (job_cont_left[pick]),
+        .job_cont_sep  (job_cont_sep[pick]),
+        .engine        (gen_engine[d]),
+        .owns          (gen_owns[d]),
+        .head_valid    (walk_head_valid[gen_engine[d]]),
+        .head_more     (walk_head_more[gen_engine[d]]),
+        .head_kind     (walk_head_kind[gen_engine[d]]),
+        .head_addr     (walk_head_addr[gen_engine[d]]),
+        .head_len      (walk_head_len[gen_engine[d]]),
+        .pop           (gen_pop[d]),
+        .wb            (gen_wb[d]),
+        .wb_addr       (gen_wb_addr[d]),
+        .wb_len        (gen_wb_len[d]),
+        .done          (gen_done[d]),
+        .done_err      (gen_done_err[d]),
+        .done_status   (gen_done_status[d]),
+        .park          (gen_park[d]),
+        .park_phase    (gen_park_phase[d]),
+        .park_left     (gen_park_left[d]),
+        .park_sep      (gen_park_sep[d]),
+        .park_blocks   (gen_park_blocks[d]),
+        .park_data_boff(gen_park_data_boff[d]),
+        .park_pi_boff  (gen_park_pi_boff[d]),
+        .park_pi_addr  (gen_park_pi_addr[d]),
+        .seg_valid     (out_valid[d]),
+        .seg_ready     (out_ready[d]),
+        .seg_ctx       (out_ctx[d]),
+        .seg_dir       (out_dir[d]),
+        .seg_haddr     (out_haddr[d]),
+        .seg_len       (out_len[d]),
+        .seg_target    (out_target[d]),
+        .seg_chunk     (out_chunk[d]),
+        .seg_boff      (out_boff[d]),
+        .seg_last      (out_last[d]),
+        .seg_more      (out_more[d]),
+        .seg_err       (out_err[d]),
+        .seg_status    (out_status[d])
+    );
+  end
+
+  // SEGMENT PORT
+  // The generators take turns a segment at a time. A segment offered and not taken stays on
+  // the port, so the choice is held until it goes.
+  logic out_pick;
+  logic out_turn;
+  logic out_held;
+  logic out_held_pick;
+
+  assign out_pick = out_held ? out_held_pick : ((out_valid == 2'b11) ? out_turn : out_valid[1]);
+  assign out_ready[0] = seg.ready && !out_pick;
+  assign out_ready[1] = seg.ready && out_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      out_turn <= 1'b0;
+      out_held <= 1'b0;
+      out_held_pick <= 1'b0;
+    end else begin
+      out_held <= seg.valid && !seg.ready;
+      out_held_pick <= out_pick;
+      if (seg.valid && seg.ready) begin
+        out_turn <= !out_pick;
+      end
+    end
+  end
+
+  assign seg.valid  = out_valid[out_pick];
+  assign seg.ctx    = out_ctx[out_pick];
+  assign seg.dir    = out_dir[out_pick];
+  assign seg.haddr  = out_haddr[out_pick];
+  assign seg.len    = out_len[out_pick];
+  assign seg.target = out_target[out_pick];
+  assign seg.chunk  = out_chunk[out_pick];
+  assign seg.boff   = out_boff[out_pick];
+  assign seg.last   = out_last[out_pick];
+  assign seg.more   = out_more[out_pick];
+  assign seg.err    = out_err[out_pick];
+  assign seg.status = out_status[out_pick];
 
 endmodule

@@ -4,6 +4,7 @@ module unv_xlat_desc
 #(
     parameter int unsigned ENTRIES = 8,
     parameter bit META = 1'b0,  // the metadata SGL, whose end is its own status
+    parameter int unsigned CHAIN_MAX = 16,  // segment descriptors in a row without data
     localparam int unsigned CountW = 28,  // descriptors of a segment
     localparam int unsigned SlotW = HADDR_W - 3
 ) (
@@ -29,6 +30,7 @@ module unv_xlat_desc
 
     // HEAD DESCRIPTOR
     output logic                     head_valid,
+    output logic                     head_more,   // a descriptor waits behind the head
     output unv_xdesc_e               head_kind,
     output logic       [HADDR_W-1:0] head_addr,
     output logic       [       31:0] head_len,
@@ -127,6 +129,7 @@ module unv_xlat_desc
 
   assign pending = outstanding || s1_valid || read_ready;
   assign head_valid = (count != '0);
+  assign head_more = (count > (EntryIdxW + 1)'(1));
   assign head_kind = entry[rd_ptr].kind;
   assign head_addr = entry[rd_ptr].addr;
   assign head_len = entry[rd_ptr].len;
@@ -270,13 +273,20 @@ module unv_xlat_desc
   end
 
   // STAGE 2: DECODE AND QUEUE
+  // Segment descriptors followed since the last one that stands for bytes. A chain that
+  // loops without data would otherwise be read until a reset.
+  localparam int unsigned ChainW = $clog2(CHAIN_MAX + 1);
+  logic [ChainW-1:0] chain;
+  logic chain_data;  // this beat queues bytes
+
   entry_t cand[3];
   logic [2:0] cand_valid;
   logic follow;
   logic [SlotW-1:0] follow_slot;
   logic [CountW-1:0] follow_left;
   logic follow_last;
-  logic [32:0] push_bytes;
+  logic [29:0] push_bytes;  // on the 29 bits of the position
+  logic push_long;  // a length reaches past those bits
 
   function automatic entry_t mark_entry(input logic [7:0] sc);
     entry_t e;
@@ -292,6 +302,7 @@ module unv_xlat_desc
     logic [3:0] subtype;
     logic [63:0] addr;
     logic [31:0] len;
+    logic [1:0] len_counted;
     kind = '0;
     subtype = '0;
     addr = '0;
@@ -301,7 +312,8 @@ module unv_xlat_desc
     follow_slot = '0;
     follow_left = '0;
     follow_last = 1'b0;
-    push_bytes = '0;
+    len_counted = '0;
+    chain_data = 1'b0;
     done = 1'b0;
     for (int k = 0; k < 3; k++) begin
       cand[k] = '0;
@@ -333,6 +345,9 @@ module unv_xlat_desc
             end else if (len == '0 || len[3:0] != '0 || addr[2:0] != '0) begin
               cand[k] = mark_entry(SC_SGL_SEG_DESC);
               cand_valid[k] = 1'b1;
+            end else if (!chain_data && chain == ChainW'(CHAIN_MAX)) begin
+              cand[k] = mark_entry(SC_SGL_SEG_DESC);
+              cand_valid[k] = 1'b1;
             end else begin
               follow = 1'b1;
               follow_slot = addr[HADDR_W-1:3];
@@ -345,8 +360,9 @@ module unv_xlat_desc
             cand[k].addr = kind[0] ? '0 : addr;
             cand[k].len = len;
             cand_valid[k] = (len != '0) && (!kind[0] || (dir == DIR_C2H));
+            len_counted[k] = !kind[0] || (dir == DIR_C2H);
             if (cand_valid[k]) begin
-              push_bytes = push_bytes + 33'(len);
+              chain_data = 1'b1;
             end
             if (s1_last[k]) begin
               cand[2] = mark_entry(META ? SC_SGL_META_LEN : SC_SGL_DATA_LEN);
@@ -358,6 +374,37 @@ module unv_xlat_desc
       end
     end
     mark_now = |(cand_valid & {1'b1, cand[1].kind == XD_MARK, cand[0].kind == XD_MARK});
+
+    // A length of zero adds nothing, so the sum is selected without the test for it. Only the
+    // bits that the position keeps are added, and a longer length is flagged beside them.
+    case (len_counted)
+      2'b11: begin
+        push_bytes = 30'(s1_desc[0][92:64]) + 30'(s1_desc[1][92:64]);
+        push_long  = (s1_desc[0][95:93] != '0) || (s1_desc[1][95:93] != '0);
+      end
+      2'b01: begin
+        push_bytes = 30'(s1_desc[0][92:64]);
+        push_long  = (s1_desc[0][95:93] != '0);
+      end
+      2'b10: begin
+        push_bytes = 30'(s1_desc[1][92:64]);
+        push_long  = (s1_desc[1][95:93] != '0);
+      end
+      default: begin
+        push_bytes = '0;
+        push_long  = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      chain <= '0;
+    end else if (follow) begin
+      chain <= chain_data ? ChainW'(1) : chain + 1'b1;
+    end else if (chain_data) begin
+      chain <= '0;
+    end
   end
 
   logic [1:0] push_count;
@@ -462,7 +509,8 @@ module unv_xlat_desc
   // DECODED BYTES
   // A command's stream is below 2^29 bytes (65,536 blocks of 4,104), so the sum is made on
   // 29 bits, and bit 33 marks a walk that has passed that, which covers any request.
-  logic [32:0] push_bytes_q;
+  logic [29:0] push_bytes_q;
+  logic push_long_q;
   logic [29:0] pos_sum;
 
   assign pos_sum = {1'b0, decode_pos[28:0]} + {1'b0, push_bytes_q[28:0]};
@@ -470,15 +518,22 @@ module unv_xlat_desc
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       push_bytes_q <= '0;
-      decode_pos <= '0;
+      push_long_q  <= 1'b0;
+      decode_pos   <= '0;
     end else if (start) begin
       // A reloaded head's bytes are added in the next cycle, as queued bytes are
-      push_bytes_q <= (start_mode == ModeReload && start_head_valid && start_head_kind != XD_MARK) ?
-          33'(start_head_len) : '0;
+      if (start_mode == ModeReload && start_head_valid && start_head_kind != XD_MARK) begin
+        push_bytes_q <= 30'(start_head_len[28:0]);
+        push_long_q  <= (start_head_len[31:29] != '0);
+      end else begin
+        push_bytes_q <= '0;
+        push_long_q  <= 1'b0;
+      end
       decode_pos <= {2'b00, start_pos};
     end else begin
       push_bytes_q <= s1_valid ? push_bytes : '0;
-      if (pos_sum[29] || (push_bytes_q[32:29] != '0)) begin
+      push_long_q  <= s1_valid && push_long;
+      if (pos_sum[29] || push_bytes_q[29] || push_long_q) begin
         decode_pos <= {1'b1, 33'd0};
       end else if (!decode_pos[33]) begin
         decode_pos <= 34'(pos_sum[28:0]);

@@ -18,6 +18,7 @@ module unv_xlat_dispatch
     input logic [NUM_ENGINES-1:0] engine_busy,
     input logic [NUM_ENGINES-1:0] engine_bound,
     input logic [NUM_ENGINES-1:0] engine_pending,
+    input logic [NUM_ENGINES-1:0] engine_stale,    // a read of an older command is out
     input logic [NUM_ENGINES-1:0] engine_sgl,
     input logic [      CTX_W-1:0] engine_ctx    [NUM_ENGINES],
 
@@ -108,11 +109,11 @@ module unv_xlat_dispatch
       evict_engine[k] = '0;
     end
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
-      if (!engine_bound[e] && !engine_taken[e] && !engine_pending[e]) begin
+      if (!engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
         free_found[engine_sgl[e]] = 1'b1;
         free_engine[engine_sgl[e]] = EngineW'(e);
       end
-      if (engine_bound[e] && !engine_taken[e] && !engine_pending[e]) begin
+      if (engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
         evict_found[engine_sgl[e]] = 1'b1;
         evict_engine[engine_sgl[e]] = EngineW'(e);
       end
@@ -154,10 +155,12 @@ module unv_xlat_dispatch
           blocked = 1'b1;
         end
       end
-      // A restart must not meet a stale list read of the previous command
+      // A new command restarts its walker with a read of the old one still out, which then
+      // turns stale. A second restart waits for that read, since a tag tells only two
+      // generations apart.
       if (cand_hit[c]) begin
         cand_go[c] = !engine_taken[cand_hit_engine[c]] &&
-            !(cand[c].first && engine_pending[cand_hit_engine[c]]);
+            !(cand[c].first && engine_stale[cand_hit_engine[c]]);
       end else begin
         cand_go[c] = free_found[kind] || evict_found[kind];
       end

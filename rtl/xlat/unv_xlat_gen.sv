@@ -29,20 +29,36 @@ module unv_xlat_gen
     input  logic                             job_sgl,
     input  logic                             job_msgl,
     input  logic        [      ENGINE_W-1:0] job_engine,
+    input  logic                             job_cont,        // a parked request goes on
+    input  logic        [               2:0] job_cont_phase,
+    input  logic        [        XLEN_W-1:0] job_cont_left,
+    input  logic        [               6:0] job_cont_sep,
 
     // DESCRIPTORS OF THE SGL ENGINE IN USE, DATA WALK FIRST
-    output logic       [ENGINE_W-1:0] engine,
-    input  logic       [         1:0] head_valid,
-    input  unv_xdesc_e                head_kind   [2],
-    input  logic       [ HADDR_W-1:0] head_addr   [2],
-    input  logic       [        31:0] head_len    [2],
-    output logic       [         1:0] pop,
-    output logic       [         1:0] wb,
-    output logic       [ HADDR_W-1:0] wb_addr,
-    output logic       [        31:0] wb_len,
-    output logic                      done,
-    output logic                      done_err,
-    output unv_status_t               done_status,
+    output logic        [ENGINE_W-1:0] engine,
+    output logic                       owns,            // an SGL job runs or is being reported
+    input  logic        [         1:0] head_valid,
+    input  logic        [         1:0] head_more,       // a descriptor waits behind the head
+    input  unv_xdesc_e                 head_kind  [2],
+    input  logic        [ HADDR_W-1:0] head_addr  [2],
+    input  logic        [        31:0] head_len   [2],
+    output logic        [         1:0] pop,
+    output logic        [         1:0] wb,
+    output logic        [ HADDR_W-1:0] wb_addr,
+    output logic        [        31:0] wb_len,
+    output logic                       done,
+    output logic                       done_err,
+    output unv_status_t                done_status,
+
+    // REQUEST PARKED FOR WANT OF DESCRIPTORS, WITH WHERE IT STANDS
+    output logic               park,
+    output logic [        2:0] park_phase,
+    output logic [ XLEN_W-1:0] park_left,
+    output logic [        6:0] park_sep,
+    output logic [        3:0] park_blocks,
+    output logic [       11:0] park_data_boff,
+    output logic [        5:0] park_pi_boff,
+    output logic [HADDR_W-1:0] park_pi_addr,
 
     // SEGMENTS
     output logic                          seg_valid,
@@ -55,6 +71,7 @@ module unv_xlat_gen
     output logic            [CHUNK_W-1:0] seg_chunk,
     output logic            [       11:0] seg_boff,
     output logic                          seg_last,
+    output logic                          seg_more,
     output logic                          seg_err,
     output unv_status_t                   seg_status
 );
@@ -69,10 +86,12 @@ module unv_xlat_gen
     PH_EXT_PI,
     PH_SEP_PI,
     PH_SWAP,   // data descriptor back to its walk, metadata walk next
-    PH_FLUSH   // descriptor in use back to its walk, engine told
+    PH_FLUSH,  // descriptor in use back to its walk, engine told
+    PH_PARK    // descriptors ran out, the engine keeps the rest of the request
   } phase_e;
 
   phase_e phase;
+  phase_e resume_phase;
 
   logic [CTX_W-1:0] ctx;
   unv_dir_e dir;
@@ -130,6 +149,8 @@ module unv_xlat_gen
   assign step = out_free && (phase == PH_ERR || phase == PH_DATA || phase == PH_EXT_PI ||
       phase == PH_SEP_PI) && (!x_phase || x_valid);
   assign job_ready = (phase == PH_IDLE) && job_valid;
+  // A PRP job leaves engine pointing at no SGL engine of its own
+  assign owns = sgl && ((phase != PH_IDLE) || done);
 
   // NEXT SEGMENT
   logic [XLEN_W-1:0] to_page_end;
@@ -186,28 +207,63 @@ module unv_xlat_gen
     endcase
   end
 
+  // PARKING
+  // A step that uses up the last queued descriptor of a walk that the request still needs
+  // ends a piece. The request is handed back to its engine and offered again once the walk
+  // has more, so a slow segment read never holds this generator.
+  phase_e phase_after;
+  logic park_now;
+
+  always_comb begin
+    phase_after = phase;
+    if (piece_done) begin
+      case (phase)
+        PH_DATA:   phase_after = ext_pi ? PH_EXT_PI : ((sgl && msgl) ? PH_SWAP : PH_SEP_PI);
+        PH_EXT_PI: phase_after = PH_DATA;
+        default:   phase_after = PH_IDLE;
+      endcase
+    end
+  end
+
+  assign park_now = step && x_done && !request_done && !head_more[x_meta] &&
+      ((phase_after == PH_DATA) || (phase_after == PH_EXT_PI) ||
+       (phase_after == PH_SEP_PI && msgl));
+
   // WALK
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       phase <= PH_IDLE;
     end else if (job_ready) begin
-      phase <= job_err ? PH_ERR : PH_DATA;
+      phase <= job_err ? PH_ERR : (job_cont ? phase_e'(job_cont_phase) : PH_DATA);
     end else if (phase == PH_SWAP) begin
       phase <= PH_SEP_PI;
-    end else if (phase == PH_FLUSH) begin
+    end else if (phase == PH_FLUSH || phase == PH_PARK) begin
       phase <= PH_IDLE;
     end else if (step) begin
       if (request_done) begin
         phase <= (sgl && phase != PH_ERR) ? PH_FLUSH : PH_IDLE;
-      end else if (piece_done) begin
-        case (phase)
-          PH_DATA:   phase <= ext_pi ? PH_EXT_PI : ((sgl && msgl) ? PH_SWAP : PH_SEP_PI);
-          PH_EXT_PI: phase <= PH_DATA;
-          default:   phase <= PH_IDLE;
-        endcase
+      end else if (park_now) begin
+        phase <= PH_PARK;
+      end else begin
+        phase <= phase_after;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (park_now) begin
+      resume_phase <= phase_after;
+    end
+  end
+
+  assign park = (phase == PH_PARK);
+  assign park_phase = resume_phase;
+  assign park_left = piece_left;
+  assign park_sep = sep_left;
+  assign park_blocks = blocks_left;
+  assign park_data_boff = data_boff;
+  assign park_pi_boff = pi_boff;
+  assign park_pi_addr = pi_addr;
 
   always_ff @(posedge clk) begin
     if (job_ready) begin
@@ -223,7 +279,11 @@ module unv_xlat_gen
       page_left <= 13'd4096 - 13'(job_page_off);
       data_boff <= job_data_boff;
       pi_boff <= job_pi_boff;
-      piece_left <= job_ext_pi ? (job_lba4k ? XLEN_W'(4096) : XLEN_W'(512)) : job_nbytes;
+      if (job_cont) begin
+        piece_left <= job_cont_left;
+      end else begin
+        piece_left <= job_ext_pi ? (job_lba4k ? XLEN_W'(4096) : XLEN_W'(512)) : job_nbytes;
+      end
       blocks_left <= job_nblocks;
       lba4k <= job_lba4k;
       ext_pi <= job_ext_pi;
@@ -233,7 +293,11 @@ module unv_xlat_gen
       engine <= job_engine;
       pi_addr <= job_pi_addr;
       pi_page_left <= 13'd4096 - 13'(job_pi_addr[11:0]);
-      sep_left <= {job_nblocks[2:0] == 3'd0 ? 4'd8 : {1'b0, job_nblocks[2:0]}, 3'b000};
+      if (job_cont) begin
+        sep_left <= job_cont_sep;
+      end else begin
+        sep_left <= {job_nblocks[2:0] == 3'd0 ? 4'd8 : {1'b0, job_nblocks[2:0]}, 3'b000};
+      end
     end else if (step && !x_mark) begin
       if (!sgl && (phase == PH_DATA || phase == PH_EXT_PI)) begin
         if (off_sum[12]) begin
@@ -291,7 +355,7 @@ module unv_xlat_gen
       x_valid <= 1'b0;
     end else if (job_ready) begin
       x_valid <= 1'b0;
-      x_meta  <= 1'b0;
+      x_meta  <= job_cont && (phase_e'(job_cont_phase) == PH_SEP_PI);
     end else if (phase == PH_SWAP) begin
       x_valid <= 1'b0;
       x_meta  <= 1'b1;
@@ -371,7 +435,8 @@ module unv_xlat_gen
       seg_ctx <= ctx;
       seg_dir <= dir;
       seg_chunk <= chunk;
-      seg_last <= request_done;
+      seg_last <= request_done || park_now;
+      seg_more <= park_now;
       seg_err <= (phase == PH_ERR) || x_mark;
       seg_status <= (phase == PH_ERR) ? status :
           (x_mark ? unv_status_t'({x_page[2:0], x_off}) : STATUS_OK);

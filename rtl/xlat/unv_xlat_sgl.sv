@@ -2,7 +2,8 @@
 module unv_xlat_sgl
   import unv_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned ENTRIES = 16,  // data walk queue, a power of two
+    parameter int unsigned META_ENTRIES = 8,  // metadata walk queue
     localparam int unsigned CountW = 28,
     localparam int unsigned SlotW = HADDR_W - 3,
     localparam int unsigned SaveW = 1 + 2 + HADDR_W + 32 + SlotW + CountW + 1 + 32 + 1 + STATUS_W
@@ -27,7 +28,8 @@ module unv_xlat_sgl
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
     input  unv_layout_t               req_layout,
-    input  logic        [  SaveW-1:0] reload_state,  // context RAM word, the cycle after start
+    input  logic        [  SaveW-1:0] reload_state,   // context RAM word, the cycle after start
+    input  logic                      fail,           // a data read of the bound context failed
     output logic                      busy,
     output logic                      bound,
     output logic        [  CTX_W-1:0] bound_ctx,
@@ -61,19 +63,32 @@ module unv_xlat_sgl
     output logic                      job_sep_pi,
     output logic                      job_msgl,
     output logic        [HADDR_W-1:0] job_pi_addr,
+    output logic                      job_cont,        // the rest of a parked request
+    output logic        [        2:0] job_cont_phase,
+    output logic        [ XLEN_W-1:0] job_cont_left,
+    output logic        [        6:0] job_cont_sep,
 
     // DESCRIPTORS WHILE THE GENERATOR RUNS THE JOB, DATA WALK FIRST
-    output logic       [        1:0] head_valid,
-    output unv_xdesc_e               head_kind     [2],
-    output logic       [HADDR_W-1:0] head_addr     [2],
-    output logic       [       31:0] head_len      [2],
-    input  logic       [        1:0] pop,
-    input  logic       [        1:0] wb,
-    input  logic       [HADDR_W-1:0] wb_addr,
-    input  logic       [       31:0] wb_len,
-    input  logic                     done,
-    input  logic                     done_err,
-    input  unv_status_t              done_status
+    output logic        [        1:0] head_valid,
+    output logic        [        1:0] head_more,
+    output unv_xdesc_e                head_kind     [2],
+    output logic        [HADDR_W-1:0] head_addr     [2],
+    output logic        [       31:0] head_len      [2],
+    input  logic        [        1:0] pop,
+    input  logic        [        1:0] wb,
+    input  logic        [HADDR_W-1:0] wb_addr,
+    input  logic        [       31:0] wb_len,
+    input  logic                      done,
+    input  logic                      done_err,
+    input  unv_status_t               done_status,
+    input  logic                      park,
+    input  logic        [        2:0] park_phase,
+    input  logic        [ XLEN_W-1:0] park_left,
+    input  logic        [        6:0] park_sep,
+    input  logic        [        3:0] park_blocks,
+    input  logic        [       11:0] park_data_boff,
+    input  logic        [        5:0] park_pi_boff,
+    input  logic        [HADDR_W-1:0] park_pi_addr
 );
 
   localparam logic [1:0] ModeInline = 2'd0;
@@ -91,7 +106,8 @@ module unv_xlat_sgl
     ST_WAIT,
     ST_OFFER,
     ST_RUN,
-    ST_SETTLE
+    ST_SETTLE,
+    ST_PARKED  // the rest of the request waits for descriptors
   } state_e;
 
   state_e state;
@@ -252,6 +268,7 @@ module unv_xlat_sgl
       .start_head_len  (r_head_len),
       .start_pos       ((walk_mode[0] == ModeReload) ? r_pos : 32'd0),
       .head_valid      (head_valid[0]),
+      .head_more       (head_more[0]),
       .head_kind       (head_kind[0]),
       .head_addr       (head_addr[0]),
       .head_len        (head_len[0]),
@@ -298,7 +315,7 @@ module unv_xlat_sgl
                               meta_save_slot, meta_save_left, meta_save_last};
 
   unv_xlat_desc #(
-      .ENTRIES(ENTRIES),
+      .ENTRIES(META_ENTRIES),
       .META   (1'b1)
   ) u_meta (
       .clk             (clk),
@@ -312,13 +329,14 @@ module unv_xlat_sgl
       .start_slot      (mptr[HADDR_W-1:3]),
       .start_left      (CountW'(1)),
       .start_in_last   (1'b0),
-      .start_bad       (mptr[2:0] != '0),
+      .start_bad       (!use_meta || mptr[2:0] != '0),
       .start_head_valid(1'b0),
       .start_head_kind (XD_DATA),
       .start_head_addr ('0),
       .start_head_len  ('0),
       .start_pos       ('0),
       .head_valid      (head_valid[1]),
+      .head_more       (head_more[1]),
       .head_kind       (head_kind[1]),
       .head_addr       (head_addr[1]),
       .head_len        (head_len[1]),
@@ -375,8 +393,9 @@ module unv_xlat_sgl
     skip_to[0] = data_start;
     skip_from[1] = meta_pos;
     skip_to[1] = meta_start;
+    // A new command restarts both walks, since either may hold a read of the old one
     if (state == ST_PREP1 && first_req) begin
-      walk_start = {use_meta, 1'b1};
+      walk_start = 2'b11;
     end else if (state == ST_PREP2 && reload_req) begin
       walk_start = {use_meta, 1'b1};
       walk_mode[0] = ModeReload;
@@ -478,8 +497,16 @@ module unv_xlat_sgl
             state <= job_err ? ST_IDLE : ST_RUN;
           end
         end
+        ST_PARKED: begin
+          if (sticky_err || (data_ready && meta_ready)) begin
+            state <= ST_OFFER;
+            job_valid <= 1'b1;
+          end
+        end
         ST_RUN: begin
-          if (done) begin
+          if (park) begin
+            state <= ST_PARKED;
+          end else if (done) begin
             data_pos <= data_end;
             meta_pos <= meta_end;
             if (done_err && !sticky_err) begin
@@ -491,12 +518,31 @@ module unv_xlat_sgl
         end
         default: state <= ST_IDLE;
       endcase
+
+      // The command has failed, so what is left of it ends without waiting for its walk
+      if (fail && !sticky_err) begin
+        sticky_err <= 1'b1;
+        sticky_status <= mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+      end
     end
   end
 
   // JOB PAYLOAD
   always_ff @(posedge clk) begin
-    if (state == ST_WAIT) begin
+    if (state == ST_RUN && park) begin
+      job_cont <= 1'b1;
+      job_cont_phase <= park_phase;
+      job_cont_left <= park_left;
+      job_cont_sep <= park_sep;
+      job_nblocks <= park_blocks;
+      job_data_boff <= park_data_boff;
+      job_pi_boff <= park_pi_boff;
+      job_pi_addr <= park_pi_addr;
+    end else if (state == ST_PARKED) begin
+      job_err <= sticky_err;
+      job_status <= sticky_status;
+    end else if (state == ST_WAIT) begin
+      job_cont <= 1'b0;
       job_ctx <= ctx;
       job_dir <= dir;
       job_chunk <= chunk;

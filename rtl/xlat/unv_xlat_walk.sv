@@ -106,7 +106,7 @@ module unv_xlat_walk
 
   logic [PAGE_W-1:0] page_first;
   logic [PAGE_W-1:0] page_last;
-  logic [PAGE_W-1:0] cmd_last_page;
+  logic [PAGE_W:0] cmd_end_page;  // page after the command's last one
   logic list_mode;
   logic cmd_valid;  // command values known, read-ahead may run
 
@@ -310,7 +310,7 @@ module unv_xlat_walk
       sticky_err <= 1'b0;
       sticky_status <= STATUS_OK;
       list_mode <= 1'b0;
-      cmd_last_page <= '0;
+      cmd_end_page <= '0;
     end else begin
       if (start) begin
         bound <= 1'b1;
@@ -326,7 +326,7 @@ module unv_xlat_walk
         sticky_status <= reload_q[STATUS_W-1:0];
       end
       if (state == ST_PREP3) begin
-        cmd_last_page <= PAGE_W'(total_last >> 12);
+        cmd_end_page <= (PAGE_W + 1)'(PAGE_W'(total_last >> 12)) + (PAGE_W + 1)'(1);
         list_mode <= (total_last >> 12) >= 33'd2;
         cmd_valid <= 1'b1;
       end
@@ -344,10 +344,26 @@ module unv_xlat_walk
   logic chain_read;
   logic [9:0] read_slots;
   logic [9:0] read_data;
+  logic cmd_sized;
+
+  // Counted from the page after the command's end, so one subtraction's sign marks a walk past it
+  logic [PAGE_W+1:0] end_less_fetch;
+
+  assign end_less_fetch = (PAGE_W + 2)'(cmd_end_page) - (PAGE_W + 2)'(fetch_page);
+
+  // The pages left to read are counted a cycle ahead. fetch_page moves only at a grant, and
+  // the read in flight then holds read_ready low for longer than that. A new command's count
+  // is used only from the second cycle of cmd_valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cmd_sized <= 1'b0;
+    end else begin
+      cmd_sized <= cmd_valid;
+    end
+    pages_left <= end_less_fetch[PAGE_W+1] ? '0 : end_less_fetch[PAGE_W:0];
+  end
 
   assign slots_to_end = 10'd512 - 10'(fetch_slot[8:0]);
-  assign pages_left = (fetch_page > cmd_last_page) ? '0 :
-      (PAGE_W + 1)'(cmd_last_page - fetch_page) + (PAGE_W + 1)'(1);
   assign room = (EntryIdxW + 1)'(ENTRIES) - count;
   assign chain_read = ((PAGE_W + 1)'(slots_to_end) < pages_left) &&
       ((slots_to_end - 10'd1) <= 10'(room));
@@ -368,7 +384,7 @@ module unv_xlat_walk
   end
 
   // The read is sized a cycle ahead. A start, a grant or a list beat clears it for that
-  // cycle, and pops only add room. A restart is dispatched only while no read is ready.
+  // cycle, and pops only add room.
   logic [9:0] read_size;
   logic [9:0] read_size_data;
   logic read_chain;
@@ -377,9 +393,9 @@ module unv_xlat_walk
     if (!rst_n || clear) begin
       read_ready <= 1'b0;
     end else begin
-      read_ready <= cmd_valid && list_mode && !outstanding && !err_valid && !start &&
-          !list_grant && !list_rsp_valid && (pages_left != '0) && (read_slots != '0) &&
-          (state != ST_PREP1);
+      read_ready <= cmd_valid && cmd_sized && list_mode && !outstanding && !err_valid &&
+          !start && !list_grant && !list_rsp_valid && (pages_left != '0) &&
+          (read_slots != '0) && (state != ST_PREP1);
     end
     read_size <= read_slots;
     read_size_data <= read_data;
@@ -398,6 +414,16 @@ module unv_xlat_walk
   logic [SlotW-1:0] chain_slot;
   logic offset_bad;
   logic [PAGE_W-1:0] offset_page;
+
+  // The page of each entry of this beat is summed from registers alone, so an entry with an
+  // offset only selects one of them and the data lanes never reach an adder.
+  logic [PAGE_W-1:0] beat_page[4];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      beat_page[k] = head_page + PAGE_W'(count) + PAGE_W'(k);
+    end
+  end
 
   always_comb begin
     lane_first = {1'b0, rsp_lane};
@@ -421,12 +447,12 @@ module unv_xlat_walk
           chain_slot = value[HADDR_W-1:3];
           if (value[11:0] != '0 && !offset_bad) begin
             offset_bad  = 1'b1;
-            offset_page = head_page + PAGE_W'(count) + PAGE_W'(pushes);
+            offset_page = beat_page[pushes[1:0]];
           end
         end else begin
           if (value[11:0] != '0 && !offset_bad) begin
             offset_bad  = 1'b1;
-            offset_page = head_page + PAGE_W'(count) + PAGE_W'(pushes);
+            offset_page = beat_page[pushes[1:0]];
           end
           pushes = pushes + 1'b1;
         end
@@ -475,7 +501,9 @@ module unv_xlat_walk
       rsp_chain <= 1'b0;
       rsp_slot <= '0;
     end else if (state == ST_PREP1 && (first_req || reload_req)) begin
-      // New command or a position reloaded: drop every held entry
+      // New command or a position reloaded: drop every held entry. A read of the old command
+      // may still be out, and its beats are dropped before they reach this engine.
+      outstanding <= 1'b0;
       count <= '0;
       rd_ptr <= '0;
       wr_ptr <= '0;
@@ -522,7 +550,7 @@ module unv_xlat_walk
         end
         if (!err_valid && list_rsp_err) begin
           err_valid  <= 1'b1;
-          err_page   <= head_page + PAGE_W'(count);
+          err_page   <= beat_page[0];
           err_status <= mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
         end else if (!err_valid && offset_bad) begin
           err_valid  <= 1'b1;
