@@ -72,6 +72,7 @@ module unv_dma
     logic [CHUNK_W-1:0] chunk;
     logic [11:0]        boff;
     logic               last;
+    logic               more;
     logic               err;
     unv_status_t        status;
   } seg_t;
@@ -96,6 +97,7 @@ module unv_dma
           chunk: seg.chunk,
           boff: seg.boff,
           last: seg.last,
+          more: seg.more,
           err: seg.err,
           status: seg.status
       };
@@ -177,6 +179,7 @@ module unv_dma
       .seg_chunk   (rd_seg.chunk),
       .seg_boff    (rd_seg.boff),
       .seg_last    (rd_seg.last),
+      .seg_more    (rd_seg.more),
       .seg_err     (rd_seg.err),
       .seg_status  (rd_seg.status),
       .done_valid  (rd_done_valid),
@@ -184,6 +187,8 @@ module unv_dma
       .done_ctx    (rd_done_ctx),
       .done_chunk  (rd_done_chunk),
       .done_status (rd_done_status),
+      .fail_valid  (seg.fail_valid),
+      .fail_ctx    (seg.fail_ctx),
       .fetch_rd    (fetch_rd),
       .list_rd     (list_rd),
       .arid        (m_host_arid),
@@ -227,6 +232,7 @@ module unv_dma
   logic [CHUNK_W-1:0] rel_chunk;
   logic [11:0] rel_boff;
   logic rel_last;
+  logic rel_more;
   logic rel_err;
   logic rel_drop;
   logic rel_join;
@@ -248,6 +254,7 @@ module unv_dma
       .in_chunk  (wr_seg.chunk),
       .in_boff   (wr_seg.boff),
       .in_last   (wr_seg.last),
+      .in_more   (wr_seg.more),
       .in_err    (wr_seg.err),
       .in_status (wr_seg.status),
       .blkchk    (blkchk),
@@ -262,6 +269,7 @@ module unv_dma
       .out_chunk (rel_chunk),
       .out_boff  (rel_boff),
       .out_last  (rel_last),
+      .out_more  (rel_more),
       .out_err   (rel_err),
       .out_drop  (rel_drop),
       .out_join  (rel_join),
@@ -284,6 +292,7 @@ module unv_dma
       .seg_chunk     (rel_chunk),
       .seg_boff      (rel_boff),
       .seg_last      (rel_last),
+      .seg_more      (rel_more),
       .seg_err       (rel_err),
       .seg_drop      (rel_drop),
       .seg_join      (rel_join),

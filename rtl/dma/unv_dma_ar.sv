@@ -36,6 +36,7 @@ module unv_dma_ar
 
   // CLIENT REQUEST REGISTERS
   logic fetch_held;
+  logic fetch_open;  // !fetch_held, kept apart for the ready alone
   logic [HADDR_W-1:0] fetch_addr;
   logic [XLEN_W-1:0] fetch_len;
   logic [FetchTagW-1:0] fetch_tag;
@@ -44,7 +45,7 @@ module unv_dma_ar
   logic [XLEN_W-1:0] list_len;
   logic [ListTagW-1:0] list_tag;
 
-  assign fetch_rd.req_ready = !fetch_held && !clear;
+  assign fetch_rd.req_ready = fetch_open && !clear;
   assign list_rd.req_ready  = !list_held && !clear;
 
   // ARBITER: fetch, then list, then data
@@ -64,6 +65,18 @@ module unv_dma_ar
   function automatic logic [7:0] beats_minus_one(logic [4:0] lane, logic [XLEN_W-1:0] len);
     return 8'((13'(lane) + 13'(len) - 13'd1) >> 5);
   endfunction
+
+  // The fetch ready comes from a register of its own, because the held flag fans out to the
+  // arbiter and the request registers, and the ready reaches the whole of fetch's issue stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fetch_open <= 1'b1;
+    end else if (fetch_rd.req_valid && fetch_rd.req_ready) begin
+      fetch_open <= 1'b0;
+    end else if (pick_fetch) begin
+      fetch_open <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

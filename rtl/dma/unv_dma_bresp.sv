@@ -7,7 +7,6 @@ module unv_dma_bresp
 ) (
     input logic clk,
     input logic rst_n,
-    input logic clear,
 
     input  logic                          aw_take,
     input  logic            [       31:0] aw_addr,
@@ -28,7 +27,9 @@ module unv_dma_bresp
   logic evt_full;
   logic [31:0] evt_head;
 
-  assign bready = 1'b1;
+  // B waits while four error events are unread, so no error response is lost; the event
+  // FIFO takes one within a few cycles whether or not it has room
+  assign bready = !evt_full;
   assign b_take = bvalid && bready;
   assign unused_bresp = bresp[0];
 
@@ -58,15 +59,16 @@ module unv_dma_bresp
       .entry_valid()
   );
 
-  // Error responses beyond four unread events are dropped
+  // ERROR EVENTS
+  // Kept through a clear, so an error answered during the drain still reaches firmware
   unv_fifo #(
       .WIDTH(32),
       .DEPTH(4)
   ) u_evt (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(clear),
-      .push(b_take && bresp[1] && !evt_full),
+      .flush(1'b0),
+      .push(b_take && bresp[1]),
       .push_data(b_addr),
       .pop(evt.valid && evt.ready),
       .head(evt_head),

@@ -21,6 +21,7 @@ module unv_dma_rd
     input  logic            [CHUNK_W-1:0] seg_chunk,
     input  logic            [       11:0] seg_boff,
     input  logic                          seg_last,
+    input  logic                          seg_more,
     input  logic                          seg_err,
     input  unv_status_t                   seg_status,
 
@@ -30,6 +31,10 @@ module unv_dma_rd
     output logic        [  CTX_W-1:0] done_ctx,
     output logic        [CHUNK_W-1:0] done_chunk,
     output unv_status_t               done_status,
+
+    // DATA READ FAILED
+    output logic             fail_valid,
+    output logic [CTX_W-1:0] fail_ctx,
 
     // CLIENT READS
     unv_rd_if.dma fetch_rd,
@@ -74,6 +79,7 @@ module unv_dma_rd
   logic [SlotW-1:0] done_slot;  // slot of the report offered
   logic [NUM_SLOTS-1:0] slot_read_err;
   logic [NUM_SLOTS-1:0] slot_xlat_err;
+  logic [NUM_SLOTS-1:0] slot_more;  // a piece of a request that goes on in a later one
   unv_status_t slot_status[NUM_SLOTS];
   logic [CTX_W-1:0] slot_ctx[NUM_SLOTS];
   logic [CHUNK_W-1:0] slot_chunk[NUM_SLOTS];
@@ -87,8 +93,12 @@ module unv_dma_rd
   logic [12:0] cur_page_left;  // bytes to the end of the host page, kept beside the address
   logic [XLEN_W-1:0] cur_left;
   logic [11:0] cur_boff;
+  logic cur_lead_zero;  // a new read gives up no bytes ahead of its first buffer word
+  logic [5:0] cur_lead_neg;  // else 64 less those bytes
   logic cur_active;
+  logic [2:0] mrrs_shift;
   logic [XLEN_W-1:0] mrrs_bytes;
+  logic [XLEN_W-1:6] mrrs_less;  // the same less 64 bytes, whose low bits are zero
   logic [XLEN_W-1:0] piece_len;
   logic [XLEN_W-1:0] to_page_end;
   logic seg_take;
@@ -100,8 +110,11 @@ module unv_dma_rd
   logic ar_fifo_full;
 
   // The endpoint sizes change only while the bus is idle, so they are taken a cycle late
+  assign mrrs_shift = (max_read_req > 3'd5) ? 3'd5 : max_read_req;
+
   always_ff @(posedge clk) begin
-    mrrs_bytes <= XLEN_W'(13'd128 << ((max_read_req > 3'd5) ? 3'd5 : max_read_req));
+    mrrs_bytes <= XLEN_W'(13'd128 << mrrs_shift);
+    mrrs_less  <= (XLEN_W - 6)'(((13'd128 << mrrs_shift) - 13'd64) >> 6);
   end
   assign to_page_end = XLEN_W'(cur_page_left);
 
@@ -109,6 +122,7 @@ module unv_dma_rd
   logic acc_valid;
   logic [HADDR_W-1:0] acc_addr;
   logic [12:0] acc_bytes;
+  logic [12:0] acc_tail;  // from the read's first beat to its last byte
   logic [12:0] acc_end;  // page offset after the last byte
   // A read is as long on the bus as from its first byte to the end of its last beat, so its
   // budget counts the start's offset in its beat as well. The budget left, and the part of it
@@ -117,49 +131,59 @@ module unv_dma_rd
   // move while pieces join, since offset and budget change by the same length.
   logic [XLEN_W-1:0] acc_room;
   logic [XLEN_W:0] acc_cut;  // budget to the last whole buffer word, below zero when none
-  logic cut_ok;
   logic [TagW-1:0] acc_first;
   logic [TagW-1:0] acc_last;
   logic [2:0] acc_count;
   logic contiguous;
-  logic [XLEN_W-1:0] join_len;
   logic can_join;
-  logic [XLEN_W-1:0] new_len;
+  logic [XLEN_W-1:0] new_base;
 
   assign contiguous = acc_valid && (cur_haddr[HADDR_W-1:12] == acc_addr[HADDR_W-1:12]) &&
       (13'(cur_haddr[11:0]) == acc_end) && (acc_count != 3'(JoinMax));
 
-  // Every cut falls on a buffer word, so pieces never share a word
-  assign cut_ok = !acc_cut[XLEN_W] && (acc_cut != '0);
+  // The max read request size is a power of two of at least 128 bytes and the lead is below
+  // 64, so a new read's budget is put together from registers
+  assign new_base = cur_lead_zero ? mrrs_bytes : {mrrs_less, cur_lead_neg};
 
-  always_comb begin
-    if (cur_left <= acc_room) begin
-      join_len = cur_left;
-    end else if (cut_ok) begin
-      join_len = acc_cut[XLEN_W-1:0];
-    end else begin
-      join_len = '0;
-    end
-    if (to_page_end < join_len) begin
-      join_len = to_page_end;
-    end
-    new_len = mrrs_bytes - XLEN_W'(cur_boff[4:0]);
-    if (cur_haddr[4:0] > cur_boff[4:0]) begin
-      new_len = new_len - XLEN_W'(13'd32);
-    end
-    if (to_page_end < new_len) begin
-      new_len = to_page_end;
-    end
-    if (cur_left < new_len) begin
-      new_len = cur_left;
-    end
-  end
+  // PIECE
+  logic page_cut;
+  logic ends_page;  // the piece runs to the end of the host page
+  logic [XLEN_W-1:0] page_after;
+  logic [XLEN_W-1:0] left_after;
+  logic [11:0] next_offset;
+  logic [11:0] next_boff;
+  logic [12:0] bytes_after;
+  logic [XLEN_W-1:0] room_after;
+  logic [XLEN_W:0] cut_after;
+  logic [12:0] piece_last;  // from the read's first beat to the piece's last byte
 
-  assign can_join = contiguous && (join_len != '0) &&
-      (mrrs_bytes > XLEN_W'(acc_bytes) + XLEN_W'(acc_addr[4:0]));
-  assign piece_len = can_join ? join_len : new_len;
+  unv_dma_rd_piece u_piece (
+      .cur_left   (cur_left),
+      .page_left  (to_page_end),
+      .host_offset(cur_haddr[11:0]),
+      .buf_offset (cur_boff),
+      .mrrs_bytes (mrrs_bytes),
+      .new_base   (new_base),
+      .contiguous (contiguous),
+      .acc_tail   (acc_tail),
+      .acc_bytes  (acc_bytes),
+      .acc_room   (acc_room),
+      .acc_cut    (acc_cut),
+      .can_join   (can_join),
+      .piece_len  (piece_len),
+      .piece_final(piece_final),
+      .page_cut   (page_cut),
+      .ends_page  (ends_page),
+      .page_after (page_after),
+      .left_after (left_after),
+      .next_offset(next_offset),
+      .next_boff  (next_boff),
+      .bytes_after(bytes_after),
+      .room_after (room_after),
+      .cut_after  (cut_after),
+      .piece_last (piece_last)
+  );
 
-  assign piece_final = (piece_len == cur_left);
   assign issue = cur_active && tag_available && !ar_fifo_full && !clear;
 
   // A segment is taken when the splitter is free. Failed, empty and discarded segments read
@@ -184,6 +208,17 @@ module unv_dma_rd
   logic cur_pi;
   logic [CHUNK_W-1:0] cur_chunk;
   logic cur_last;
+  logic cur_more;
+
+  // The lead of a new read is the buffer lane of its first byte, plus a whole word when the
+  // host lane lies past it. It is kept negated beside a zero flag. The lanes' difference does
+  // not change along a segment, and a piece that does not end the segment ends on a buffer
+  // word, or at a page end for a page cut, so the next lead follows from that difference alone.
+  logic [4:0] lane_skew;
+  logic [5:0] seg_lead;
+
+  assign lane_skew = cur_boff[4:0] - cur_haddr[4:0];
+  assign seg_lead  = {seg_haddr[4:0] > seg_boff[4:0], seg_boff[4:0]};
 
   always_ff @(posedge clk) begin
     if (seg_take) begin
@@ -191,14 +226,23 @@ module unv_dma_rd
       cur_page_left <= 13'd4096 - 13'(seg_haddr[11:0]);
       cur_left <= seg_len;
       cur_boff <= seg_boff;
+      cur_lead_zero <= (seg_lead == '0);
+      cur_lead_neg <= 6'(-seg_lead);
       cur_pi <= (seg_target == SEG_PI);
       cur_chunk <= seg_chunk;
       cur_last <= seg_last;
+      cur_more <= seg_more;
     end else if (issue) begin
-      cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
-      cur_page_left <= cur_page_left - 13'(piece_len);
-      cur_left <= cur_left - piece_len;
-      cur_boff <= cur_boff + piece_len[11:0];
+      cur_haddr[11:0] <= next_offset;
+      cur_page_left <= page_after;
+      cur_left <= left_after;
+      cur_boff <= next_boff;
+      cur_lead_zero <= (lane_skew == '0);
+      if (page_cut) begin
+        cur_lead_neg <= 6'(-{1'b0, lane_skew});
+      end else begin
+        cur_lead_neg <= {lane_skew != '0, 5'd0};
+      end
     end
   end
 
@@ -246,9 +290,18 @@ module unv_dma_rd
   logic ring_push;
   logic close_now;
 
+  logic close_skip;
+  logic close_more;
+  logic [CHUNK_W-1:0] close_chunk;
+  logic quiet_valid;
+  logic [SlotW-1:0] quiet_slot;
+
   assign ring_push = seg_take && !open_request;
-  assign close_now = (seg_take && seg_skip && seg_last) || (issue && piece_final && cur_last);
-  assign ring_pop  = slot_closed[ring_head] && slot_reported[ring_head];
+  assign close_skip = seg_take && seg_skip && seg_last;
+  assign close_now = close_skip || (issue && piece_final && cur_last);
+  assign close_more = close_skip ? seg_more : cur_more;
+  assign close_chunk = close_skip ? seg_chunk : cur_chunk;
+  assign ring_pop = slot_closed[ring_head] && slot_reported[ring_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -273,6 +326,7 @@ module unv_dma_rd
         slot_xlat_err[ring_tail] <= 1'b1;
       end
       if (close_now) begin
+        slot_more[ring_tail] <= close_more;
         slot_closed[ring_tail] <= 1'b1;
         ring_tail <= ring_tail + 1'b1;
         open_request <= 1'b0;
@@ -286,6 +340,9 @@ module unv_dma_rd
       end
       if (done_valid && done_ready) begin
         slot_reported[done_slot] <= 1'b1;
+      end
+      if (quiet_valid) begin
+        slot_reported[quiet_slot] <= 1'b1;
       end
       if (ring_pop) begin
         slot_closed[ring_head] <= 1'b0;
@@ -306,21 +363,170 @@ module unv_dma_rd
     end
   end
 
-  // A request reports once every tag of it has landed, oldest first, so a slow request holds up
-  // only its own report. Slots are reused in ring order once reported.
+  // FAILED READS
+  // A failed data read of a command is told to unv_xlat at once, so the command's requests
+  // that wait on a segment read end without it. The request's report follows only once every
+  // tag of it has landed, so the tell always comes before the command can complete. Firmware
+  // transfers are left out, since the firmware decides what follows a failed one.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fail_valid <= 1'b0;
+    end else begin
+      fail_valid <= tag_done && tag_done_err && (slot_chunk[tag_done_slot] != FW_CHUNK);
+    end
+  end
 
-  always_comb begin
-    logic [SlotW-1:0] slot;
-    done_valid = 1'b0;
-    done_slot  = ring_head;
-    for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
-      slot = ring_head + SlotW'(k);
-      if (slot_closed[slot] && !slot_reported[slot] && slot_tags[slot] == '0) begin
-        done_valid = 1'b1;
-        done_slot  = slot;
+  always_ff @(posedge clk) begin
+    if (tag_done && tag_done_err) begin
+      fail_ctx <= slot_ctx[tag_done_slot];
+    end
+  end
+
+  // PIECES
+  // A request that ran out of descriptors comes in pieces, with other requests between them.
+  // Each piece takes a slot of its own, which is freed without a report once its tags have
+  // landed, so a later piece that waits on a segment read never holds the ring. The pieces
+  // still out and any read error among them are counted by chunk, which one request holds
+  // until its report, and the last piece reports only when none is left. The counts take a
+  // piece's close and its free a cycle late, from registers, and each slot copies its
+  // chunk's flags into registers of its own, so the report path starts at flops. A slot
+  // therefore reports no sooner than two cycles after its close, by which time the copies
+  // hold every earlier piece of its request.
+  localparam int unsigned NumChunks = 1 << CHUNK_W;
+
+  logic [SlotW:0] chunk_pieces[NumChunks];
+  logic [NumChunks-1:0] chunk_busy;
+  logic [NumChunks-1:0] chunk_err;
+  logic close_q;
+  logic [CHUNK_W-1:0] close_chunk_q;
+  logic quiet_q;
+  logic quiet_err_q;
+  logic [CHUNK_W-1:0] quiet_chunk_q;
+  logic done_take_q;
+  logic [CHUNK_W-1:0] done_chunk_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      close_q <= 1'b0;
+      quiet_q <= 1'b0;
+      done_take_q <= 1'b0;
+    end else begin
+      close_q <= close_now && close_more;
+      quiet_q <= quiet_valid;
+      done_take_q <= done_valid && done_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    close_chunk_q <= close_chunk;
+    quiet_chunk_q <= slot_chunk[quiet_slot];
+    quiet_err_q   <= slot_read_err[quiet_slot] || slot_xlat_err[quiet_slot];
+    done_chunk_q  <= done_chunk;
+  end
+
+  logic [NUM_SLOTS-1:0] slot_settled;  // closed two cycles ago or more
+  logic [NUM_SLOTS-1:0] slot_wait;  // an earlier piece of the request is still out
+  logic [NUM_SLOTS-1:0] slot_piece_err;  // an earlier piece of the request failed
+  logic [NUM_SLOTS-1:0] slot_closed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slot_closed_q <= '0;
+      slot_settled <= '0;
+      slot_wait <= '0;
+      slot_piece_err <= '0;
+    end else begin
+      slot_closed_q <= slot_closed;
+      slot_settled  <= slot_closed & slot_closed_q;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_wait[s] <= chunk_busy[slot_chunk[s]];
+        slot_piece_err[s] <= chunk_err[slot_chunk[s]];
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      chunk_busy <= '0;
+      chunk_err  <= '0;
+      for (int c = 0; c < NumChunks; c++) begin
+        chunk_pieces[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumChunks; c++) begin
+        logic up;
+        logic down;
+        up   = close_q && (close_chunk_q == CHUNK_W'(c));
+        down = quiet_q && (quiet_chunk_q == CHUNK_W'(c));
+        chunk_pieces[c] <= chunk_pieces[c] + (SlotW + 1)'(up) - (SlotW + 1)'(down);
+        chunk_busy[c]   <= (chunk_pieces[c] + (SlotW + 1)'(up) - (SlotW + 1)'(down)) != '0;
+        if (done_take_q && (done_chunk_q == CHUNK_W'(c))) begin
+          chunk_err[c] <= 1'b0;
+        end else if (down && quiet_err_q) begin
+          chunk_err[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A request reports once every tag of it has landed, oldest first, so a slow request holds up
+  // only its own report. Slots are reused in ring order once reported.
+
+  // The slots from the head on are marked in a register that moves with the head, so the
+  // oldest ready slot is the lowest one marked, or else the lowest one, with no rotation.
+  logic [NUM_SLOTS-1:0] head_mask;
+  logic [NUM_SLOTS-1:0] slot_ready;
+  logic [NUM_SLOTS-1:0] ready_ahead;
+  logic [SlotW-1:0] first_ready;
+  logic [SlotW-1:0] first_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_mask <= '1;
+    end else if (ring_pop) begin
+      head_mask <= (ring_head == SlotW'(NUM_SLOTS - 1)) ? '1 : {head_mask[NUM_SLOTS-2:0], 1'b0};
+    end
+  end
+
+  // Pieces that go on later are freed on their own, lowest slot first, beside the reports
+  logic [NUM_SLOTS-1:0] slot_quiet;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic landed;
+      landed = slot_closed[s] && !slot_reported[s] && (slot_tags[s] == '0);
+      slot_ready[s] = landed && slot_settled[s] && !slot_more[s] && !slot_wait[s];
+      slot_quiet[s] = landed && slot_more[s];
+    end
+  end
+
+  always_comb begin
+    quiet_slot = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_quiet[s]) begin
+        quiet_slot = SlotW'(s);
+      end
+    end
+  end
+
+  assign quiet_valid = |slot_quiet;
+  assign ready_ahead = slot_ready & head_mask;
+
+  always_comb begin
+    first_ready = ring_head;
+    first_ahead = ring_head;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_ready[s]) begin
+        first_ready = SlotW'(s);
+      end
+      if (ready_ahead[s]) begin
+        first_ahead = SlotW'(s);
+      end
+    end
+  end
+
+  assign done_valid = |slot_ready;
+  assign done_slot  = (|ready_ahead) ? first_ahead : first_ready;
 
   assign done_ctx   = slot_ctx[done_slot];
   assign done_chunk = slot_chunk[done_slot];
@@ -328,7 +534,7 @@ module unv_dma_rd
     done_status = STATUS_OK;
     if (slot_xlat_err[done_slot]) begin
       done_status = slot_status[done_slot];
-    end else if (slot_read_err[done_slot]) begin
+    end else if (slot_read_err[done_slot] || slot_piece_err[done_slot]) begin
       done_status = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
     end
   end
@@ -355,11 +561,7 @@ module unv_dma_rd
   assign flush_switch = issue && !can_join && acc_valid;
   assign flush_idle = acc_valid && !cur_active && !seg_take && !ar_fifo_full && !clear;
   assign ar_push = flush_switch || flush_idle;
-  assign ar_in = '{
-          tag: acc_last,
-          addr: acc_addr,
-          len: 8'((13'(acc_addr[4:0]) + acc_bytes - 13'd1) >> 5)
-      };
+  assign ar_in = '{tag: acc_last, addr: acc_addr, len: 8'(acc_tail >> 5)};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -371,24 +573,21 @@ module unv_dma_rd
     end
   end
 
+  // A joined piece starts where the open read ends, so the read's end is the splitter's next
+  // offset, with the page end as its top bit
   always_ff @(posedge clk) begin
     if (issue) begin
+      acc_bytes <= bytes_after;
+      acc_tail  <= piece_last;
+      acc_end   <= {ends_page, next_offset};
+      acc_room  <= room_after;
+      acc_cut   <= cut_after;
+      acc_last  <= tag_next;
       if (can_join) begin
-        acc_bytes <= acc_bytes + 13'(piece_len);
-        acc_end   <= acc_end + 13'(piece_len);
-        acc_room  <= acc_room - piece_len;
-        acc_cut   <= acc_cut - (XLEN_W + 1)'(piece_len);
-        acc_last  <= tag_next;
         acc_count <= acc_count + 3'd1;
       end else begin
-        acc_addr <= cur_haddr;
-        acc_bytes <= 13'(piece_len);
-        acc_end <= 13'(cur_haddr[11:0]) + 13'(piece_len);
-        acc_room <= mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0]);
-        acc_cut   <= (XLEN_W + 1)'(mrrs_bytes - piece_len - XLEN_W'(cur_haddr[4:0])) -
-            (XLEN_W + 1)'(5'(cur_boff[4:0] - cur_haddr[4:0]));
+        acc_addr  <= cur_haddr;
         acc_first <= tag_next;
-        acc_last <= tag_next;
         acc_count <= 3'd1;
       end
     end else if (seg_take) begin
@@ -405,7 +604,7 @@ module unv_dma_rd
   logic [7:0] read_beat[NUM_RTAGS];
   logic [12:0] span_base;
 
-  assign span_base = can_join ? 13'(acc_addr[4:0]) + acc_bytes : 13'(cur_haddr[4:0]);
+  assign span_base = can_join ? acc_tail + 13'd1 : 13'(cur_haddr[4:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -421,7 +620,7 @@ module unv_dma_rd
   always_ff @(posedge clk) begin
     if (issue) begin
       span_start[tag_next] <= 8'(span_base >> 5);
-      span_end[tag_next]   <= 8'((span_base + 13'(piece_len) - 13'd1) >> 5);
+      span_end[tag_next]   <= 8'(piece_last >> 5);
       if (can_join) begin
         link_next[acc_last] <= tag_next;
       end
@@ -466,20 +665,70 @@ module unv_dma_rd
   logic land_head_err;
   logic land_busy;
 
+  // LANDING HEAD
+  // The oldest beat waits here with its piece, its beat number and its piece's link already
+  // looked up, so the landing FIFO's read pointer reaches the piece and beat tables through
+  // one lookup a cycle. The beat loaded behind a beat of the same read takes the values the
+  // tables are written with in that cycle.
+  logic land_take;
+  logic head_valid;
+  logic [TagW-1:0] head_tag;
+  logic [HDATA_W-1:0] head_data;
+  logic head_err;
+  logic [TagW-1:0] head_piece;
+  logic [7:0] head_beat;
+  logic head_link;  // the piece continues in another tag
+  logic [TagW-1:0] head_next;
+  logic head_consume;
+  logic head_load;
+  logic head_forward;
+  logic [TagW-1:0] load_piece;
+  logic [7:0] load_beat;
+  logic [TagW-1:0] after_piece;
+  logic [7:0] after_beat;
+
   // Each piece of a read sees exactly the beats it overlaps; a beat shared by pieces is
   // handed to them one after the other
-  logic land_take;
-  logic [TagW-1:0] piece_now;
-  logic [7:0] beat_now;
   logic piece_ends;
   logic next_same_beat;
 
-  assign piece_now = read_piece[land_head_tag];
-  assign beat_now = read_beat[land_head_tag];
-  assign piece_ends = (span_end[piece_now] == beat_now);
-  assign next_same_beat = piece_ends && link_valid[piece_now] &&
-      (span_start[link_next[piece_now]] == beat_now);
-  assign land_fifo_pop = land_fifo_valid && land_take && !next_same_beat;
+  assign piece_ends = (span_end[head_piece] == head_beat);
+  assign next_same_beat = piece_ends && head_link && (span_start[head_next] == head_beat);
+  assign head_consume = head_valid && land_take;
+  assign after_piece = (piece_ends && head_link) ? head_next : head_piece;
+  assign after_beat = (piece_ends && !head_link) ? 8'd0 : head_beat + 8'd1;
+
+  assign head_load = land_fifo_valid && (!head_valid || (head_consume && !next_same_beat));
+  assign head_forward = head_valid && (head_tag == land_head_tag);
+  assign load_piece = head_forward ? after_piece : read_piece[land_head_tag];
+  assign load_beat = head_forward ? after_beat : read_beat[land_head_tag];
+  assign land_fifo_pop = head_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= 1'b1;
+    end else if (head_consume && !next_same_beat) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_tag   <= land_head_tag;
+      head_data  <= land_head_data;
+      head_err   <= land_head_err;
+      head_piece <= load_piece;
+      head_beat  <= load_beat;
+      head_link  <= link_valid[load_piece];
+      head_next  <= link_next[load_piece];
+    end else if (head_consume && next_same_beat) begin
+      head_piece <= head_next;
+      head_link  <= link_valid[head_next];
+      head_next  <= link_next[head_next];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -490,8 +739,8 @@ module unv_dma_rd
       if (ar_push) begin
         read_beat[acc_last] <= '0;
       end
-      if (land_fifo_valid && land_take && !next_same_beat) begin
-        read_beat[land_head_tag] <= (piece_ends && !link_valid[piece_now]) ? 8'd0 : beat_now + 8'd1;
+      if (head_consume && !next_same_beat) begin
+        read_beat[head_tag] <= after_beat;
       end
     end
   end
@@ -500,8 +749,39 @@ module unv_dma_rd
     if (ar_push) begin
       read_piece[acc_last] <= acc_first;
     end
-    if (land_fifo_valid && land_take && piece_ends && link_valid[piece_now]) begin
-      read_piece[land_head_tag] <= link_next[piece_now];
+    if (head_consume && piece_ends && head_link) begin
+      read_piece[head_tag] <= head_next;
+    end
+  end
+
+  // The landing descriptor is written a cycle after the issue, which keeps the piece's length off
+  // the descriptor RAM's input. Its first beat cannot land before the read has left the AR FIFO.
+  logic desc_we;
+  logic [TagW-1:0] desc_tag;
+  logic desc_pi;
+  logic [CHUNK_W-1:0] desc_chunk;
+  logic [11:0] desc_boff;
+  logic [4:0] desc_hlane;
+  logic [XLEN_W-1:0] desc_len;
+  logic [SlotW-1:0] desc_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      desc_we <= 1'b0;
+    end else begin
+      desc_we <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      desc_tag   <= tag_next;
+      desc_pi    <= cur_pi;
+      desc_chunk <= cur_chunk;
+      desc_boff  <= cur_boff;
+      desc_hlane <= cur_haddr[4:0];
+      desc_len   <= piece_len;
+      desc_slot  <= ring_tail;
     end
   end
 
@@ -512,19 +792,19 @@ module unv_dma_rd
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .desc_we   (issue),
-      .desc_tag  (tag_next),
-      .desc_pi   (cur_pi),
-      .desc_chunk(cur_chunk),
-      .desc_boff (cur_boff),
-      .desc_hlane(cur_haddr[4:0]),
-      .desc_len  (piece_len),
-      .desc_slot (ring_tail),
-      .in_valid  (land_fifo_valid),
+      .desc_we   (desc_we),
+      .desc_tag  (desc_tag),
+      .desc_pi   (desc_pi),
+      .desc_chunk(desc_chunk),
+      .desc_boff (desc_boff),
+      .desc_hlane(desc_hlane),
+      .desc_len  (desc_len),
+      .desc_slot (desc_slot),
+      .in_valid  (head_valid),
       .in_ready  (land_take),
-      .in_tag    (piece_now),
-      .in_data   (land_head_data),
-      .in_err    (land_head_err),
+      .in_tag    (head_piece),
+      .in_data   (head_data),
+      .in_err    (head_err),
       .land_valid(land_valid),
       .land_ready(land_ready),
       .land_pi   (land_pi),
@@ -608,6 +888,6 @@ module unv_dma_rd
   // Only reads whose address has been offered, and their data still landing, count for the
   // reset drain: requests still queued or held for a client are never started while new
   // requests are held, and the clear drops them.
-  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || land_busy;
+  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || head_valid || land_busy;
 
 endmodule

@@ -19,6 +19,7 @@ module unv_dma_rel
     input  logic            [CHUNK_W-1:0] in_chunk,
     input  logic            [       11:0] in_boff,
     input  logic                          in_last,
+    input  logic                          in_more,
     input  logic                          in_err,
     input  unv_status_t                   in_status,
 
@@ -39,6 +40,7 @@ module unv_dma_rel
     output logic            [CHUNK_W-1:0] out_chunk,
     output logic            [       11:0] out_boff,
     output logic                          out_last,
+    output logic                          out_more,
     output logic                          out_err,
     output logic                          out_drop,
     output logic                          out_join,    // the next piece of the unit follows on
@@ -60,6 +62,7 @@ module unv_dma_rel
     logic [CHUNK_W-1:0] chunk;
     logic [11:0]        boff;
     logic               last;
+    logic               more;
     logic               err;
     unv_status_t        status;
     logic               free;    // firmware chunk, bit bucket or error: no block to wait for
@@ -98,6 +101,7 @@ module unv_dma_rel
     in_rec.chunk = in_chunk;
     in_rec.boff = in_boff;
     in_rec.last = in_last;
+    in_rec.more = in_more;
     in_rec.err = in_err;
     in_rec.status = in_status;
     in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_target == SEG_DISCARD) || (in_len == '0);
@@ -276,6 +280,7 @@ module unv_dma_rel
   assign out_chunk = head.chunk;
   assign out_boff = part_boff;
   assign out_last = head.last && (out_drop || part_final);
+  assign out_more = head.more;
   assign out_err = head.err;
   assign out_status = head.status;
 

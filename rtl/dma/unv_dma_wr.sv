@@ -22,6 +22,7 @@ module unv_dma_wr
     input  logic            [CHUNK_W-1:0] seg_chunk,
     input  logic            [       11:0] seg_boff,
     input  logic                          seg_last,
+    input  logic                          seg_more,
     input  logic                          seg_err,
     input  logic                          seg_drop,
     input  logic                          seg_join,    // next piece of the unit follows on
@@ -108,7 +109,11 @@ module unv_dma_wr
   logic cur_pi;
   logic [CHUNK_W-1:0] cur_chunk;
   logic [11:0] cur_boff;
+  logic [12:0] cur_end;  // last byte of the segment, from the start of its page
+  logic [12:0] cur_stop;  // the byte after it
+  logic [11:0] cur_skew;  // buffer offset less the host page offset
   logic cur_last;
+  logic cur_more;
   logic cur_err;
   logic cur_join;
   logic cur_skip;  // failed, dropped or bit bucket: no host write
@@ -117,10 +122,10 @@ module unv_dma_wr
   logic [7:0] mps_beats;
   logic burst_open;
   logic [7:0] open_limit_beat;
-  logic [7:0] new_limit_beat;
+  logic [7:0] new_limit_beat;  // room of a burst opened at the segment's address
+  logic [7:0] next_limit_beat;
   logic [7:0] limit_beat;  // end of the burst's room in beats of the page, at most 128
-  logic [XLEN_W-1:0] room_left;
-  logic [XLEN_W-1:0] piece_len;
+  logic ends_at_room;  // the segment ends on the last byte of the burst's room
   logic piece_final;
   logic piece_join;
   logic follower_marked;
@@ -141,6 +146,7 @@ module unv_dma_wr
     logic [CHUNK_W-1:0] chunk;
     logic [11:0]        boff;
     logic               last;
+    logic               more;
     logic               err;
     logic               follow;
     logic               skip;
@@ -164,6 +170,7 @@ module unv_dma_wr
           chunk: seg_chunk,
           boff: seg_boff,
           last: seg_last,
+          more: seg_more,
           err: seg_err,
           follow: seg_join,
           skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
@@ -196,25 +203,23 @@ module unv_dma_wr
 
   // A burst may run from its first byte to the end of a beat the max payload size further on,
   // and no further than its 4 KiB page. A piece that opens a burst takes that room from its own
-  // start, and a piece that joins one takes what the burst has left.
-  always_comb begin
-    new_limit_beat = 8'(cur_haddr[11:5]) + mps_beats;
-    if (new_limit_beat > 8'd128) begin
-      new_limit_beat = 8'd128;
-    end
-  end
+  // start, and a piece that joins one takes what the burst has left. The room of a new burst
+  // is kept in a register and stepped with the address, from the load and from each cut.
+  function automatic logic [7:0] room_limit(logic [7:0] start_beat, logic [7:0] beats);
+    logic [7:0] limit;
+    limit = start_beat + beats;
+    return (limit > 8'd128) ? 8'd128 : limit;
+  endfunction
 
   assign limit_beat = burst_open ? open_limit_beat : new_limit_beat;
-  assign room_left  = XLEN_W'({limit_beat, 5'd0}) - XLEN_W'(cur_haddr[11:0]);
+  assign next_limit_beat = room_limit(
+      (load_from_next || load_from_seg) ? 8'(load_seg.haddr[11:5]) : 8'(limit_beat[6:0]), mps_beats
+  );
 
-  always_comb begin
-    piece_len = room_left;
-    if (cur_left < piece_len) begin
-      piece_len = cur_left;
-    end
-  end
-
-  assign piece_final = (cur_left <= room_left);
+  // The segment's end is kept from its load and compared with the limit by its last beat,
+  // which keeps an add and the room's length in bytes off these paths
+  assign piece_final = (cur_left == '0) || (cur_end[12:5] < limit_beat);
+  assign ends_at_room = (cur_end[4:0] == 5'd31) && (cur_end[12:5] >= limit_beat - 8'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -234,15 +239,27 @@ module unv_dma_wr
       cur_pi <= load_seg.pi;
       cur_chunk <= load_seg.chunk;
       cur_boff <= load_seg.boff;
+      cur_end <= 13'(load_seg.haddr[11:0]) + load_seg.len - 13'd1;
+      cur_stop <= 13'(load_seg.haddr[11:0]) + load_seg.len;
+      cur_skew <= load_seg.boff - load_seg.haddr[11:0];
       cur_last <= load_seg.last;
+      cur_more <= load_seg.more;
       cur_err <= load_seg.err;
       cur_join <= load_seg.follow;
       cur_skip <= load_seg.skip;
       cur_status <= load_seg.status;
     end else if (take_piece) begin
-      cur_haddr[11:0] <= cur_haddr[11:0] + piece_len[11:0];
-      cur_left <= cur_left - piece_len;
-      cur_boff <= cur_boff + piece_len[11:0];
+      // Only a piece cut at its room keeps the segment, so the next one starts at the limit.
+      // The segment's stop and the buffer's skew from the host offset do not move along it.
+      cur_haddr[11:0] <= {limit_beat[6:0], 5'd0};
+      cur_left <= {cur_stop[12:5] - limit_beat, cur_stop[4:0]};
+      cur_boff <= {cur_skew[11:5] + limit_beat[6:0], cur_skew[4:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_from_next || load_from_seg || take_piece) begin
+      new_limit_beat <= next_limit_beat;
     end
   end
 
@@ -281,6 +298,9 @@ module unv_dma_wr
   logic [11:0] final_end_byte;  // last byte of the segment, inside its 4 KiB page
   logic [6:0] piece_end_beat;
   logic [7:0] piece_burst_len;
+  logic [7:0] final_burst_len;  // the burst's length if the piece ends its segment
+  logic [7:0] room_burst_len;  // the burst's length if the piece ends at the room
+  logic [7:0] open_room_len;
   logic [7:0] flush_burst_len;
 
   // A CQE waits while the splitter holds pieces, which may belong to its own command
@@ -301,14 +321,19 @@ module unv_dma_wr
   // The segment after the current one is in the next register, or is the head of rel, or is
   // not stored yet and then cannot be waited for
   assign follower_marked = next_valid ? next_mark : seg_mark;
-  assign piece_join = piece_final && (cur_join || follower_marked) && (cur_left != room_left) &&
+  assign piece_join = piece_final && (cur_join || follower_marked) && !ends_at_room &&
       (open_pieces != OpenW'(JoinMax - 1));
   assign burst_start = burst_open ? open_start : cur_haddr;
   // A piece ends at its segment's end or at the end of its burst's room, and both are found
   // without its length, which keeps the address queue's input short
-  assign final_end_byte = cur_haddr[11:0] + cur_left[11:0] - 12'd1;
+  assign final_end_byte = cur_end[11:0];
   assign piece_end_beat = piece_final ? final_end_byte[11:5] : 7'(limit_beat - 8'd1);
-  assign piece_burst_len = 8'(piece_end_beat - burst_start[11:5]);
+  // Both lengths are found from their own operands, so that synthesis does not share one
+  // subtractor behind the select by piece_final. A burst's room length is kept while it is open.
+  assign final_burst_len = burst_open ? 8'(final_end_byte[11:5] - open_start[11:5]) :
+      8'((13'(cur_haddr[4:0]) + cur_left - 13'd1) >> 5);
+  assign room_burst_len = burst_open ? open_room_len : limit_beat - 8'(cur_haddr[11:5]) - 8'd1;
+  assign piece_burst_len = piece_final ? final_burst_len : room_burst_len;
   assign flush_burst_len = 8'(open_end_beat - open_start[11:5]) + 8'(open_full);
 
   always_ff @(posedge clk) begin
@@ -328,6 +353,7 @@ module unv_dma_wr
     if (take_piece && piece_join) begin
       open_start <= burst_start;
       open_limit_beat <= limit_beat;
+      open_room_len <= room_burst_len;
       open_end_beat <= piece_end_beat;
       open_full <= (final_end_byte[4:0] == 5'd31);
     end
@@ -340,15 +366,28 @@ module unv_dma_wr
   logic [4:0] single_len;
 
   assign single_addr = take_cqe ? cqe_wr.addr : irq_addr;
-  assign single_len = take_cqe ? cqe_wr.len : irq_len;
-  assign host_end = 13'(cur_haddr[4:0]) + 13'(piece_len) - 13'd1;
-  assign src_last_word = 8'((13'(cur_boff[4:0]) + 13'(piece_len) - 13'd1) >> 5);
+  assign single_len  = take_cqe ? cqe_wr.len : irq_len;
+  // The piece's last host byte and last buffer word are found without its length, as its end
+  // beat is. A piece cut at its burst's room ends on the last byte of the beat before the limit.
+  logic [7:0] room_beats;
+
+  assign room_beats = limit_beat - 8'(cur_haddr[11:5]);
+
+  always_comb begin
+    if (piece_final) begin
+      host_end = 13'(cur_haddr[4:0]) + 13'(cur_left) - 13'd1;
+      src_last_word = 8'((13'(cur_boff[4:0]) + 13'(cur_left) - 13'd1) >> 5);
+    end else begin
+      host_end = {room_beats - 8'd1, 5'd31};
+      src_last_word = room_beats - 8'(cur_boff[4:0] <= cur_haddr[4:0]);
+    end
+  end
   assign single_end = single_addr[4:0] + single_len - 5'd1;
 
   always_comb begin
     aw_push = take_cqe || take_irq || (take_piece && !piece_join) || take_flush;
     w_push = take_cqe || take_irq || take_piece || take_flush;
-    r_push = take_piece || (take_close && cur_last);
+    r_push = take_piece || (take_close && cur_last && !cur_more);
 
     aw_in.addr = (take_cqe || take_irq) ? single_addr : burst_start;
     aw_in.len = (take_cqe || take_irq) ? 8'd0 : (take_flush ? flush_burst_len : piece_burst_len);
@@ -369,7 +408,7 @@ module unv_dma_wr
     r_in.pi = cur_pi;
     r_in.addr = cur_pi ? BUF_WADDR_W'({cur_chunk, cur_boff[5]}) : {cur_chunk, cur_boff[11:5]};
     r_in.last_word = src_last_word;
-    r_in.done = take_close || (piece_final && cur_last);
+    r_in.done = (take_close || (piece_final && cur_last)) && !cur_more;
     r_in.ctx = cur_ctx;
     r_in.chunk = cur_chunk;
     r_in.status = cur_err ? cur_status : STATUS_OK;
@@ -377,19 +416,22 @@ module unv_dma_wr
 
   // ISSUED REPORT
   // A read unit counts as issued once its last segment is in the splitter: the splitter keeps
-  // CQEs out of the ordered queue until it has pushed every piece it holds.
+  // CQEs out of the ordered queue until it has pushed every piece it holds. A request split
+  // in pieces reports at the end of its last piece, and only that piece counts as drained.
+  logic unit_end;
   logic seg_take;
   logic seg_skip;
 
   assign seg_take = seg_valid && seg_ready;
   assign seg_skip = seg_drop || seg_err;
+  assign unit_end = seg_last && !seg_more;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       unit_drained <= 1'b0;
       issued_valid <= 1'b0;
     end else begin
-      issued_valid <= seg_take && seg_last;
+      issued_valid <= seg_take && unit_end;
       if (seg_take) begin
         unit_drained <= !seg_last && (unit_drained || seg_skip);
       end
@@ -397,7 +439,7 @@ module unv_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (seg_take && seg_last) begin
+    if (seg_take && unit_end) begin
       issued_ctx <= seg_ctx;
       issued_chunk <= seg_chunk;
       issued_drained <= unit_drained || seg_skip;
@@ -478,13 +520,11 @@ module unv_dma_wr
     end
   end
 
+  // The queue's emptiness picks the source, so the late push only enables the load
   always_ff @(posedge clk) begin
-    if (aw_pop) begin
-      awaddr <= aw_head.addr;
-      awlen  <= aw_head.len;
-    end else if (aw_direct) begin
-      awaddr <= aw_in.addr;
-      awlen  <= aw_in.len;
+    if (aw_pop || aw_direct) begin
+      awaddr <= aw_empty ? aw_in.addr : aw_head.addr;
+      awlen  <= aw_empty ? aw_in.len : aw_head.len;
     end
   end
 
@@ -653,7 +693,6 @@ module unv_dma_wr
   ) u_bresp (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (clear),
       .aw_take   (aw_take),
       .aw_addr   (awaddr[31:0]),
       .bresp     (bresp),
