@@ -126,6 +126,7 @@ module unv_fw
   logic evt_pop;
   logic [15:0] evt_count;
   logic evt_overflow;
+  logic [14:0] evt_dropped;
   logic evt_head_valid;
   unv_evt_e evt_head_kind;
   logic [QID_W-1:0] evt_head_qid;
@@ -236,7 +237,7 @@ module unv_fw
         FW_QCFG_ATTR: reg_rdata = qcfg_attr;
         FW_QCFG_CMD: reg_rdata = 32'(qcfg_op);
         FW_QCFG_STATUS: reg_rdata = {29'd0, qcfg_error, qcfg_done, qcfg_busy};
-        FW_EVT_STATUS: reg_rdata = {evt_overflow, 15'd0, evt_count};
+        FW_EVT_STATUS: reg_rdata = {evt_overflow, evt_dropped, evt_count};
         FW_EVT_DATA0: reg_rdata = {evt_head_valid, 15'd0, evt_head_qid, evt_head_kind};
         FW_EVT_DATA1: reg_rdata = evt_head_data;
         FW_FEAT_ARB: reg_rdata = {arb_hpw, arb_mpw, arb_lpw, 5'd0, arb_burst};
@@ -573,7 +574,8 @@ module unv_fw
       .run             (ctrl.run),
       .shutdown        (ctrl.shutdown),
       .csts            (ctrl.csts),
-      .func_clear_start(func_clear_start),
+      .reset_start     (func_clear_start && (ctrl.clear_flr || ctrl.clear_nssr)),
+      .reset_nssr      (ctrl.clear_nssr),
       .stale_valid     ((cpl_post && !fwcpl.valid && cpl_stale)
                         || (xfer_start && !xfer_busy && xfer_stale)),
       .stale_handle    (cpl_post ? cpl_handle : xfer_handle),
@@ -581,9 +583,11 @@ module unv_fw
       .fetch_evt       (fetch_evt),
       .dma_evt         (dma_evt),
       .pop             (evt_pop),
+      .overflow_clear  (write_hit && (write_word == FW_EVT_STATUS) && w_strb[3] && w_data[31]),
       .aen_clear       ((write_hit && (write_word == FW_AEN_PENDING) && w_strb[0]) ? w_data[2:0] : '0),
       .count           (evt_count),
       .overflow        (evt_overflow),
+      .dropped         (evt_dropped),
       .head_valid      (evt_head_valid),
       .head_kind       (evt_head_kind),
       .head_qid        (evt_head_qid),

@@ -2,26 +2,26 @@
 module unv_fw_bus
   import unv_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic    [FW_ADDR_W-1:0] s_fw_awaddr,
-    input  logic                    s_fw_awvalid,
-    output logic                    s_fw_awready,
-    input  logic    [FW_DATA_W-1:0] s_fw_wdata,
-    input  logic    [FW_STRB_W-1:0] s_fw_wstrb,
-    input  logic                    s_fw_wvalid,
-    output logic                    s_fw_wready,
-    output logic    [          1:0] s_fw_bresp,
-    output logic                    s_fw_bvalid,
-    input  logic                    s_fw_bready,
-    input  logic    [FW_ADDR_W-1:0] s_fw_araddr,
-    input  logic                    s_fw_arvalid,
-    output logic                    s_fw_arready,
-    output logic    [FW_DATA_W-1:0] s_fw_rdata,
-    output logic    [          1:0] s_fw_rresp,
-    output logic                    s_fw_rvalid,
-    input  logic                    s_fw_rready,
-           unv_bufwin_if.fw         win,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic            [FW_ADDR_W-1:0] s_fw_awaddr,
+    input  logic                            s_fw_awvalid,
+    output logic                            s_fw_awready,
+    input  logic            [FW_DATA_W-1:0] s_fw_wdata,
+    input  logic            [FW_STRB_W-1:0] s_fw_wstrb,
+    input  logic                            s_fw_wvalid,
+    output logic                            s_fw_wready,
+    output logic            [          1:0] s_fw_bresp,
+    output logic                            s_fw_bvalid,
+    input  logic                            s_fw_bready,
+    input  logic            [FW_ADDR_W-1:0] s_fw_araddr,
+    input  logic                            s_fw_arvalid,
+    output logic                            s_fw_arready,
+    output logic            [FW_DATA_W-1:0] s_fw_rdata,
+    output logic            [          1:0] s_fw_rresp,
+    output logic                            s_fw_rvalid,
+    input  logic                            s_fw_rready,
+           unv_bufwin_if.fw                 win,
 
     // Register access
     input  logic [FW_DATA_W-1:0] reg_rdata,  // for ar_addr, taken as the read starts
@@ -32,10 +32,11 @@ module unv_fw_bus
     output logic                 reg_write   // pulse, a register write outside the window
 );
 
+  // A window read waits in BUS_WIN_READ for its data, and a window write leaves
+  // BUS_WIN_WRITE once its request was taken
   typedef enum logic [2:0] {
     BUS_IDLE,
     BUS_WIN_READ,
-    BUS_WIN_WAIT,
     BUS_WIN_WRITE,
     BUS_BRESP,
     BUS_RRESP
@@ -45,6 +46,7 @@ module unv_fw_bus
   logic w_held;
   logic ar_held;
   bus_state_e bus_state;
+  logic win_req;  // window request offered and not yet taken
   logic bus_is_read;
   logic [11:2] win_offset;
   logic [FW_DATA_W-1:0] bus_wdata;
@@ -109,17 +111,12 @@ module unv_fw_bus
           end
         end
         BUS_WIN_READ: begin
-          if (win.ready) begin
-            bus_state <= BUS_WIN_WAIT;
-          end
-        end
-        BUS_WIN_WAIT: begin
           if (win.rsp_valid) begin
             bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
           end
         end
         BUS_WIN_WRITE: begin
-          if (win.ready) begin
+          if (!win_req) begin
             bus_state <= BUS_BRESP;
           end
         end
@@ -155,7 +152,7 @@ module unv_fw_bus
       win_offset <= aw_addr[11:2];
       bus_wdata  <= w_data;
     end
-    if ((bus_state == BUS_WIN_WAIT) && win.rsp_valid) begin
+    if ((bus_state == BUS_WIN_READ) && win.rsp_valid) begin
       if (bus_is_read) begin
         read_data <= win.rsp_rdata;
       end else begin
@@ -165,7 +162,23 @@ module unv_fw_bus
   end
 
   // FIRMWARE CHUNK WINDOW
-  assign win.valid = (bus_state == BUS_WIN_READ) || (bus_state == BUS_WIN_WRITE);
+  // The window's ready is combinational from its request, so only the request flag waits on
+  // it and the bus state moves a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_req <= 1'b0;
+    end else if (start_read) begin
+      win_req <= in_window_ar;
+    end else if (start_write) begin
+      win_req <= in_window_aw;
+    end else if ((bus_state == BUS_WIN_READ) && win.rsp_valid) begin
+      win_req <= !bus_is_read;
+    end else if (win.ready) begin
+      win_req <= 1'b0;
+    end
+  end
+
+  assign win.valid = win_req;
   assign win.we = (bus_state == BUS_WIN_WRITE);
   assign win.addr = {FW_CHUNK, win_offset, 2'b00};
   assign win.wdata = bus_wdata;

@@ -9,16 +9,19 @@ module unv_fw_events
     input  logic                       run,
     input  logic                       shutdown,
     input  logic           [     31:0] csts,
-    input  logic                       func_clear_start,
+    input  logic                       reset_start,  // first cycle of an FLR or NSSR clear
+    input  logic                       reset_nssr,
     input  logic                       stale_valid,       // a stale handle was rejected
     input  logic           [     31:0] stale_handle,
            unv_event_if.fw             db_evt,
            unv_event_if.fw             fetch_evt,
            unv_event_if.fw             dma_evt,
     input  logic                       pop,
+    input  logic                       overflow_clear,
     input  logic           [      2:0] aen_clear,
     output logic           [     15:0] count,
     output logic                       overflow,
+    output logic           [     14:0] dropped,
     output logic                       head_valid,
     output unv_evt_e                   head_kind,
     output logic           [QID_W-1:0] head_qid,
@@ -88,7 +91,26 @@ module unv_fw_events
   end
 
   // LOCAL EVENTS
-  // Raised inside the firmware unit, and taken ahead of the other sources.
+  // Raised inside the firmware unit, and taken ahead of the other sources. A rejected handle
+  // is taken a cycle after the register write that named it, from registers, to keep the
+  // register decode off the count's carry chain.
+  logic        stale_q;
+  logic [31:0] stale_handle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= stale_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stale_valid) begin
+      stale_handle_q <= stale_handle;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_pending <= 1'b0;
@@ -115,13 +137,13 @@ module unv_fw_events
       if (shutdown && !shutdown_q) begin
         shutdown_pending <= 1'b1;
       end
-      if (func_clear_start) begin
+      if (reset_start) begin
         reset_pending  <= 1'b1;
-        reset_was_nssr <= csts[CSTS_NSSRO];
+        reset_was_nssr <= reset_nssr;
       end
-      if (stale_valid) begin
+      if (stale_q) begin
         stale_pending <= 1'b1;
-        stale_data <= stale_handle;
+        stale_data <= stale_handle_q;
         stale_count <= stale_count + 1'b1;
       end
 
@@ -175,23 +197,25 @@ module unv_fw_events
   unv_fw_evtq #(
       .DEPTH(DEPTH)
   ) u_evtq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .db_evt     (db_evt),
-      .fetch_evt  (fetch_evt),
-      .dma_evt    (dma_evt),
-      .local_valid(local_valid),
-      .local_kind (local_kind),
-      .local_qid  ('0),
-      .local_data (local_data),
-      .local_ready(local_ready),
-      .pop        (pop),
-      .count      (count),
-      .overflow   (overflow),
-      .head_valid (head_valid),
-      .head_kind  (head_kind),
-      .head_qid   (head_qid),
-      .head_data  (head_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .db_evt        (db_evt),
+      .fetch_evt     (fetch_evt),
+      .dma_evt       (dma_evt),
+      .local_valid   (local_valid),
+      .local_kind    (local_kind),
+      .local_qid     ('0),
+      .local_data    (local_data),
+      .local_ready   (local_ready),
+      .pop           (pop),
+      .overflow_clear(overflow_clear),
+      .count         (count),
+      .overflow      (overflow),
+      .dropped       (dropped),
+      .head_valid    (head_valid),
+      .head_kind     (head_kind),
+      .head_qid      (head_qid),
+      .head_data     (head_data)
   );
 
 endmodule

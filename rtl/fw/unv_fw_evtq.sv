@@ -9,14 +9,16 @@ module unv_fw_evtq
            unv_event_if.fw             db_evt,
            unv_event_if.fw             fetch_evt,
            unv_event_if.fw             dma_evt,
-    input  logic                       local_valid,  // events raised inside unv_fw, taken first
+    input  logic                       local_valid,     // events raised inside unv_fw, taken first
     input  unv_evt_e                   local_kind,
     input  logic           [QID_W-1:0] local_qid,
     input  logic           [     31:0] local_data,
     output logic                       local_ready,
     input  logic                       pop,
+    input  logic                       overflow_clear,
     output logic           [     15:0] count,
     output logic                       overflow,
+    output logic           [     14:0] dropped,         // events lost since overflow was cleared
     output logic                       head_valid,
     output unv_evt_e                   head_kind,
     output logic           [QID_W-1:0] head_qid,
@@ -39,25 +41,54 @@ module unv_fw_evtq
   event_t fifo_entries_unused[DEPTH];
   logic [DEPTH-1:0] fifo_valid_unused;
   logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0] src_take;
   logic [SOURCES-1:0] src_grant;
   logic [$clog2(SOURCES)-1:0] rr_last;
   event_t src_event[SOURCES];
+  logic [SOURCES-1:0] hold_valid;
+  event_t hold_event[SOURCES];
   event_t in_event;
   logic in_valid;
+  event_t in_event_q;
+  logic in_valid_q;
   logic take;
 
-  // SOURCE SELECT
+  // SOURCE REGISTERS
+  // Each source hands its event to a register of its own, and its ready is that register
+  // being empty, so no source's ready depends on another's valid. A source can therefore
+  // pass an event every other cycle.
   assign src_valid = {dma_evt.valid, fetch_evt.valid, db_evt.valid};
   assign src_event[0] = '{kind: db_evt.kind, qid: db_evt.qid, data: db_evt.data};
   assign src_event[1] = '{kind: fetch_evt.kind, qid: fetch_evt.qid, data: fetch_evt.data};
   assign src_event[2] = '{kind: dma_evt.kind, qid: dma_evt.qid, data: dma_evt.data};
+  assign src_take = src_valid & ~hold_valid;
+
+  assign db_evt.ready = !hold_valid[0];
+  assign fetch_evt.ready = !hold_valid[1];
+  assign dma_evt.ready = !hold_valid[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= '0;
+    end else begin
+      hold_valid <= (hold_valid & ~src_grant) | src_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < SOURCES; index++) begin
+      if (src_take[index]) begin
+        hold_event[index] <= src_event[index];
+      end
+    end
+  end
 
   // Round robin from the source after the last one taken
   logic [2*SOURCES-1:0] src_twice;
   logic [2*SOURCES-1:0] src_rotated;
   logic [  SOURCES-1:0] src_pick;
 
-  assign src_twice   = {src_valid, src_valid};
+  assign src_twice   = {hold_valid, hold_valid};
   assign src_rotated = src_twice >> (rr_last + 1'b1);
 
   always_comb begin
@@ -85,17 +116,29 @@ module unv_fw_evtq
     in_event = '{kind: local_kind, qid: local_qid, data: local_data};
     for (int index = 0; index < SOURCES; index++) begin
       if (src_grant[index]) begin
-        in_event = src_event[index];
+        in_event = hold_event[index];
       end
     end
   end
 
   // A full FIFO still takes the event, drops it and sets the overflow bit
   assign local_ready = 1'b1;
-  assign db_evt.ready = src_grant[0];
-  assign fetch_evt.ready = src_grant[1];
-  assign dma_evt.ready = src_grant[2];
-  assign take = in_valid && !full;
+
+  // The chosen event is registered again before the FIFO, to keep the round robin off the
+  // FIFO's write enables.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_event_q <= in_event;
+  end
+
+  assign take = in_valid_q && !full;
 
   unv_fifo #(
       .WIDTH($bits(event_t)),
@@ -105,7 +148,7 @@ module unv_fw_evtq
       .rst_n      (rst_n),
       .flush      (1'b0),
       .push       (take),
-      .push_data  (in_event),
+      .push_data  (in_event_q),
       .pop        (pop && !empty),
       .head       (fifo_head),
       .empty      (empty),
@@ -118,6 +161,7 @@ module unv_fw_evtq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overflow <= 1'b0;
+      dropped <= '0;
       rr_last <= '0;
       head_valid <= 1'b0;
       head_kind <= EVT_NONE;
@@ -129,8 +173,12 @@ module unv_fw_evtq
           rr_last <= ($clog2(SOURCES))'(index);
         end
       end
-      if (in_valid && full) begin
+      if (overflow_clear) begin
+        overflow <= 1'b0;
+        dropped  <= '0;
+      end else if (in_valid_q && full) begin
         overflow <= 1'b1;
+        if (dropped != '1) dropped <= dropped + 1'b1;
       end
       if (pop) begin
         head_valid <= !empty;

@@ -51,6 +51,10 @@ module unv_fw_qcfg
   logic args_ok;
   logic take;
   unv_qop_e new_op;
+  logic [HADDR_W-1:0] admin_sq_base;  // ASQ, ACQ and AQA taken at the load pulse
+  logic [HADDR_W-1:0] admin_cq_base;
+  logic [QSZ_W-1:0] admin_sq_size;
+  logic [QSZ_W-1:0] admin_cq_size;
 
   // Padded to every queue ID, so that the read of a refused ID stays in range
   logic [(1<<QID_W)-1:0] sq_busy_pad;
@@ -90,8 +94,8 @@ module unv_fw_qcfg
     if (admin_state == ADMIN_SQ) begin
       qcfg.op = QOP_CREATE_SQ;
       qcfg.qid = '0;
-      qcfg.base = ctrl.asq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_asqs);
+      qcfg.base = admin_sq_base;
+      qcfg.qsize = admin_sq_size;
       qcfg.cqid = '0;
       qcfg.prio = '0;
       qcfg.vector = '0;
@@ -99,8 +103,8 @@ module unv_fw_qcfg
     end else if (admin_state == ADMIN_CQ) begin
       qcfg.op = QOP_CREATE_CQ;
       qcfg.qid = '0;
-      qcfg.base = ctrl.acq;
-      qcfg.qsize = QSZ_W'(ctrl.aqa_acqs);
+      qcfg.base = admin_cq_base;
+      qcfg.qsize = admin_cq_size;
       qcfg.cqid = '0;
       qcfg.prio = '0;
       qcfg.vector = '0;
@@ -109,6 +113,17 @@ module unv_fw_qcfg
   end
 
   // ADMIN LOAD
+  // The admin queue registers are copied at the load pulse, so that no path runs from the
+  // register unit through this one to the queue units.
+  always_ff @(posedge clk) begin
+    if (ctrl.admin_load && admin_state == ADMIN_IDLE) begin
+      admin_sq_base <= ctrl.asq;
+      admin_cq_base <= ctrl.acq;
+      admin_sq_size <= QSZ_W'(ctrl.aqa_asqs);
+      admin_cq_size <= QSZ_W'(ctrl.aqa_acqs);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       admin_state <= ADMIN_IDLE;
