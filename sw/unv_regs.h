@@ -137,6 +137,11 @@
 #define UNV_FW_IRQ_ERRLOG    (1u << 4)
 #define UNV_FW_IRQ_AEN       (1u << 5)
 
+/* FW_EVT_STATUS fields; writing UNV_FW_EVT_OVERFLOW clears it and the dropped count */
+#define UNV_FW_EVT_COUNT(x)       ((x) & 0xFFFFu)
+#define UNV_FW_EVT_DROPPED(x)     (((x) >> 16) & 0x7FFFu)
+#define UNV_FW_EVT_OVERFLOW       (1u << 31)
+
 /* FW_ERRLOG fields */
 #define UNV_FW_ERRLOG_COUNT(x)    ((x) & 0x1Fu)
 #define UNV_FW_ERRLOG_OVERFLOW    (1u << 31)

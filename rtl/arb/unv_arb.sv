@@ -42,7 +42,15 @@ module unv_arb
 
   assign soft_reset = ctrl.clear;
   assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear;
-  assign wrr_mode = WRR_EN && (ctrl.ams == AMS_WRR);
+  // CC.AMS changes only while the controller is disabled, so the mode is taken from a register
+  // to keep its fan-out to every SQ's class off the register unit's path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrr_mode <= 1'b0;
+    end else begin
+      wrr_mode <= WRR_EN && (ctrl.ams == AMS_WRR);
+    end
+  end
   assign accept = grant.valid && grant.ready;
 
   function automatic class_e sq_class(input int unsigned s, input logic [1:0] prio,
@@ -117,13 +125,13 @@ module unv_arb
   // CQ HOLD
   // The CQ credit flag shows a grant's burst four cycles after fetch commits it, so every SQ
   // of the granted SQ's CQ waits until then instead of reading a credit that is too high.
-  logic [      NQ-1:0] hold;
-  logic [QID_W-1:0]    hold_cq;
-  logic                hold_push;
-  logic                hold_pop;
-  logic                release_q;
-  logic [QID_W-1:0]    hold_head;
-  logic                hold_empty;
+  logic [   NQ-1:0] hold;
+  logic [QID_W-1:0] hold_cq;
+  logic             hold_push;
+  logic             hold_pop;
+  logic             release_q;
+  logic [QID_W-1:0] hold_head;
+  logic             hold_empty;
 
   assign hold_push = load_q;
   assign hold_cq   = (int'(grant.qid) < NQ) ? qstate.sq_cqid[grant.qid] : QID_W'(NQ);
@@ -183,10 +191,10 @@ module unv_arb
   // STAGE 2: REQUESTS BY CLASS
   // Room here only steers the class choice. The grant itself checks the room flags of the
   // cycle it is loaded.
-  logic [Classes-1:0][Slots-1:0] class_req_q;
-  logic [Classes-1:0]            class_any_q;
-  logic [CLS_LOW:CLS_HIGH]       class_pending_q;  // some SQ has SQEs and a CQ slot
-  logic [     NQ-1:0]            cq_open;
+  logic [     Classes-1:0][Slots-1:0] class_req_q;
+  logic [     Classes-1:0]            class_any_q;
+  logic [CLS_LOW:CLS_HIGH]            class_pending_q;  // some SQ has SQEs and a CQ slot
+  logic [          NQ-1:0]            cq_open;
 
   assign cq_open = credit_ok_q & ~hold;
 
@@ -219,8 +227,8 @@ module unv_arb
         cq_ok = (int'(qstate.sq_cqid[s]) < NQ) ? credit_ok_q[qstate.sq_cqid[s]] : 1'b0;
         cq_free = (int'(qstate.sq_cqid[s]) < NQ) ? cq_open[qstate.sq_cqid[s]] : 1'b0;
         pending[cls][s] = nonempty_q[s] && cq_ok;
-        req[cls][s] = nonempty_q[s] && cq_free && !mask_next[s]
-            && class_room(cls, s == 0, grant.res_admin, grant.res_reserve, grant.res_normal);
+        req[cls][s] = nonempty_q[s] && cq_free && !mask_next[s] &&
+            class_room(cls, s == 0, grant.res_admin, grant.res_reserve, grant.res_normal);
       end
       class_req_q <= req;
       for (int k = 0; k < Classes; k++) begin
@@ -236,7 +244,7 @@ module unv_arb
   // High, medium and low spend a credit a grant and reload together once no class with SQEs
   // to fetch has credit left. A class with credit whose SQs all wait for a grant in flight
   // is waited for, which takes a few cycles, so its weight holds even with one SQ.
-  logic   [8:0] credit          [CLS_HIGH:CLS_LOW];
+  logic   [8:0] credit        [CLS_HIGH:CLS_LOW];
   class_e       chosen;
   logic         chosen_reload;
   logic         chosen_wait;
@@ -290,17 +298,25 @@ module unv_arb
 
   // STAGE 3: GROUP WINNERS
   // Each group gives its lowest request and its lowest request above the class position.
-  // Only the group that holds the position uses the second.
-  position_t [Classes-1:0]             last;
-  logic      [  Slots-1:0]             chosen_req;
-  position_t                           chosen_last;
-  logic      [ Groups-1:0]             any_q;
-  logic      [ Groups-1:0][       3:0] low_q;
-  logic      [ Groups-1:0]             above_any_q;
-  logic      [ Groups-1:0][       3:0] above_q;
-  class_e                              class_q;
-  logic                                reload_q;
-  logic      [ GroupW-1:0]             last_group_q;
+  // Only the group that holds the position uses the second. Whether SQ 0 wins is found here
+  // too, so that the room check of stage 4 waits on no group choice. The winners of every
+  // class are found side by side and the class choice only selects among them, so the credit
+  // compares and the group search run in parallel.
+  position_t [Classes-1:0]                  last;
+  logic      [ GroupW-1:0]                  chosen_group;
+  logic      [Classes-1:0][Groups-1:0]      class_group_any;
+  logic      [Classes-1:0][Groups-1:0][3:0] class_low;
+  logic      [Classes-1:0][Groups-1:0]      class_above_any;
+  logic      [Classes-1:0][Groups-1:0][3:0] class_above;
+  logic      [Classes-1:0]                  class_sq0_wins;
+  logic      [ Groups-1:0]                  any_q;
+  logic      [ Groups-1:0][       3:0]      low_q;
+  logic      [ Groups-1:0]                  above_any_q;
+  logic      [ Groups-1:0][       3:0]      above_q;
+  class_e                                   class_q;
+  logic                                     reload_q;
+  logic      [ GroupW-1:0]                  last_group_q;
+  logic                                     sq0_wins_q;
 
   function automatic logic [4:0] first_set(input logic [15:0] req);
     logic [4:0] pick;
@@ -313,13 +329,34 @@ module unv_arb
     return pick;
   endfunction
 
+  // Winners by class. SQ 0 wins when it requests and no request lies above the position.
   always_comb begin
-    chosen_req  = '0;
-    chosen_last = '0;
+    for (int k = 0; k < Classes; k++) begin
+      logic [15:0] above_mask;
+      logic [Slots-1:0] above_position;
+      above_mask = ~(16'h0001 << last[k].index) & ~((16'h0001 << last[k].index) - 1'b1);
+      for (int g = 0; g < Groups; g++) begin
+        logic [15:0] req;
+        logic [ 4:0] above;
+        req = class_req_q[k][g*GroupSize+:GroupSize];
+        above = first_set(req & above_mask);
+        class_group_any[k][g] = |req;
+        class_low[k][g] = 4'(first_set(req));
+        class_above_any[k][g] = above[4];
+        class_above[k][g] = above[3:0];
+      end
+      for (int s = 0; s < Slots; s++) begin
+        above_position[s] = (s > int'(last[k].group) * GroupSize + int'(last[k].index));
+      end
+      class_sq0_wins[k] = class_req_q[k][0] && !(|(class_req_q[k] & above_position));
+    end
+  end
+
+  always_comb begin
+    chosen_group = '0;
     for (int k = 0; k < Classes; k++) begin
       if (int'(chosen) == k) begin
-        chosen_req  = chosen_wait ? '0 : class_req_q[k];
-        chosen_last = last[k];
+        chosen_group = last[k].group;
       end
     end
   end
@@ -329,47 +366,46 @@ module unv_arb
     if (!rst_n || soft_reset) begin
       any_q <= '0;
     end else begin
-      for (int g = 0; g < Groups; g++) begin
-        any_q[g] <= |chosen_req[g*GroupSize+:GroupSize];
+      any_q <= '0;
+      for (int k = 0; k < Classes; k++) begin
+        if ((int'(chosen) == k) && !chosen_wait) begin
+          any_q <= class_group_any[k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int g = 0; g < Groups; g++) begin
-      logic [15:0] req;
-      logic [15:0] above_mask;
-      logic [ 4:0] above;
-      req = chosen_req[g*GroupSize+:GroupSize];
-      above_mask = ~(16'h0001 << chosen_last.index) & ~((16'h0001 << chosen_last.index) - 1'b1);
-      above = first_set(req & above_mask);
-      low_q[g] <= 4'(first_set(req));
-      above_any_q[g] <= above[4];
-      above_q[g] <= above[3:0];
+    sq0_wins_q <= 1'b0;
+    for (int k = 0; k < Classes; k++) begin
+      if (int'(chosen) == k) begin
+        low_q <= class_low[k];
+        above_any_q <= class_above_any[k];
+        above_q <= class_above[k];
+        sq0_wins_q <= class_sq0_wins[k] && !chosen_wait;
+      end
     end
     class_q <= chosen;
     reload_q <= chosen_reload;
-    last_group_q <= chosen_last.group;
+    last_group_q <= chosen_group;
   end
 
   // STAGE 4: GRANT
   // Round robin by SQ ID: the rest of the position's group first, then the next group with
   // a request, wrapping to the position's own group last.
-  logic   [GroupW-1:0] next_group;
-  logic                next_found;
-  logic                stay;
-  logic   [GroupW-1:0] win_group;
-  logic   [       3:0] win_index;
-  logic   [ QID_W-1:0] win_qid;
-  logic                win_room;
+  logic [GroupW-1:0] next_group;
+  logic              next_found;
+  logic              stay;
+  logic [GroupW-1:0] win_group;
+  logic [       3:0] win_index;
+  logic [ QID_W-1:0] win_qid;
+  logic              win_room;
 
   always_comb begin
     next_group = '0;
-    next_found = 1'b0;
     for (int g = Groups - 1; g >= 0; g--) begin
       if (any_q[g]) begin
         next_group = GroupW'(g);
-        next_found = 1'b1;
       end
     end
     for (int g = Groups - 1; g >= 0; g--) begin
@@ -394,13 +430,15 @@ module unv_arb
     end
   end
 
+  assign next_found = |any_q;
   assign win_group = stay ? last_group_q : next_group;
   assign win_qid = QID_W'(int'(win_group) * GroupSize + int'(win_index));
-  assign win_room = class_room(class_q, win_qid == '0, grant.res_admin, grant.res_reserve,
-                              grant.res_normal);
+  assign win_room = class_room(
+      class_q, sq0_wins_q, grant.res_admin, grant.res_reserve, grant.res_normal
+  );
 
-  assign load_grant = allowed && next_found && win_room && !grant.valid && (gap_q == '0)
-      && (int'(win_qid) < NQ);
+  // Requests exist only below NQ, so the winner needs no range check here
+  assign load_grant = allowed && next_found && win_room && !grant.valid && (gap_q == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
@@ -428,8 +466,8 @@ module unv_arb
       if (wrr_mode && (class_q != CLS_ADMIN) && (class_q != CLS_URGENT)) begin
         for (int k = int'(CLS_HIGH); k <= int'(CLS_LOW); k++) begin
           if (reload_q) begin
-            credit[k] <= class_weight(class_e'(k), fwcfg.arb_hpw, fwcfg.arb_mpw, fwcfg.arb_lpw)
-                - ((k == int'(class_q)) ? 9'd1 : 9'd0);
+            credit[k] <= class_weight(class_e'(k), fwcfg.arb_hpw, fwcfg.arb_mpw, fwcfg.arb_lpw) -
+                ((k == int'(class_q)) ? 9'd1 : 9'd0);
           end else if (k == int'(class_q)) begin
             credit[k] <= credit[k] - 9'd1;
           end

@@ -45,35 +45,6 @@ module unv_cpl
     return (value == size) ? '0 : value + ptr_t'(1);
   endfunction
 
-  // Lookups by CQ as AND-OR trees, which read zero past the last CQ
-  function automatic logic cq_bit(input logic [NQ-1:0] bits, input logic [CqW-1:0] cq);
-    logic result;
-    result = 1'b0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (bits[c] && (int'(cq) == c));
-    end
-    return result;
-  endfunction
-
-  function automatic ptr_t cq_ptr(input ptr_t [NQ-1:0] words, input logic [CqW-1:0] cq);
-    ptr_t result;
-    result = '0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (words[c] & {QSZ_W{int'(cq) == c}});
-    end
-    return result;
-  endfunction
-
-  function automatic logic [CtxW-1:0] cq_ctx(input logic [NQ-1:0][CtxW-1:0] words,
-                                             input logic [CqW-1:0] cq);
-    logic [CtxW-1:0] result;
-    result = '0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (words[c] & {CtxW{int'(cq) == c}});
-    end
-    return result;
-  endfunction
-
   // CQ STATE
   ptr_t [NQ-1:0] tail;
   logic [NQ-1:0] phase;
@@ -82,6 +53,19 @@ module unv_cpl
   logic [NQ-1:0][CtxW-1:0] list_head;
   logic [NQ-1:0][CtxW-1:0] list_tail;
   logic [NQ-1:0] cq_valid_q;
+
+  // CQ state read by the CQ of each stage
+  logic s2_waiting;
+  logic s2_inflight;
+  ptr_t s2_head;
+  logic [CtxW-1:0] s2_list_head;
+  ptr_t s1_tail_stored;
+  logic s1_phase_stored;
+  ptr_t s1_size;
+  logic [CtxW-1:0] s1_list_tail_stored;
+  logic [CtxW-1:0] pop_list_tail;
+  logic cache_cq_valid;
+  logic cache_cq_valid_q;
 
   // INPUT FIFO
   // A request that finds the FIFO empty and stage 1 free goes straight to stage 1.
@@ -165,10 +149,10 @@ module unv_cpl
   // A parked entry goes to its list's tail, a re-parked one back to its head. A link is written
   // only for an entry that parks or re-parks, so the resumed flag alone tells the two apart.
   assign park_ctx   = s2.req.ctx[CtxW-1:0];
-  assign link_write = s2_advance && (s2_park || s2_repark) && cq_bit(waiters, s2.cq);
+  assign link_write = s2_advance && (s2_park || s2_repark) && s2_waiting;
   assign link_waddr = s2.resumed ? park_ctx : s2_list_tail;
-  assign link_wdata = s2.resumed ? cq_ctx(list_head, s2.cq) : park_ctx;
-  assign head_load  = s2_advance && ((s2_park && !cq_bit(waiters, s2.cq)) || s2_repark);
+  assign link_wdata = s2.resumed ? s2_list_head : park_ctx;
+  assign head_load  = s2_advance && ((s2_park && !s2_waiting) || s2_repark);
 
   unv_cpl_wait #(
       .NQ     (NQ),
@@ -211,8 +195,11 @@ module unv_cpl
   logic [CqW-1:0] cache_cq;
   base_t cache_base;
 
-  // A hint is dropped when the cache has its CQ, and a newer one replaces an older one
+  // A hint is dropped when the cache has its CQ, and a newer one replaces an older one. The
+  // cache is checked a cycle after the hint is taken, against the registered CQ, which keeps
+  // the compare off the hint's path from the gate and the CQ table.
   logic prep_pending;
+  logic prep_cached;
   logic [CqW-1:0] prep_cq;
   logic [CqW-1:0] pre_cq;
   logic prep_fire;
@@ -229,11 +216,13 @@ module unv_cpl
     if (!rst_n || soft_reset) begin
       prep_pending <= 1'b0;
     end else if (prep_take) begin
-      prep_pending <= !(cache_valid && cache_cq == pre_cq);
-    end else if (prep_fire) begin
+      prep_pending <= 1'b1;
+    end else if (prep_fire || prep_cached) begin
       prep_pending <= 1'b0;
     end
   end
+
+  assign prep_cached = cache_valid && (cache_cq == prep_cq);
 
   always_ff @(posedge clk) begin
     if (prep_take) begin
@@ -300,7 +289,7 @@ module unv_cpl
       end
       // A request on the port stays until taken
       if (!cq_base.req_valid || base_req_fire) begin
-        cq_base.req_valid <= owed_room && (want || (prep_pending && !prep_fire));
+        cq_base.req_valid <= owed_room && (want || (prep_pending && !prep_fire && !prep_cached));
         req_prep <= !want;
       end
     end
@@ -346,12 +335,111 @@ module unv_cpl
     end
   end
 
+  // CQ LOOKUPS
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_s2_waiting (
+      .words(waiters),
+      .cq   (s2.cq),
+      .word (s2_waiting)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_s2_inflight (
+      .words(inflight),
+      .cq   (s2.cq),
+      .word (s2_inflight)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(QSZ_W)
+  ) u_s2_head (
+      .words(qstate.cq_head),
+      .cq   (s2.cq),
+      .word (s2_head)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(CtxW)
+  ) u_s2_list_head (
+      .words(list_head),
+      .cq   (s2.cq),
+      .word (s2_list_head)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(QSZ_W)
+  ) u_s1_tail (
+      .words(tail),
+      .cq   (s1.cq),
+      .word (s1_tail_stored)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_s1_phase (
+      .words(phase),
+      .cq   (s1.cq),
+      .word (s1_phase_stored)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(QSZ_W)
+  ) u_s1_size (
+      .words(qstate.cq_size),
+      .cq   (s1.cq),
+      .word (s1_size)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(CtxW)
+  ) u_s1_list_tail (
+      .words(list_tail),
+      .cq   (s1.cq),
+      .word (s1_list_tail_stored)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(CtxW)
+  ) u_pop_list_tail (
+      .words(list_tail),
+      .cq   (pop_cq),
+      .word (pop_list_tail)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_cache_valid (
+      .words(qstate.cq_valid),
+      .cq   (cache_cq),
+      .word (cache_cq_valid)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_cache_valid_q (
+      .words(cq_valid_q),
+      .cq   (cache_cq),
+      .word (cache_cq_valid_q)
+  );
+
   // STAGE 2: SLOT
   // Tail and phase advance here, and a completion that meets a full CQ, a CQ with waiters or
   // a CQ whose popped entry is still on its way joins the back of that CQ's list.
   ptr_t  s1_tail;
   logic  s1_phase;
-  ptr_t  s2_head;
   logic  s2_full;
   logic  s2_known;
   base_t s2_base;
@@ -359,8 +447,8 @@ module unv_cpl
   logic  out_room;
 
   always_comb begin
-    s1_tail  = cq_ptr(tail, s1.cq);
-    s1_phase = cq_bit(phase, s1.cq);
+    s1_tail  = s1_tail_stored;
+    s1_phase = s1_phase_stored;
     if (s2_valid && s2_take && s2_advance && (s2.cq == s1.cq)) begin
       s1_tail  = s2_tail_next;
       s1_phase = (s2_tail_next == '0) ? !s2_phase : s2_phase;
@@ -372,19 +460,14 @@ module unv_cpl
   logic [CtxW-1:0] s1_list_tail;
 
   always_comb begin
-    s1_list_tail = cq_ctx(list_tail, s1.cq);
-    if (s2_advance && (s2.cq == s1.cq) && (s2_park || (s2_repark && !cq_bit(waiters, s2.cq)))) begin
+    s1_list_tail = s1_list_tail_stored;
+    if (s2_advance && (s2.cq == s1.cq) && (s2_park || (s2_repark && !s2_waiting))) begin
       s1_list_tail = park_ctx;
     end
   end
 
-  assign s2_head = cq_ptr(qstate.cq_head, s2.cq);
   assign s2_full = (s2_tail_next == s2_head);
-  assign s2_take = s2.resumed ? !s2_full : (!s2_full && !cq_bit(
-      waiters, s2.cq
-  ) && !cq_bit(
-      inflight, s2.cq
-  ));
+  assign s2_take = s2.resumed ? !s2_full : (!s2_full && !s2_waiting && !s2_inflight);
   assign s2_park = !s2.resumed && !s2_take;
   assign s2_repark = s2.resumed && !s2_take;
   assign park_blocked = s2_park && pop_valid && (pop_cq == s2.cq);
@@ -406,7 +489,7 @@ module unv_cpl
       s2_known <= s1_known;
       s2_base <= s1_base;
       s2_tail <= s1_tail;
-      s2_tail_next <= ring_next(s1_tail, cq_ptr(qstate.cq_size, s1.cq));
+      s2_tail_next <= ring_next(s1_tail, s1_size);
       s2_list_tail <= s1_list_tail;
       s2_phase <= s1_phase;
     end
@@ -438,7 +521,7 @@ module unv_cpl
       if (s2_advance && s2_park) begin
         list_tail[s2.cq] <= park_ctx;
         waiters[s2.cq]   <= 1'b1;
-        if (!cq_bit(waiters, s2.cq)) begin
+        if (!s2_waiting) begin
           list_head[s2.cq] <= park_ctx;
         end
       end
@@ -447,7 +530,7 @@ module unv_cpl
         list_head[s2.cq] <= park_ctx;
         waiters[s2.cq]   <= 1'b1;
         inflight[s2.cq]  <= 1'b0;
-        if (!cq_bit(waiters, s2.cq)) begin
+        if (!s2_waiting) begin
           list_tail[s2.cq] <= park_ctx;
         end
       end
@@ -457,7 +540,7 @@ module unv_cpl
       end
 
       if (pop_valid) begin
-        if (pop_ctx == cq_ctx(list_tail, pop_cq)) begin
+        if (pop_ctx == pop_list_tail) begin
           waiters[pop_cq] <= 1'b0;
         end else begin
           list_head[pop_cq] <= pop_next;
@@ -536,7 +619,7 @@ module unv_cpl
       cache_valid <= 1'b0;
     end else if (cq_base.rsp_valid) begin
       cache_valid <= 1'b1;
-    end else if (cq_bit(qstate.cq_valid, cache_cq) != cq_bit(cq_valid_q, cache_cq)) begin
+    end else if (cache_cq_valid != cache_cq_valid_q) begin
       cache_valid <= 1'b0;
     end
   end
@@ -553,9 +636,8 @@ module unv_cpl
   ptr_t [ NQ-1:0] credit;
   logic [ NQ-1:0] sq_busy;
 
-  assign grant_cq = (int'(qstate.grant_sqid) < NQ) ? cq_index(
-      qstate.sq_cqid[qstate.grant_sqid]
-  ) : '0;
+  // Fetch names the grant's CQ, so the credits need no lookup of the SQ's CQ
+  assign grant_cq = cq_index(qstate.grant_cqid);
 
   unv_cpl_credit #(
       .NQ(NQ)

@@ -71,26 +71,6 @@ module unv_cpl_write
     logic             ien;
   } irq_t;
 
-  // Lookups by CQ as AND-OR trees, which read zero past the last CQ
-  function automatic logic cq_bit(input logic [NQ-1:0] bits, input logic [CqW-1:0] cq);
-    logic result;
-    result = 1'b0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (bits[c] && (int'(cq) == c));
-    end
-    return result;
-  endfunction
-
-  function automatic logic [VEC_W-1:0] cq_vec(input logic [NQ-1:0][VEC_W-1:0] words,
-                                              input logic [CqW-1:0] cq);
-    logic [VEC_W-1:0] result;
-    result = '0;
-    for (int c = 0; c < NQ; c++) begin
-      result = result | (words[c] & {VEC_W{int'(cq) == c}});
-    end
-    return result;
-  endfunction
-
   // OUTCOME AND BASE FIFOS
   outcome_t out_in;
   outcome_t out_head;
@@ -229,16 +209,32 @@ module unv_cpl_write
 
   // INTERRUPT EVENTS
   irq_t irq_in;
+  logic [VEC_W-1:0] irq_vector;
+  logic irq_ien;
   irq_t irq_head;
   logic irq_empty;
   logic irq_full_unused;
   logic irq_pop;
 
-  assign irq_in = '{
-          cqid: QID_W'(cqe_cq),
-          vector: cq_vec(cq_vector, cqe_cq),
-          ien: cq_bit(cq_ien, cqe_cq)
-      };
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(VEC_W)
+  ) u_irq_vector (
+      .words(cq_vector),
+      .cq   (cqe_cq),
+      .word (irq_vector)
+  );
+
+  unv_cpl_select #(
+      .NQ   (NQ),
+      .WIDTH(1)
+  ) u_irq_ien (
+      .words(cq_ien),
+      .cq   (cqe_cq),
+      .word (irq_ien)
+  );
+
+  assign irq_in = '{cqid: QID_W'(cqe_cq), vector: irq_vector, ien: irq_ien};
   assign irq_pop = irqev.valid && irqev.ready;
   assign irqev.valid = !irq_empty;
   assign irqev.cqid = irq_head.cqid;

@@ -115,6 +115,31 @@ module unv_doorbell
   assign cfg_sq_write = cfg_in_range && (cfg_op_q == QOP_CREATE_SQ);
   assign cfg_cq_write = cfg_in_range && (cfg_op_q == QOP_CREATE_CQ);
 
+  // The command is also decoded to one-hot queue strobes as it is taken, so that its queue ID
+  // reaches the pointer and field registers through no decode when it is applied
+  logic [NQ-1:0] cfg_sq_create_q;
+  logic [NQ-1:0] cfg_cq_create_q;
+  logic [NQ-1:0] cfg_sq_delete_q;
+  logic [NQ-1:0] cfg_cq_delete_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_sq_create_q <= '0;
+      cfg_cq_create_q <= '0;
+      cfg_sq_delete_q <= '0;
+      cfg_cq_delete_q <= '0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        logic hit;
+        hit = qcfg_fire && (int'(qcfg.qid) == q);
+        cfg_sq_create_q[q] <= hit && (qcfg.op == QOP_CREATE_SQ);
+        cfg_cq_create_q[q] <= hit && (qcfg.op == QOP_CREATE_CQ);
+        cfg_sq_delete_q[q] <= hit && (qcfg.op == QOP_DELETE_SQ);
+        cfg_cq_delete_q[q] <= hit && (qcfg.op == QOP_DELETE_CQ);
+      end
+    end
+  end
+
   // BASE ADDRESS RAMS
   logic               sq_rd_ready_q;
   logic               cq_rd_ready_q;
@@ -348,44 +373,46 @@ module unv_doorbell
       cq_head_q  <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (upd_sq_q && upd_select_q[q]) begin
-          sq_tail_q[q] <= upd_value_q;
+        if (cfg_sq_create_q[q]) begin
+          sq_valid_q[q] <= 1'b1;
+          sq_tail_q[q]  <= '0;
+        end else begin
+          if (cfg_sq_delete_q[q]) begin
+            sq_valid_q[q] <= 1'b0;
+          end
+          if (upd_sq_q && upd_select_q[q]) begin
+            sq_tail_q[q] <= upd_value_q;
+          end
         end
-        if (upd_cq_q && upd_select_q[q]) begin
-          cq_head_q[q] <= upd_value_q;
-        end
-      end
 
-      if (cfg_in_range) begin
-        case (cfg_op_q)
-          QOP_CREATE_SQ: begin
-            sq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b1;
-            sq_tail_q[QindexWidth'(cfg_qid_q)]  <= '0;
+        if (cfg_cq_create_q[q]) begin
+          cq_valid_q[q] <= 1'b1;
+          cq_head_q[q]  <= '0;
+        end else begin
+          if (cfg_cq_delete_q[q]) begin
+            cq_valid_q[q] <= 1'b0;
           end
-          QOP_CREATE_CQ: begin
-            cq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b1;
-            cq_head_q[QindexWidth'(cfg_qid_q)]  <= '0;
+          if (upd_cq_q && upd_select_q[q]) begin
+            cq_head_q[q] <= upd_value_q;
           end
-          QOP_DELETE_SQ: sq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b0;
-          QOP_DELETE_CQ: cq_valid_q[QindexWidth'(cfg_qid_q)] <= 1'b0;
-          QOP_NONE: ;
-          default: ;
-        endcase
+        end
       end
     end
   end
 
   // Static fields need no reset, the valid bits guard them
   always_ff @(posedge clk) begin
-    if (cfg_sq_write) begin
-      sq_size_q[QindexWidth'(cfg_qid_q)] <= cfg_qsize_q;
-      sq_cqid_q[QindexWidth'(cfg_qid_q)] <= cfg_cqid_q;
-      sq_prio_q[QindexWidth'(cfg_qid_q)] <= cfg_prio_q;
-    end
-    if (cfg_cq_write) begin
-      cq_size_q[QindexWidth'(cfg_qid_q)]   <= cfg_qsize_q;
-      cq_ien_q[QindexWidth'(cfg_qid_q)]    <= cfg_ien_q;
-      cq_vector_q[QindexWidth'(cfg_qid_q)] <= cfg_vector_q;
+    for (int q = 0; q < NQ; q++) begin
+      if (cfg_sq_create_q[q]) begin
+        sq_size_q[q] <= cfg_qsize_q;
+        sq_cqid_q[q] <= cfg_cqid_q;
+        sq_prio_q[q] <= cfg_prio_q;
+      end
+      if (cfg_cq_create_q[q]) begin
+        cq_size_q[q]   <= cfg_qsize_q;
+        cq_ien_q[q]    <= cfg_ien_q;
+        cq_vector_q[q] <= cfg_vector_q;
+      end
     end
   end
 

@@ -75,10 +75,10 @@ module unv_fetch
   assign qstate.sq_head  = head;
 
   // RESOURCE COUNTERS
-  logic [CtxCntW-1:0] ctx_credit;
-  logic [     TagW:0] tags_used;
-  logic [    LandW:0] land_used;
-  logic [   TagW-1:0] alloc_tag;
+  logic [            CtxCntW-1:0] ctx_credit;
+  logic [                 TagW:0] tags_used;
+  logic [                LandW:0] land_used;
+  logic [               TagW-1:0] alloc_tag;
 
   // STAGE 1: GRANT AND BASE REQUEST
   logic                           grant_accept;
@@ -149,6 +149,7 @@ module unv_fetch
   ptr_t                         p2_fhead;
   ptr_t                         p2_size;
   logic [       QW-1:0]         p2_cqid;
+  logic [       NQ-1:0]         p2_cq_select;  // one-hot p2_cqid, for the credit lookup
   logic                         p2_stopped;
   logic                         p2_hazard;
   logic                         p3_valid;
@@ -195,6 +196,9 @@ module unv_fetch
       p2_size    <= (int'(p1_qid) < NQ) ? qstate.sq_size[p1_qid] : '0;
       p2_cqid    <= (int'(p1_cqid) < NQ) ? QW'(p1_cqid) : '0;
       p2_stopped <= (int'(p1_qid) < NQ) ? (stopped[p1_qid] || !qstate.sq_valid[p1_qid]) : 1'b1;
+      for (int c = 0; c < NQ; c++) begin
+        p2_cq_select[c] <= (int'(p1_cqid) == c);
+      end
     end
   end
 
@@ -205,9 +209,10 @@ module unv_fetch
   ptr_t            p3_fhead;
   ptr_t            p3_size;
   count_t          p3_avail;
+  logic            p3_wrapped;  // the tail is behind the fetch head
   count_t          p3_wrap;
-  count_t          p3_page;
-  count_t          p3_credit;
+  logic            p3_wrap_exact;  // p3_wrap is not capped
+  count_t          p3_limit;  // page, burst and CQ credit
   count_t          burst_max;
 
   count_t          burst_arb;
@@ -230,24 +235,39 @@ module unv_fetch
     end
   end
 
+  // The CQ credit is read through the registered one-hot select, an AND-OR tree with no
+  // decode in front of it
+  ptr_t p2_credit;
+
+  always_comb begin
+    p2_credit = '0;
+    for (int c = 0; c < NQ; c++) begin
+      p2_credit = p2_credit | (qstate.cq_credit[c] & {QSZ_W{p2_cq_select[c]}});
+    end
+  end
+
+  // A tail never passes the queue's end, so the tail is the nearer bound before a wrap and
+  // the queue's end after one. The commit stage picks one of the two, and the other limits
+  // are folded here, so that it takes the minimum of four.
   always_ff @(posedge clk) begin
     if (p2_advance) begin
-      logic [QSZ_W:0] avail;
-      if (p2_tail >= p2_fhead) begin
-        avail = {1'b0, p2_tail - p2_fhead};
-      end else begin
-        avail = {1'b0, p2_tail} + {1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead};
-      end
-      p3_qid     <= p2_qid;
-      p3_admin   <= (p2_qid == '0);
-      p3_reserve <= p2_reserve || (p2_qid == '0);
-      p3_fhead   <= p2_fhead;
-      p3_size    <= p2_size;
-      p3_cqid    <= p2_cqid;
-      p3_avail   <= p2_stopped ? '0 : cap(avail);
-      p3_wrap    <= cap({1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead});
-      p3_page    <= count_t'(MaxBurst) - count_t'(p2_fhead[5:0]);
-      p3_credit  <= (int'(p2_cqid) < NQ) ? cap({1'b0, qstate.cq_credit[p2_cqid]}) : '0;
+      logic [QSZ_W:0] ahead;
+      logic [QSZ_W:0] to_end;
+      count_t page;
+      ahead  = {1'b0, p2_tail} - {1'b0, p2_fhead};
+      to_end = {1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead};
+      page   = count_t'(MaxBurst) - count_t'(p2_fhead[5:0]);
+      p3_qid        <= p2_qid;
+      p3_admin      <= (p2_qid == '0);
+      p3_reserve    <= p2_reserve || (p2_qid == '0);
+      p3_fhead      <= p2_fhead;
+      p3_size       <= p2_size;
+      p3_cqid       <= p2_cqid;
+      p3_avail      <= p2_stopped ? '0 : cap(ahead);
+      p3_wrapped    <= !p2_stopped && ahead[QSZ_W];
+      p3_wrap       <= cap(to_end);
+      p3_wrap_exact <= (to_end <= (QSZ_W + 1)'(MaxBurst));
+      p3_limit      <= min2(min2(page, burst_max), cap({1'b0, p2_credit}));
     end
   end
 
@@ -262,6 +282,8 @@ module unv_fetch
   logic   [CtxCntW-1:0] ctx_left;
   logic   [    LandW:0] land_free;
 
+  // The limits are tested on the count used, beside the subtract, which never wraps because
+  // at most LAND_SQES are used
   assign land_free = (LandW + 1)'(LAND_SQES) - land_used;
 
   always_comb begin
@@ -276,12 +298,13 @@ module unv_fetch
     ctx_avail = (ctx_left > CtxCntW'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(ctx_left);
 
     if (p3_reserve) begin
-      land_avail = (land_free > (LandW + 1)'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(land_free);
+      land_avail = (int'(land_used) < int'(LAND_SQES - MaxBurst)) ? count_t'(MaxBurst) :
+          count_t'(land_free);
       tag_ok = (int'(tags_used) < NUM_TAGS);
     end else begin
-      if (land_free > (LandW + 1)'(LandReserve + MaxBurst)) begin
+      if (int'(land_used) < int'(LAND_SQES) - int'(LandReserve + MaxBurst)) begin
         land_avail = count_t'(MaxBurst);
-      end else if (land_free > (LandW + 1)'(LandReserve)) begin
+      end else if (int'(land_used) < int'(LAND_SQES - LandReserve)) begin
         land_avail = count_t'(land_free - (LandW + 1)'(LandReserve));
       end else begin
         land_avail = '0;
@@ -289,13 +312,7 @@ module unv_fetch
       tag_ok = (int'(tags_used) + TagReserve) < NUM_TAGS;
     end
 
-    p3_count = min2(
-      min2(
-        min2(p3_avail, p3_wrap), min2(p3_page, burst_max)
-      ),
-      min2(
-        min2(p3_credit, ctx_avail), land_avail)
-    );
+    p3_count = min2(min2(p3_wrapped ? p3_wrap : p3_avail, p3_limit), min2(ctx_avail, land_avail));
     if (!tag_ok) begin
       p3_count = '0;
     end
@@ -321,25 +338,27 @@ module unv_fetch
       grant.done_qid     <= '0;
       qstate.grant_valid <= 1'b0;
       qstate.grant_sqid  <= '0;
+      qstate.grant_cqid  <= '0;
       qstate.grant_count <= '0;
     end else begin
       grant.done_valid   <= p3_advance;
       grant.done_qid     <= QID_W'(p3_qid);
       qstate.grant_valid <= commit;
       qstate.grant_sqid  <= QID_W'(p3_qid);
+      qstate.grant_cqid  <= QID_W'(p3_cqid);
       qstate.grant_count <= QSZ_W'(p3_count);
     end
   end
 
   // ISSUE AND BASE FIFOS
-  issue_t                           issue_in;
-  issue_t                           issue_head;
+  issue_t                            issue_in;
+  issue_t                            issue_head;
   logic   [$clog2(IssueDepth+1)-1:0] issue_count;
-  logic                             issue_empty;
-  base_t                            base_in;
-  base_t                            base_head;
-  logic                             base_empty;
-  logic                             issue_pop;
+  logic                              issue_empty;
+  base_t                             base_in;
+  base_t                             base_head;
+  logic                              base_empty;
+  logic                              issue_pop;
 
   assign issue_room = int'(issue_count) < IssueDepth;
   assign base_pop   = issue_pop;
@@ -425,14 +444,14 @@ module unv_fetch
   end
 
   // LANDING BUFFER AND DELIVERY
-  logic              drop;
-  logic              drop_err;
-  logic [    QW-1:0] drop_qid;
-  logic [ QSZ_W-1:0] drop_fhead;
-  count_t            drop_count;
-  logic              evt_busy;
-  logic              out_pop;
-  logic [    QW-1:0] out_qid;
+  logic               drop;
+  logic               drop_err;
+  logic   [   QW-1:0] drop_qid;
+  logic   [QSZ_W-1:0] drop_fhead;
+  count_t             drop_count;
+  logic               evt_busy;
+  logic               out_pop;
+  logic   [   QW-1:0] out_qid;
 
   unv_fetch_land #(
       .NQ       (NQ),
@@ -501,11 +520,10 @@ module unv_fetch
       sq_valid_q <= '0;
     end else begin
       sq_valid_q <= qstate.sq_valid;
+      // A burst never passes the queue's end, so it wraps exactly when it reaches it
       if (commit) begin
-        logic [QSZ_W:0] advanced;
-        advanced = {1'b0, p3_fhead} + (QSZ_W + 1)'(p3_count);
-        fhead[p3_qid] <= (advanced > {1'b0, p3_size}) ? ptr_t'(advanced - {1'b0, p3_size} - 1'b1)
-                                                      : ptr_t'(advanced);
+        fhead[p3_qid] <= (p3_wrap_exact && (p3_count == p3_wrap)) ? '0
+            : p3_fhead + ptr_t'(p3_count);
       end
       if (out_pop && (int'(out_qid) < NQ)) begin
         head[out_qid] <= (out_head_slot == out_size) ? '0 : out_head_slot + 1'b1;

@@ -259,9 +259,27 @@ module unv_fetch_land
   );
 
   // TAG TABLE AND COUNTERS
-  logic release_tag;
+  // A released burst leaves the landing count a cycle late, from registers, to keep the head
+  // tag lookup off the count's adder. The count only reads high for that cycle.
+  logic              release_tag;
+  logic              release_q;
+  logic [CountW-1:0] release_count_q;
 
   assign release_tag = deliver_last || drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_tag) begin
+      release_count_q <= head_tag.count;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -276,7 +294,7 @@ module unv_fetch_land
       end
     end else begin
       land_used <= land_used + (commit ? (LandW + 1)'(commit_count) : '0)
-          - (release_tag ? (LandW + 1)'(head_tag.count) : '0);
+          - (release_q ? (LandW + 1)'(release_count_q) : '0);
 
       if (commit) begin
         tags[tag_alloc[TagW-1:0]].qid <= commit_qid;

@@ -112,9 +112,9 @@ module unv_irq
 
   // EVENT INTAKE
   logic                   irqev_ready_q;
-  logic                   ev_fire;
   logic [VindexWidth-1:0] ev_vec;
   logic                   ev_use;
+  logic                   ev_take;  // ev_use before the clear
   logic [         NQ-1:0] ev_select;
   logic                   ev_admin;
   logic [         NQ-1:0] now_by_vector;  // an event on the vector would fire at once
@@ -126,9 +126,10 @@ module unv_irq
   logic                   ev_send;
 
   assign irqev.ready = irqev_ready_q && !ctrl.clear;
-  assign ev_fire = irqev.valid && irqev.ready;
   assign ev_vec = VindexWidth'(irqev.vector);
-  assign ev_use = ev_fire && irqev.ien && (msix_mode || msi_mode) && (int'(irqev.vector) < NQ);
+  assign ev_take = irqev.valid && irqev_ready_q && irqev.ien && (msix_mode || msi_mode) &&
+      (int'(irqev.vector) < NQ);
+  assign ev_use = ev_take && !ctrl.clear;
 
   // Per-vector bits are looked up first and the interrupt mode applied last, so the
   // mode and threshold logic stays off the path from the event to the table RAMs
@@ -232,6 +233,7 @@ module unv_irq
   logic                   s1_msi_q;
   logic                   scan_claim;
   logic                   scan_send;
+  logic                   scan_take;  // scan_send before the clear
   logic                   scan_pending;  // the registered pick is still pending
   logic                   scan_unmasked;
   logic                   scan_masked;
@@ -249,6 +251,7 @@ module unv_irq
   assign scan_room = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
   assign scan_claim = pick_valid_q && scan_pending && scan_room && !ev_use && !ctrl.clear;
   assign scan_send = scan_claim && scan_unmasked;
+  assign scan_take = pick_valid_q && scan_pending && scan_room && !ev_take && scan_unmasked;
   assign send_valid = ev_send || scan_send;
   assign port_busy = irqev.valid || scan_claim;
   assign send_vec = ev_use ? ev_vec : pick_vec_q;
@@ -408,8 +411,10 @@ module unv_irq
       agg_count_q <= '0;
       agg_ticks_q <= '0;
     end else begin
+      // The clear already holds these registers in reset, so their updates use the event and
+      // the pick before the clear's gating, which keeps the clear's fan-out tree off them.
       for (int v = 0; v < NQ; v++) begin
-        if (ev_use && ev_select[v]) begin
+        if (ev_take && ev_select[v]) begin
           if (now_by_vector[v]) begin
             armed_q[v]     <= 1'b0;
             agg_count_q[v] <= '0;
@@ -431,10 +436,10 @@ module unv_irq
 
         // A message sent covers a pending request raised in the same cycle. The event terms
         // use the vector's own bits, which equal the looked-up ones for the selected vector.
-        if ((ev_use && ev_select[v] && now_by_vector[v] && !eff_mask[v]) ||
-            (scan_send && pick_select_q[v])) begin
+        if ((ev_take && ev_select[v] && now_by_vector[v] && !eff_mask[v]) ||
+            (scan_take && pick_select_q[v])) begin
           pending_q[v] <= 1'b0;
-        end else if ((ev_use && ev_select[v] && now_by_vector[v] && eff_mask[v]) || expire[v]) begin
+        end else if ((ev_take && ev_select[v] && now_by_vector[v] && eff_mask[v]) || expire[v]) begin
           pending_q[v] <= 1'b1;
         end
       end

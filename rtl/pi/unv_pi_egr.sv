@@ -37,6 +37,7 @@ module unv_pi_egr
     logic               type3;
     logic [15:0]        apptag;
     logic [15:0]        appmask;
+    logic [NLB_W-1:0]   first_blk;
   } unit_t;
 
   typedef struct packed {
@@ -91,6 +92,7 @@ module unv_pi_egr
     unit_new.type3       = egr.picfg.pit == 2'd3;
     unit_new.apptag      = egr.picfg.apptag;
     unit_new.appmask     = egr.picfg.appmask;
+    unit_new.first_blk   = egr.first_blk;
   end
 
   // The next unit waits in its own register so the issue runs without a gap between units
@@ -441,23 +443,26 @@ module unv_pi_egr
   end
 
   // STAGE 3: BLOCK CHECK
-  logic                   out_ready;
-  logic                   dropping;
-  logic        [    15:0] block_crc;
-  logic        [    15:0] guard_seen;
-  logic        [    15:0] app_seen;
-  logic        [    31:0] ref_seen;
-  logic                   escape;
-  logic                   guard_bad;
-  logic                   app_bad;
-  logic                   ref_bad;
-  logic                   fail;
-  unv_status_t            fail_status;
-  unv_status_t            unit_status;
-  logic        [PI_W-1:0] tuple_out;
-  logic                   s2_take;
-  logic                   s2_end;
-  logic                   s2_hold;
+  logic                            out_ready;
+  logic                            dropping;
+  logic        [             15:0] block_crc;
+  logic        [             15:0] guard_seen;
+  logic        [             15:0] app_seen;
+  logic        [             31:0] ref_seen;
+  logic                            escape;
+  logic                            guard_bad;
+  logic                            app_bad;
+  logic                            ref_bad;
+  logic                            fail;
+  unv_status_t                     fail_status;
+  unv_status_t                     unit_status;
+  logic        [        NLB_W-1:0] unit_pos;
+  logic        [        NLB_W-1:0] fail_pos;
+  logic        [BLK_IN_UNIT_W-1:0] s2_blk;  // block of the unit in stage 3
+  logic        [         PI_W-1:0] tuple_out;
+  logic                            s2_take;
+  logic                            s2_end;
+  logic                            s2_hold;
 
   assign block_crc = s2_tag.blk_first ? s2_beat_crc : (running_shifted ^ s2_beat_crc);
 
@@ -503,20 +508,36 @@ module unv_pi_egr
     if (s2_take) running <= block_crc;
   end
 
+  // Failing block within the command, for the error log
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s2_blk <= '0;
+    end else if (s2_take && s2_tag.unit_last) begin
+      s2_blk <= '0;
+    end else if (s2_take && s2_tag.blk_end) begin
+      s2_blk <= s2_blk + 1'b1;
+    end
+  end
+
+  assign fail_pos = head.first_blk + NLB_W'(s2_blk);
+
   // OUTPUT BEAT
-  logic        out_end;
-  unv_status_t out_status;
+  logic                    out_end;
+  unv_status_t             out_status;
+  logic        [NLB_W-1:0] out_pos;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       ftl_wr_tvalid <= 1'b0;
       dropping      <= 1'b0;
       unit_status   <= STATUS_OK;
+      unit_pos      <= '0;
     end else begin
       if (out_ready) ftl_wr_tvalid <= s2_take && !dropping;
       if (s2_take && fail && !dropping) begin
         dropping    <= !s2_tag.unit_last;
         unit_status <= fail_status;
+        unit_pos    <= fail_pos;
       end else if (s2_end) begin
         dropping <= 1'b0;
       end
@@ -531,6 +552,7 @@ module unv_pi_egr
       ftl_wr_tlast <= s2_tag.unit_last || fail;
       out_end      <= s2_tag.unit_last;
       out_status   <= fail ? fail_status : STATUS_OK;
+      out_pos      <= fail_pos;
     end
   end
 
@@ -541,13 +563,24 @@ module unv_pi_egr
     if (out_ready && s2_take && !dropping) out_chunk <= head.chunk;
   end
 
+  // Busy while a beat is offered or a packet is unfinished, so the drain never clears an
+  // offered first beat before the FTL takes it
+  logic in_packet;
+  logic tvalid_next;
+  logic in_packet_next;
+
+  assign tvalid_next = out_ready ? (s2_take && !dropping) : ftl_wr_tvalid;
+  assign in_packet_next = (ftl_wr_tvalid && ftl_wr_tready) ? !ftl_wr_tlast : in_packet;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       egr.done_valid <= 1'b0;
+      in_packet      <= 1'b0;
       pi_busy        <= 1'b0;
     end else begin
       egr.done_valid <= (ftl_wr_tvalid && ftl_wr_tready && out_end) || (s2_end && dropping);
-      if (ftl_wr_tvalid && ftl_wr_tready) pi_busy <= !ftl_wr_tlast;
+      in_packet      <= in_packet_next;
+      pi_busy        <= tvalid_next || in_packet_next;
     end
   end
 
@@ -556,10 +589,12 @@ module unv_pi_egr
       egr.done_ctx    <= head.ctx;
       egr.done_chunk  <= head.chunk;
       egr.done_status <= unit_status;
+      egr.done_pos    <= unit_pos;
     end else begin
       egr.done_ctx    <= ftl_wr_tid;
       egr.done_chunk  <= out_chunk;
       egr.done_status <= out_status;
+      egr.done_pos    <= out_pos;
     end
   end
 

@@ -26,10 +26,12 @@ module unv_pi_ing
   localparam int unsigned Depth = 4;
   localparam int unsigned ReportDepth = 4;
 
-  // Block ends come from the stream, so the block size is not kept
+  // Block ends come from the stream; the block size and count set each packet's length
   typedef struct packed {
-    logic       pi_en;
-    unv_picfg_t picfg;
+    logic             lba4k;
+    logic [NLB_W-1:0] nlb;
+    logic             pi_en;
+    unv_picfg_t       picfg;
   } cfg_t;
 
   localparam int unsigned CfgW = $bits(cfg_t);
@@ -44,6 +46,7 @@ module unv_pi_ing
     logic                     blk_first;
     logic                     blk_end;
     logic                     last;
+    logic                     bad;        // a packet of the wrong length ends here
   } beat_t;
 
   typedef struct packed {
@@ -52,6 +55,7 @@ module unv_pi_ing
     logic [BLK_IN_UNIT_W-1:0] blk;
     logic                     last;
     unv_status_t              status;
+    logic [NLB_W-1:0]         pos;
   } report_t;
 
   typedef struct packed {
@@ -62,6 +66,8 @@ module unv_pi_ing
     logic                     blk_first;
     logic                     blk_end;
     logic                     last;
+    logic                     bad;
+    logic [NLB_W-1:0]         pos;
     logic                     check_guard;
     logic                     check_app;
     logic                     check_ref;
@@ -88,6 +94,9 @@ module unv_pi_ing
   logic [   WORD_OFF_W-1:0] in_word;
   logic [BLK_IN_UNIT_W-1:0] in_blk;
   logic                     in_first;
+  logic                     skip;  // beats of a long packet past its end, dropped
+  logic                     in_end;
+  logic                     in_bad;
 
   assign chunk.alloc_valid = !spare_valid && !discard && !clear;
   assign grant = chunk.alloc_valid && chunk.alloc_ready;
@@ -97,9 +106,9 @@ module unv_pi_ing
 
   // Nothing is taken in a cycle of rst_n, before the clear that follows it has started
   assign ftl_rd_tready = rst_n && !clear &&
-      (discard || (room && (open || (spare_valid && !packets_full))));
+      (discard || skip || (room && (open || (spare_valid && !packets_full))));
   assign take = ftl_rd_tvalid && ftl_rd_tready;
-  assign accept = take && !discard;
+  assign accept = take && !discard && !skip;
   assign first = accept && !open;
   assign beat_chunk = open ? packet_chunk : spare_chunk;
 
@@ -107,11 +116,14 @@ module unv_pi_ing
     if (!rst_n || clear) begin
       open        <= 1'b0;
       spare_valid <= 1'b0;
+      skip        <= 1'b0;
     end else begin
-      if (discard || (accept && ftl_rd_tlast)) open <= 1'b0;
+      if (discard || (accept && in_end)) open <= 1'b0;
       else if (first) open <= 1'b1;
       if (grant) spare_valid <= 1'b1;
       else if (first) spare_valid <= 1'b0;
+      if (discard || (skip && take && ftl_rd_tlast)) skip <= 1'b0;
+      else if (accept && in_end && !ftl_rd_tlast) skip <= 1'b1;
     end
   end
 
@@ -148,7 +160,12 @@ module unv_pi_ing
   cfg_t cfg_write;
   cfg_t cfg_read;
 
-  assign cfg_write = '{pi_en: ing.cfg_pi_en, picfg: ing.cfg_picfg};
+  assign cfg_write = '{
+          lba4k: ing.cfg_lba4k,
+          nlb: ing.cfg_nlb,
+          pi_en: ing.cfg_pi_en,
+          picfg: ing.cfg_picfg
+      };
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -163,13 +180,19 @@ module unv_pi_ing
       .wdata(cfg_write)
   );
 
-  // REFERENCE TAG OF EACH PACKET
-  // A packet's first block follows the blocks of the command's earlier packets. The tag
-  // after each packet is written back by context. A context's own flag says whether the
-  // RAM holds its tag yet, and the last write-back is forwarded to a packet that opens
-  // before it lands.
+  // REFERENCE TAG AND BLOCK COUNT OF EACH PACKET
+  // A packet's first block follows the blocks of the command's earlier packets. The tag and
+  // the count after each packet are written back by context. A context's own flag says
+  // whether the RAM holds them yet, and the last write-back is forwarded to a packet that
+  // opens before it lands.
+  localparam int unsigned BlocksW = NLB_W + 1;
+
   logic [       NUM_CTX-1:0] ref_held;
   logic [              31:0] ref_read;
+  logic [       BlocksW-1:0] blocks_read;
+  logic [       BlocksW-1:0] back_count;
+  logic [       BlocksW-1:0] open_count;
+  logic [       BlocksW-1:0] packet_count;
   logic [         CTX_W-1:0] open_ctx;
   logic                      open_q;
   logic                      back_valid;
@@ -187,20 +210,21 @@ module unv_pi_ing
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(32)
+      .WIDTH(BlocksW + 32)
   ) u_ref (
       .clk  (clk),
       .re   (first),
       .raddr(ftl_rd_tid[CtxW-1:0]),
-      .rdata(ref_read),
+      .rdata({blocks_read, ref_read}),
       .we   (back_write && !clear),
       .waddr(back_ctx[CtxW-1:0]),
-      .wdata(back_ref)
+      .wdata({back_count, back_ref})
   );
 
   assign ref_in_ram = ref_held[open_ctx[CtxW-1:0]];
   assign back_match = back_valid && (back_ctx == open_ctx);
   assign open_ref   = back_match ? back_ref : (ref_in_ram ? ref_read : cfg_read.picfg.reftag);
+  assign open_count = back_match ? back_count : (ref_in_ram ? blocks_read : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -211,7 +235,7 @@ module unv_pi_ing
       back_write <= 1'b0;
     end else begin
       open_q     <= first;
-      back_due   <= accept && ftl_rd_tlast;
+      back_due   <= accept && in_end;
       back_write <= back_due;
       if (ing.cfg_valid && (ing.cfg_ctx == back_ctx)) back_valid <= 1'b0;
       else if (back_due) back_valid <= 1'b1;
@@ -227,10 +251,12 @@ module unv_pi_ing
     if (open_q) begin
       packet_ref         <= open_ref;
       packet_ref_carried <= open_ref[31:BLK_IN_UNIT_W+1] + 1'b1;
+      packet_count       <= open_count;
     end
-    if (accept && ftl_rd_tlast) back_blocks <= {1'b0, first ? '0 : in_blk} + 1'b1;
+    if (accept && in_end) back_blocks <= {1'b0, first ? '0 : in_blk} + 1'b1;
     if (back_due) begin
       back_ctx <= open_ctx;
+      back_count <= packet_count + BlocksW'(back_blocks);
       back_ref <= {
         back_low[BLK_IN_UNIT_W+1] ? packet_ref_carried : packet_ref[31:BLK_IN_UNIT_W+1],
         back_low[BLK_IN_UNIT_W:0]
@@ -242,18 +268,63 @@ module unv_pi_ing
   // whose increment is made a cycle ahead
   assign back_low = {1'b0, packet_ref[BLK_IN_UNIT_W:0]} + {1'b0, back_blocks};
 
+  // PACKET LENGTH
+  // A packet holds eight 512 B blocks, one 4 KiB block or the blocks left in the command.
+  // Its last word is known from its fourth beat on, and a tlast before then is always short.
+  // A long packet is ended at its last word and the rest, up to tlast, is dropped.
+  logic                     length_q;
+  logic                     packet_lba4k;
+  logic [        NLB_W-1:0] packet_nlb;
+  logic [        NLB_W-1:0] left_less_one;  // blocks left in the command, minus one
+  logic [BLK_IN_UNIT_W-1:0] size_less_one;
+  logic                     exp_none;  // the command has had all its blocks
+  logic [   WORD_OFF_W-1:0] exp_last;  // word of the packet's last beat
+  logic [   WORD_OFF_W-1:0] in_index;
+  logic                     in_at_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      length_q <= 1'b0;
+    end else begin
+      length_q <= open_q;
+    end
+  end
+
+  assign left_less_one = packet_nlb - packet_count[NLB_W-1:0];
+  assign size_less_one = (left_less_one >= NLB_W'(7)) ? '1 : left_less_one[BLK_IN_UNIT_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (open_q) begin
+      packet_lba4k <= cfg_read.lba4k;
+      packet_nlb   <= cfg_read.nlb;
+    end
+    if (length_q) begin
+      exp_none <= packet_count > BlocksW'(packet_nlb);
+      if (packet_lba4k) exp_last <= '1;
+      else if (packet_count > BlocksW'(packet_nlb)) exp_last <= WORD_OFF_W'(15);
+      else exp_last <= {size_less_one, 4'b1111};
+    end
+  end
+
+  assign in_index = open ? in_word : '0;
+  assign in_at_last = (in_index >= WORD_OFF_W'(3)) && (in_index == exp_last);
+  assign in_end = ftl_rd_tlast || in_at_last;
+  assign in_bad = (ftl_rd_tlast != in_at_last) || (in_at_last && exp_none);
+
   // Settings of the packets between the stream and stage 1, the newest bypassed
   typedef struct packed {
-    cfg_t        cfg;
-    logic [31:0] ref_first;
+    cfg_t             cfg;
+    logic [31:0]      ref_first;
+    logic [NLB_W-1:0] first_blk;
   } packet_t;
 
   packet_t packet_new;
   packet_t packet_head;
   logic    packet_empty;
   logic    packet_pop;
+  logic    packet_push;
 
-  assign packet_new = '{cfg: cfg_read, ref_first: open_ref};
+  assign packet_new = '{cfg: cfg_read, ref_first: open_ref, first_blk: open_count[NLB_W-1:0]};
 
   logic [1:0] packets_count_unused;
   packet_t packets_entries_unused[2];
@@ -266,7 +337,7 @@ module unv_pi_ing
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (clear),
-      .push       (open_q),
+      .push       (packet_push),
       .push_data  (packet_new),
       .pop        (packet_pop),
       .head       (packet_head),
@@ -289,11 +360,12 @@ module unv_pi_ing
     queue_new.tuple     = ftl_rd_tuser[PI_W-1:0];
     queue_new.ctx       = ftl_rd_tid;
     queue_new.chunk     = beat_chunk;
-    queue_new.word      = open ? in_word : '0;
+    queue_new.word      = in_index;
     queue_new.blk       = open ? in_blk : '0;
     queue_new.blk_first = open ? in_first : 1'b1;
-    queue_new.blk_end   = ftl_rd_tuser[TUSER_BLK_END] || ftl_rd_tlast;
-    queue_new.last      = ftl_rd_tlast;
+    queue_new.blk_end   = ftl_rd_tuser[TUSER_BLK_END] || in_end;
+    queue_new.last      = in_end;
+    queue_new.bad       = in_bad;
   end
 
   logic [$clog2(Depth + 1)-1:0] landing_count_unused;
@@ -338,6 +410,9 @@ module unv_pi_ing
 
   assign queue_pop   = !queue_empty && s1_ready;
   assign packet_pop  = queue_pop && queue_head.last && !packet_empty;
+
+  // A one-beat packet can leave for stage 1 as its settings are read, and is never queued
+  assign packet_push = open_q && !(packet_empty && queue_pop && queue_head.last);
 
   assign s1_pi_write = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
   assign s1_data_ok  = s1_hold || (ing_wr.valid && ing_wr.ready);
@@ -429,6 +504,8 @@ module unv_pi_ing
           blk_first: s1_beat.blk_first,
           blk_end: s1_beat.blk_end,
           last: s1_beat.last,
+          bad: s1_beat.bad,
+          pos: s1_packet.first_blk + (s1_beat.bad ? '0 : NLB_W'(s1_beat.blk)),
           check_guard: s1_check_on && s1_packet.cfg.picfg.prchk[2],
           check_app: s1_check_on && s1_packet.cfg.picfg.prchk[1],
           check_ref:
@@ -483,8 +560,10 @@ module unv_pi_ing
     report_new.chunk  = s2_beat.chunk;
     report_new.blk    = s2_beat.blk;
     report_new.last   = s2_beat.last;
+    report_new.pos    = s2_beat.pos;
     report_new.status = STATUS_OK;
-    if (!escape && guard_bad) report_new.status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
+    if (s2_beat.bad) report_new.status = mk_status(SCT_GENERIC, SC_INTERNAL_ERROR);
+    else if (!escape && guard_bad) report_new.status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
     else if (!escape && app_bad) report_new.status = mk_status(SCT_MEDIA, SC_APPTAG_CHECK);
     else if (!escape && ref_bad) report_new.status = mk_status(SCT_MEDIA, SC_REFTAG_CHECK);
   end
@@ -554,5 +633,6 @@ module unv_pi_ing
   assign ing.blk_idx    = report_head.blk;
   assign ing.blk_last   = report_head.last;
   assign ing.blk_status = report_head.status;
+  assign ing.blk_pos    = report_head.pos;
 
 endmodule

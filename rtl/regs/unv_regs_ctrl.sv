@@ -129,6 +129,7 @@ module unv_regs_ctrl
   logic [ClearWidth-1:0] count_q;
   logic                  func_q;  // FLR or NSSR: clear function state too
   logic                  flr_q;  // answer with ep_flr_done
+  logic                  nssr_q;  // an NSSR joined this clear
   logic                  flr_req_q;
   logic                  flr_pend_q;
   logic                  nssr_pend_q;
@@ -209,6 +210,7 @@ module unv_regs_ctrl
       count_q          <= '0;
       func_q           <= 1'b1;
       flr_q            <= 1'b0;
+      nssr_q           <= 1'b0;
       flr_req_q        <= 1'b0;
       flr_pend_q       <= 1'b0;
       nssr_pend_q      <= 1'b0;
@@ -221,6 +223,8 @@ module unv_regs_ctrl
       ctrl.clear       <= 1'b1;
       ctrl.clear_start <= 1'b1;
       ctrl.clear_func  <= 1'b1;
+      ctrl.clear_flr   <= 1'b0;
+      ctrl.clear_nssr  <= 1'b0;
       ctrl.shutdown    <= 1'b0;
       ctrl.admin_load  <= 1'b0;
       ctrl.gen         <= '0;
@@ -243,6 +247,7 @@ module unv_regs_ctrl
         if (func_pend) begin
           func_q      <= 1'b1;
           flr_q       <= flr_q || flr_pend_q;
+          nssr_q      <= nssr_q || nssr_pend_q;
           flr_pend_q  <= 1'b0;
           nssr_pend_q <= 1'b0;
         end
@@ -257,6 +262,7 @@ module unv_regs_ctrl
       if (clear_end) begin
         func_q   <= 1'b0;
         flr_q    <= 1'b0;
+        nssr_q   <= 1'b0;
         ctrl.gen <= ctrl.gen + 1'b1;
       end
       ep_flr_done      <= clear_end && flr_q;
@@ -267,6 +273,8 @@ module unv_regs_ctrl
       ctrl.clear       <= (seq_d == SEQ_CLEAR);
       ctrl.clear_start <= clear_start;
       ctrl.clear_func  <= (seq_d == SEQ_CLEAR) && (func_q || func_pend);
+      ctrl.clear_flr   <= (seq_d == SEQ_CLEAR) && (flr_q || flr_pend_q);
+      ctrl.clear_nssr  <= (seq_d == SEQ_CLEAR) && (nssr_q || nssr_pend_q);
       ctrl.run         <= (seq_d == SEQ_RUN) || (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
       ctrl.shutdown    <= (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
       ctrl.admin_load  <= (seq_d == SEQ_LOAD);
