@@ -12,5 +12,8 @@ bind unv_arb unv_arb_chk #(
     .grant_qid(grant.qid),
     .grant_reserve(grant.reserve),
     .done_valid(grant.done_valid),
-    .done_qid(grant.done_qid)
+    .done_qid(grant.done_qid),
+    .load_grant(load_grant),
+    .win_qid(win_qid),
+    .sq0_wins(sq0_wins_q)
 );

@@ -15,7 +15,10 @@ module unv_arb_chk
     input logic [QID_W-1:0] grant_qid,
     input logic             grant_reserve,
     input logic             done_valid,
-    input logic [QID_W-1:0] done_qid
+    input logic [QID_W-1:0] done_qid,
+    input logic             load_grant,
+    input logic [QID_W-1:0] win_qid,
+    input logic             sq0_wins
 );
 
   logic active;
@@ -50,6 +53,11 @@ module unv_arb_chk
   assert property (@(posedge clk) disable iff (!active) grant_valid |-> int'(grant_qid) < NQ)
   else $error("grant names SQ %0d, past the last queue", grant_qid);
 
+  // The room check takes the SQ 0 flag of the winner stage instead of the winner itself
+  a_sq0_flag :
+  assert property (@(posedge clk) disable iff (!active) load_grant |-> sq0_wins == (win_qid == '0))
+  else $error("SQ 0 flag %0b for winner SQ %0d", sq0_wins, win_qid);
+
   a_no_second_grant :
   assert property (@(posedge clk) disable iff (!active)
       grant_valid && grant_ready |-> !open_grant[grant_qid])
@@ -62,13 +70,15 @@ module unv_arb_chk
   // A grant is loaded only while the controller runs without a drain or shutdown, and
   // every grant is a new rise of valid
   a_grant_only_running :
-  assert property (@(posedge clk) disable iff (!active)
-      $rose(grant_valid) |-> $past(run && !quiesce && !shutdown))
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      grant_valid
+  ) |-> $past(
+      run && !quiesce && !shutdown
+  ))
   else $error("grant raised while arbitration was stopped");
 
   a_grant_after_gap :
-  assert property (@(posedge clk) disable iff (!active)
-      grant_valid && grant_ready |=> !grant_valid)
+  assert property (@(posedge clk) disable iff (!active) grant_valid && grant_ready |=> !grant_valid)
   else $error("a new grant was loaded in the cycle the previous one was taken");
 
 endmodule

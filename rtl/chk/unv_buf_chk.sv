@@ -2,10 +2,11 @@
 module unv_buf_chk
   import unv_pkg::*;
 #(
-    parameter  int unsigned NUM_CHUNKS  = 32,
-    parameter  int unsigned NUM_PORTS   = 5,
-    parameter  int unsigned NUM_TARGETS = 5,
-    localparam int unsigned SourceW     = 2 * NUM_TARGETS
+    parameter int unsigned NUM_CHUNKS  = 32,
+    parameter int unsigned NUM_PORTS   = 7,
+    parameter int unsigned NUM_QUEUED  = 6,
+    parameter int unsigned NUM_TARGETS = 5,
+    parameter int unsigned ROW_W       = 10
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -46,18 +47,26 @@ module unv_buf_chk
     input logic                   win_we,
     input logic [   CHUNK_W+11:0] win_addr,
     input logic                   win_rsp,
-    // arbitration
+    // queues and arbitration
     input logic [  NUM_PORTS-1:0] accept,
-    input logic [  NUM_PORTS-1:0] hazard,
+    input logic [  NUM_PORTS-1:0] ready,
+    input logic [ NUM_QUEUED-1:0] port_full,
+    input logic [ NUM_QUEUED-1:0] port_head_valid,
+    input logic [ NUM_QUEUED-1:0] port_pop,
+    input logic [ NUM_QUEUED-1:0] head_hazard,
+    input logic                   win_read_pop,
     input logic [NUM_TARGETS-1:0] busy,
     input logic [NUM_TARGETS-1:0] op_valid,
-    input logic [  NUM_PORTS-1:0] target_grant  [NUM_TARGETS],
-    // landing queues and write sources
+    input logic [  NUM_PORTS-1:0] target_grant   [NUM_TARGETS],
+    input logic [      ROW_W-1:0] op_row         [NUM_TARGETS],
+    input logic [            2:0] merge_valid    [NUM_TARGETS],
+    input logic [      ROW_W-1:0] merge_row      [NUM_TARGETS][3],
+    // landing queues
+    input logic [NUM_TARGETS-1:0] land_full,
     input logic [NUM_TARGETS-1:0] land_pop,
     input logic [NUM_TARGETS-1:0] head_ready,
-    input logic [NUM_TARGETS-1:0] head_hazard,
+    input logic [NUM_TARGETS-1:0] land_hazard,
     input logic [NUM_TARGETS-1:0] land_urgent,
-    input logic [    SourceW-1:0] write_source,
     // allocation
     input logic                   wr_alloc_valid,
     input logic                   wr_alloc_ready,
@@ -157,37 +166,58 @@ module unv_buf_chk
   assert property (win_valid |-> int'(win_addr[CHUNK_W+11:5]) < NumWords)
   else $error("window address %0h is outside the buffer", win_addr);
 
-  // FIXED READ LATENCY
+  // READY FROM THE QUEUES
+  // A ready port has a free slot in every queue its request can reach
+  for (genvar port = 0; port < NUM_QUEUED; port++) begin : g_ready
+    a_ready_room :
+    assert property (ready[port] |-> !port_full[port])
+    else $error("port %0d ready with its queue full", port);
+  end
+
+  a_land_ready_room :
+  assert property (ready[NUM_QUEUED] |-> land_full == '0)
+  else $error("landing port ready with a landing queue full");
+
+  a_accept_ready :
+  assert property ((accept & ~ready) == '0)
+  else $error("a request was taken without ready");
+
+  // READ LATENCY
+  // A read answers four cycles after it leaves its queue, so at least five after it is taken
+  localparam int unsigned PortSrc = 0;
+  localparam int unsigned PortEgr = 1;
+  localparam int unsigned PortEgrPi = 2;
+
   a_src_latency :
-  assert property (src_valid && src_ready |-> ##4 src_rsp)
-  else $error("src_rd response not four cycles after its request");
+  assert property (port_pop[PortSrc] |-> ##4 src_rsp)
+  else $error("src_rd response not four cycles after its queue pop");
 
   a_src_no_extra :
-  assert property (src_rsp |-> $past(src_valid && src_ready, 4))
+  assert property (src_rsp |-> $past(port_pop[PortSrc], 4))
   else $error("src_rd response without a request");
 
   a_egr_latency :
-  assert property (egr_valid && egr_ready |-> ##4 egr_rsp)
-  else $error("egr_rd response not four cycles after its request");
+  assert property (port_pop[PortEgr] |-> ##4 egr_rsp)
+  else $error("egr_rd response not four cycles after its queue pop");
 
   a_egr_no_extra :
-  assert property (egr_rsp |-> $past(egr_valid && egr_ready, 4))
+  assert property (egr_rsp |-> $past(port_pop[PortEgr], 4))
   else $error("egr_rd response without a request");
 
   a_egr_pi_latency :
-  assert property (egr_pi_valid && egr_pi_ready |-> ##4 egr_pi_rsp)
-  else $error("egr_pi_rd response not four cycles after its request");
+  assert property (port_pop[PortEgrPi] |-> ##4 egr_pi_rsp)
+  else $error("egr_pi_rd response not four cycles after its queue pop");
 
   a_egr_pi_no_extra :
-  assert property (egr_pi_rsp |-> $past(egr_pi_valid && egr_pi_ready, 4))
+  assert property (egr_pi_rsp |-> $past(port_pop[PortEgrPi], 4))
   else $error("egr_pi_rd response without a request");
 
   a_win_latency :
-  assert property (win_valid && win_ready && !win_we |-> ##4 win_rsp)
-  else $error("window response not four cycles after its read");
+  assert property (win_read_pop |-> ##4 win_rsp)
+  else $error("window response not four cycles after its queue pop");
 
   a_win_no_extra :
-  assert property (win_rsp |-> $past(win_valid && win_ready && !win_we, 4))
+  assert property (win_rsp |-> $past(win_read_pop, 4))
   else $error("window response without a read");
 
   // BANK ARBITRATION
@@ -199,11 +229,26 @@ module unv_buf_chk
     a_busy_idle :
     assert property (busy[target] |-> !op_valid[target])
     else $error("bank %0d granted during its write-back slot", target);
+
+    // The arbiter matches merge stages 1 and 2 only, and leaves stage 0 to the ordering bits
+    a_no_merge_overlap :
+    assert property (op_valid[target] |-> !((merge_valid[target][0] &&
+                                             (merge_row[target][0] == op_row[target])) ||
+                                            (merge_valid[target][1] &&
+                                             (merge_row[target][1] == op_row[target])) ||
+                                            (merge_valid[target][2] &&
+                                             (merge_row[target][2] == op_row[target]))))
+    else $error("bank %0d granted a word that a partial write is merging", target);
   end
 
+  // ORDERING
   a_head_hazard_blocks :
-  assert property ((land_pop & head_hazard) == '0)
-  else $error("a landing word was written while a partial write to its word was in flight");
+  assert property ((port_pop & head_hazard) == '0)
+  else $error("a request left its queue ahead of an older access to its word");
+
+  a_land_hazard_blocks :
+  assert property ((land_pop & land_hazard) == '0)
+  else $error("a landing word was written ahead of an older access to its word");
 
   a_head_when_ready :
   assert property ((land_pop & ~head_ready) == '0)
@@ -213,28 +258,17 @@ module unv_buf_chk
   assert property ((land_urgent & head_ready & ~land_pop) == '0)
   else $error("a full or waited-on landing queue lost its bank to another port");
 
-  // Write data follows the source chosen before the round robin
-  localparam int unsigned PortLand = 0;
-  localparam int unsigned PortIng = 3;
-  localparam int unsigned PortWin = 4;
-  localparam int unsigned PortIngPi = 6;
-
-  for (genvar target = 0; target < NUM_TARGETS; target++) begin : g_source
-    a_write_source :
-    assert property ((target_grant[target][PortLand] |-> write_source[2*target+:2] == 2'd0) and
-                     (target_grant[target][PortIng] |-> write_source[2*target+:2] == 2'd1) and
-                     (target_grant[target][PortWin] && win_we |-> write_source[2*target+:2] == 2'd2) and
-                     (target_grant[target][PortIngPi] |-> write_source[2*target+:2] == 2'd2))
-    else $error("target %0d wrote data from a port it did not choose", target);
-  end
-
-  a_hazard_blocks :
-  assert property ((accept & hazard) == '0)
-  else $error("a request was taken while a partial write to its word was in flight");
-
   a_clear_quiet :
   assert property (clear |-> accept == '0)
   else $error("a request was taken during clear");
+
+  // A queue head that nothing holds off leaves within a few cycles
+  for (genvar port = 0; port < NUM_QUEUED; port++) begin : g_progress
+    a_head_moves :
+    assert property (port_head_valid[port] |-> ##[0:32] (port_pop[port] || !port_head_valid[port]
+                                                         || head_hazard[port]))
+    else $error("port %0d queue head waited 32 cycles with nothing holding it off", port);
+  end
 
   // CHUNK ALLOCATION
   logic [NUM_CHUNKS-1:0] held;

@@ -69,6 +69,8 @@ bind unv_cmd unv_cmd_chk #(
     .gate_open(u_gate.read_enable),
     .gate_ctx(u_gate.ev_ctx),
     .gate_sent(u_gate.sent_q),
+    .gate_pending(u_gate.sent_pending),
+    .gate_pending_ctx(u_gate.sent_pending_addr),
     .fwxfer_busy(u_data.fwxfer_busy),
     .fw_release(u_gate.fw_in_take)
 );

@@ -65,21 +65,23 @@ module unv_cmd_chk
     input logic                     fwcpl_ready,
 
     // Internal state
-    input logic [FreeCountW-1:0] free_stored,
-    input logic [           1:0] pref_count,
-    input logic [ NumChunks-1:0] ch_held,
-    input logic [ NumChunks-1:0] ch_read,
-    input logic [ NumChunks-1:0] ch_landed,
-    input logic [     CTX_W-1:0] ch_ctx       [NumChunks],
-    input logic                  order_push,
-    input logic                  order_full,
-    input logic                  release_take,
-    input logic [   CHUNK_W-1:0] release_chunk,
-    input logic                  gate_open,
-    input logic [     CTX_W-1:0] gate_ctx,
-    input logic [   NUM_CTX-1:0] gate_sent,
-    input logic                  fwxfer_busy,
-    input logic                  fw_release
+    input logic [     FreeCountW-1:0] free_stored,
+    input logic [                1:0] pref_count,
+    input logic [      NumChunks-1:0] ch_held,
+    input logic [      NumChunks-1:0] ch_read,
+    input logic [      NumChunks-1:0] ch_landed,
+    input logic [          CTX_W-1:0] ch_ctx          [NumChunks],
+    input logic                       order_push,
+    input logic                       order_full,
+    input logic                       release_take,
+    input logic [        CHUNK_W-1:0] release_chunk,
+    input logic                       gate_open,
+    input logic [          CTX_W-1:0] gate_ctx,
+    input logic [        NUM_CTX-1:0] gate_sent,
+    input logic                       gate_pending,
+    input logic [$clog2(NUM_CTX)-1:0] gate_pending_ctx,
+    input logic                       fwxfer_busy,
+    input logic                       fw_release
 );
 
   logic active;
@@ -221,10 +223,14 @@ module unv_cmd_chk
       free_stored <= FreeCountW'(NUM_CTX) && pref_count <= 2'd2)
   else $error("free list holds more contexts than exist");
 
+  // A release reaches gate_sent a cycle late, so the pending one counts as sent
+  logic [$clog2(NUM_CTX)-1:0] gate_addr;
+
+  assign gate_addr = gate_ctx[$clog2(NUM_CTX)-1:0];
+
   a_one_completion :
-  assert property (@(posedge clk) disable iff (!active) gate_open |-> !gate_sent[gate_ctx[$clog2(
-      NUM_CTX
-  )-1:0]])
+  assert property (@(posedge clk) disable iff (!active) gate_open |->
+      !gate_sent[gate_addr] && !(gate_pending && gate_pending_ctx == gate_addr))
   else $error("second completion for context %0d", gate_ctx);
 
   a_fwcpl_after_xfer :

@@ -5,17 +5,13 @@ module unv_cmd_lock_chk
     parameter int unsigned CountW  = 11,
     parameter int unsigned BUCKETS = 16
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         take,
-    input logic                         entry_free,
-    input logic                         bind_valid,
-    input logic                         cancel,
-    input logic [     LOCK_ENTRIES-1:0] valid,
-    input logic [$clog2(LOCK_ENTRIES)-1:0] last_index,
-    input logic [BUCKETS-1:0]           query_mask,
-    input logic [BUCKETS-1:0]           ready,
-    input logic [BUCKETS-1:0][1:0]      dec,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                take,
+    input logic                                entry_free,
+    input logic [BUCKETS-1:0]                  take_mask,
+    input logic [BUCKETS-1:0]                  ready,
+    input logic [BUCKETS-1:0][1:0]             dec,
     input logic [BUCKETS-1:0][1:0][CountW-1:0] in_flight
 );
 
@@ -24,12 +20,9 @@ module unv_cmd_lock_chk
   default disable iff (!rst_n);
 
   assert property (take |-> entry_free);
-  assert property (!(take && (bind_valid || cancel)));
-  assert property (bind_valid |-> valid[last_index]);
-  assert property (cancel |-> valid[last_index]);
 
   // A bucket flips only when the epoch it reuses is empty
-  assert property (take |-> &(ready | ~query_mask));
+  assert property (take |-> &(ready | ~take_mask));
 
   // An epoch counter never goes below zero
   for (genvar b = 0; b < BUCKETS; b++) begin : g_bucket

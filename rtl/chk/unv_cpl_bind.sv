@@ -26,5 +26,9 @@ bind unv_cpl unv_cpl_chk #(
     .done_valid(cplreq.done_valid),
     .slot_valid(s2_valid),
     .slot_list_tail(s2_list_tail),
-    .list_tail_now(list_tail[s2.cq])
+    .list_tail_now(list_tail[s2.cq]),
+    .grant_valid(qstate.grant_valid),
+    .grant_sqid(qstate.grant_sqid),
+    .grant_cqid(qstate.grant_cqid),
+    .sq_cqid(qstate.sq_cqid)
 );

@@ -29,7 +29,11 @@ module unv_cpl_chk
     input logic                          done_valid,
     input logic                          slot_valid,      // stage 2 holds a completion
     input logic [   CtxW-1:0]            slot_list_tail,  // its CQ's list tail as read early
-    input logic [   CtxW-1:0]            list_tail_now
+    input logic [   CtxW-1:0]            list_tail_now,
+    input logic                          grant_valid,
+    input logic [  QID_W-1:0]            grant_sqid,
+    input logic [  QID_W-1:0]            grant_cqid,
+    input logic [     NQ-1:0][QID_W-1:0] sq_cqid
 );
 
   logic active;
@@ -40,6 +44,13 @@ module unv_cpl_chk
   assert property (@(posedge clk) disable iff (!active)
       slot_valid |-> slot_list_tail == list_tail_now)
   else $error("list tail read early as %0d, now %0d", slot_list_tail, list_tail_now);
+
+  // GRANTS
+  // The credits take the grant's CQ from fetch instead of looking it up
+  a_grant_cq :
+  assert property (@(posedge clk) disable iff (!active)
+      grant_valid && (int'(grant_sqid) < NQ) |-> grant_cqid == sq_cqid[grant_sqid])
+  else $error("grant of SQ %0d names CQ %0d", grant_sqid, grant_cqid);
 
   // HANDSHAKES
   a_cqe_hold :

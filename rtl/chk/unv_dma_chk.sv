@@ -2,7 +2,9 @@
 module unv_dma_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NUM_RTAGS = 128
+    parameter int unsigned NUM_RTAGS = 128,
+    parameter int unsigned NUM_SLOTS = 16,  // read requests in flight
+    localparam int unsigned SlotW = $clog2(NUM_SLOTS)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -54,10 +56,28 @@ module unv_dma_chk
     input logic [    HADDR_W-1:0] rel_haddr,
     input logic [     XLEN_W-1:0] rel_len,
     input logic                   rel_last,
+    input logic                   rel_more,
     input logic                   cqe_valid,
     input logic                   cqe_ready,
     input logic                   cur_pieces,
-    input logic                   issued_valid
+    input logic                   issued_valid,
+    input logic                   fetch_held,
+    input logic                   fetch_open,
+    input logic [      SlotW-1:0] ring_head,
+    input logic [  NUM_SLOTS-1:0] head_mask,
+    input logic                   rd_active,
+    input logic [     XLEN_W-1:0] rd_new_base,
+    input logic [     XLEN_W-1:0] rd_mrrs,
+    input logic [            4:0] rd_host_lane,
+    input logic [            4:0] rd_buf_lane,
+    input logic                   wr_active,
+    input logic [            6:0] wr_start_beat,
+    input logic [            7:0] wr_mps_beats,
+    input logic [            7:0] wr_new_limit,
+    input logic                   rd_acc_valid,
+    input logic [            4:0] rd_acc_lane,
+    input logic [           12:0] rd_acc_bytes,
+    input logic [           12:0] rd_acc_tail
 );
 
   logic active;
@@ -250,8 +270,36 @@ module unv_dma_chk
 
   a_issued_on_last :
   assert property (@(posedge clk) disable iff (!active)
-      rel_valid && rel_ready && rel_last |=> issued_valid)
-  else $error("read unit's last segment taken without its issue report");
+      rel_valid && rel_ready && rel_last |=> issued_valid == !$past(
+      rel_more
+  ))
+  else $error("read unit's last segment taken without its issue report, or a piece with one");
+
+  // REGISTER COPIES
+  a_fetch_open_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_open == !fetch_held)
+  else $error("fetch ready copy differs from the held flag");
+
+  a_head_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) head_mask == ~((NUM_SLOTS'(1) << ring_head) - NUM_SLOTS'(1)))
+  else $error("report search mask %h does not start at ring head %0d", head_mask, ring_head);
+
+  // The read splitter steps a new read's budget from the lanes' difference alone
+  a_new_base :
+  assert property (@(posedge clk) disable iff (!active) rd_active |-> rd_new_base ==
+      rd_mrrs - XLEN_W'({rd_host_lane > rd_buf_lane, rd_buf_lane}))
+  else $error("read splitter's new-read budget %0d does not match its lanes", rd_new_base);
+
+  a_acc_tail :
+  assert property (@(posedge clk) disable iff (!active) rd_acc_valid |-> rd_acc_tail ==
+      13'(rd_acc_lane) + rd_acc_bytes - 13'd1)
+  else $error("open read's last byte %0d does not match its start and length", rd_acc_tail);
+
+  // The write splitter steps a new burst's room with the address
+  a_new_limit :
+  assert property (@(posedge clk) disable iff (!active) wr_active |-> wr_new_limit == (
+      (8'(wr_start_beat) + wr_mps_beats > 8'd128) ? 8'd128 : 8'(wr_start_beat) + wr_mps_beats))
+  else $error("write splitter's new-burst limit %0d does not match its address", wr_new_limit);
 
   a_idle_means_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !dma_busy && !$past(

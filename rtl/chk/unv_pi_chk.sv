@@ -151,8 +151,8 @@ module unv_pi_chk
   else $error("FTL write packet offered during quiesce");
 
   a_busy_tracks :
-  assert property (pi_busy == in_packet)
-  else $error("pi_busy does not follow the open FTL write packet");
+  assert property (pi_busy == (in_packet || wr_tvalid))
+  else $error("pi_busy does not follow the offered beat and the open FTL write packet");
 
   a_egr_no_take_in_clear :
   assert property (disable iff (!rst_n) clear |-> !(egr_valid && egr_ready))
@@ -175,7 +175,7 @@ module unv_pi_chk
   assert property (discard |-> !(alloc_valid && alloc_ready))
   else $error("chunk taken during ftl_discard");
 
-  // Every packet is whole blocks of at least 16 beats, which the settings pipeline relies on
+  // Beats of the read packet taken so far, up to 31
   logic [4:0] rd_beats;
 
   always_ff @(posedge clk) begin
@@ -186,9 +186,9 @@ module unv_pi_chk
     end
   end
 
-  a_rd_packet_length :
-  assert property (rd_tvalid && rd_tready && !discard && rd_tlast |-> rd_beats >= 5'd15 && rd_tblk_end)
-  else $error("FTL read packet shorter than one 512 B block or not ending a block");
+  // A read packet shorter than its unit is ended by the hardware with an error
+  c_rd_packet_short :
+  cover property (rd_tvalid && rd_tready && !discard && rd_tlast && !rd_tblk_end && rd_beats < 5'd15);
 
   a_never_frees :
   assert property (!free_valid)

@@ -34,6 +34,8 @@ bind unv_regs unv_regs_chk #(
     .quiesce(ctrl.quiesce),
     .clear(ctrl.clear),
     .clear_func(ctrl.clear_func),
+    .clear_flr(ctrl.clear_flr),
+    .clear_nssr(ctrl.clear_nssr),
     .gen(ctrl.gen),
     .admin_load(ctrl.admin_load),
     .csts(ctrl.csts),

@@ -37,6 +37,8 @@ module unv_regs_chk
     input logic                   quiesce,
     input logic                   clear,
     input logic                   clear_func,
+    input logic                   clear_flr,
+    input logic                   clear_nssr,
     input logic [      GEN_W-1:0] gen,
     input logic                   admin_load,
     input logic [           31:0] csts,
@@ -148,6 +150,10 @@ module unv_regs_chk
   a_func_in_clear :
   assert property (clear_func |-> clear)
   else $error("clear_func outside clear");
+
+  a_cause_in_func_clear :
+  assert property (clear_flr || clear_nssr |-> clear_func)
+  else $error("reset cause outside a function clear");
 
   a_rdy_falls_after_clear :
   assert property ($fell(csts[CSTS_RDY]) && $past(rst_n) |-> $past(clear) && !clear)

@@ -3,8 +3,7 @@ module unv_top_props_chk
   import unv_pkg::*;
 #(
     parameter int unsigned NQ = 129,
-    parameter int unsigned NUM_CTX = 1024,
-    parameter longint unsigned LIVE_CYCLES = 1_000_000  // longest wait for an I/O command's CQE
+    parameter int unsigned NUM_CTX = 1024
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -169,7 +168,9 @@ module unv_top_props_chk
 
   // ONE CQE PER FETCHED COMMAND
   // Commands are keyed by SQ and CID, which the host keeps unique among outstanding
-  // commands. A reset that clears the queues drops every outstanding command.
+  // commands. A reset that clears the queues drops every outstanding command. The
+  // specification bounds no command's wait for its CQE, since that rests on the FTL and the
+  // host, so a CQE that never comes is left to the testbench's end-of-test check.
   typedef logic [QID_W+15:0] key_t;
 
   longint unsigned cycle;
@@ -177,25 +178,35 @@ module unv_top_props_chk
   logic            sqe_fire;
   key_t            sqe_key;
   key_t            cqe_key;
+  logic            sqe_check;
   logic            sqe_new;
+  logic            cqe_check;
   logic            cqe_known;
-  logic            overdue;
+  key_t            sqe_key_q;
+  key_t            cqe_key_q;
 
   assign sqe_fire = sqe_valid && sqe_ready;
   assign sqe_key  = {sqe_sqid, sqe_cid(sqe_entry)};
   assign cqe_key  = {cqe_sq, cqe_data[CqeCid+:16]};
 
-  always_comb begin
-    sqe_new   = !started.exists(sqe_key);
-    cqe_known = started.exists(cqe_key);
-  end
-
-  // The table is updated with blocking assignments, which a dynamic array needs. The
-  // assertions sample the lookups above before the clock edge, so they see the old table.
+  // The lookups are registered and checked a cycle later. An assertion that reads the table
+  // through a combinational lookup makes Verilator copy the whole table every cycle for its
+  // sampled value. The table is updated with blocking assignments, which a dynamic array
+  // needs, after the lookups have read the old table.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    logic found;
-    found = 1'b0;
+    if (!rst_n) begin
+      sqe_check <= 1'b0;
+      cqe_check <= 1'b0;
+    end else begin
+      sqe_check <= active && sqe_fire;
+      cqe_check <= active && cqe_fire;
+    end
+    sqe_new   <= !started.exists(sqe_key);
+    cqe_known <= started.exists(cqe_key);
+    sqe_key_q <= sqe_key;
+    cqe_key_q <= cqe_key;
+
     if (!active) begin
       started.delete();
     end else begin
@@ -205,17 +216,7 @@ module unv_top_props_chk
       if (sqe_fire) begin
         started[sqe_key] = cycle;
       end
-
-      // The admin SQ is left out, since an Asynchronous Event Request may wait forever
-      if (cycle[11:0] == '0) begin
-        foreach (started[key]) begin
-          if (key[QID_W+15:16] != '0 && cycle - started[key] > LIVE_CYCLES) begin
-            found = 1'b1;
-          end
-        end
-      end
     end
-    overdue <= found;
   end
   /* verilator lint_on BLKSEQ */
 
@@ -228,16 +229,14 @@ module unv_top_props_chk
   end
 
   a_sqe_delivered_once :
-  assert property (@(posedge clk) disable iff (!active) sqe_fire |-> sqe_new)
-  else $error("SQ %0d CID %0h delivered while it is outstanding", sqe_sqid, sqe_cid(sqe_entry));
+  assert property (@(posedge clk) disable iff (!rst_n) sqe_check |-> sqe_new)
+  else $error("SQ %0d CID %0h delivered while it is outstanding", sqe_key_q[16+:QID_W],
+              sqe_key_q[15:0]);
 
   a_cqe_for_fetched :
-  assert property (@(posedge clk) disable iff (!active) cqe_fire |-> cqe_known)
-  else $error("CQE for SQ %0d CID %0h, which is not outstanding", cqe_sq, cqe_data[CqeCid+:16]);
-
-  a_cqe_in_time :
-  assert property (@(posedge clk) disable iff (!active) !overdue)
-  else $error("an I/O command has waited more than %0d cycles for its CQE", LIVE_CYCLES);
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_check |-> cqe_known)
+  else $error("CQE for SQ %0d CID %0h, which is not outstanding", cqe_key_q[16+:QID_W],
+              cqe_key_q[15:0]);
 
   // MESSAGES AFTER THEIR CQE
   // Write addresses are matched, in order, to the CQE and interrupt writes offered to the
@@ -469,9 +468,22 @@ module unv_top_props_chk
   else $error("pi_busy fell %0d cycles into quiesce, above 8 + P = %0d", quiesce_cycles,
               8 + packet_max);
 
+  // A first beat offered by the first cycle of quiesce is held until taken, as AXI4-Stream
+  // requires. Only a first beat not already waiting from the cycle before is a new packet.
+  logic in_packet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_packet <= 1'b0;
+    end else if (ftl_wr_tvalid && ftl_wr_tready) begin
+      in_packet <= !ftl_wr_tlast;
+    end
+  end
+
   a_drain_pi_no_new_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiesce && quiesce_q |-> !(ftl_wr_tvalid && !packet_open))
+      quiesce && quiesce_q && ftl_wr_tvalid && !in_packet |->
+      $past(ftl_wr_tvalid && !ftl_wr_tready))
   else $error("FTL write packet started %0d cycles into quiesce", quiesce_cycles);
 
   a_drain_no_new_ftl_command :

@@ -21,6 +21,7 @@ bind unv_xlat unv_xlat_chk #(
     .seg_len     (seg.len),
     .seg_boff    (seg.boff),
     .seg_last    (seg.last),
+    .seg_more    (seg.more),
     .seg_err     (seg.err),
     .rd_req_valid(rd.req_valid),
     .rd_req_ready(rd.req_ready),
@@ -29,5 +30,11 @@ bind unv_xlat unv_xlat_chk #(
     .rd_req_tag  (rd.req_tag),
     .rd_rsp_valid(rd.rsp_valid),
     .rd_rsp_tag  (rd.rsp_tag),
-    .rd_rsp_last (rd.rsp_last)
+    .rd_rsp_last (rd.rsp_last),
+    .tag_grant   ((1 << LTAG_W)'(list_grant)),
+    .tag_restart ((1 << LTAG_W)'(tag_restart)),
+    .tag_pass    ((1 << LTAG_W)'(rsp_hit)),
+    .gen_owns    (gen_owns),
+    .gen_engine_0(4'(gen_engine[0])),
+    .gen_engine_1(4'(gen_engine[1]))
 );

@@ -24,6 +24,7 @@ module unv_xlat_chk
     input logic [ XLEN_W-1:0] seg_len,
     input logic [       11:0] seg_boff,
     input logic               seg_last,
+    input logic               seg_more,
     input logic               seg_err,
     input logic               rd_req_valid,
     input logic               rd_req_ready,
@@ -32,7 +33,13 @@ module unv_xlat_chk
     input logic [  TAG_W-1:0] rd_req_tag,
     input logic               rd_rsp_valid,
     input logic [  TAG_W-1:0] rd_rsp_tag,
-    input logic               rd_rsp_last
+    input logic               rd_rsp_last,
+    input logic [(1<<TAG_W)-1:0] tag_grant,    // a walker's read granted
+    input logic [(1<<TAG_W)-1:0] tag_restart,  // its walker restarted for a new command
+    input logic [(1<<TAG_W)-1:0] tag_pass,     // a beat handed to the walker
+    input logic [            1:0] gen_owns,     // each generator runs an SGL job
+    input logic [            3:0] gen_engine_0,
+    input logic [            3:0] gen_engine_1
 );
 
   logic active;
@@ -42,7 +49,7 @@ module unv_xlat_chk
   a_seg_hold :
   assert property (@(posedge clk) disable iff (!active)
       seg_valid && !seg_ready |=> seg_valid && $stable(
-      {seg_ctx, seg_haddr, seg_len, seg_boff, seg_last, seg_err}
+      {seg_ctx, seg_haddr, seg_len, seg_boff, seg_last, seg_more, seg_err}
   ))
   else $error("segment changed before it was taken");
 
@@ -92,6 +99,49 @@ module unv_xlat_chk
   assert property (@(posedge clk) disable iff (!active) rd_rsp_valid |-> tag_open[rd_rsp_tag])
   else $error("list response for idle tag %0d", rd_rsp_tag);
 
+  // STALE READS
+  // A read stays owned from its grant until its walker restarts, and only owned beats pass
+  logic [(1<<TAG_W)-1:0] tag_owned;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      tag_owned <= '0;
+    end else begin
+      for (int r = 0; r < (1 << TAG_W); r++) begin
+        if (tag_restart[r] || (rd_rsp_valid && rd_rsp_last && rd_rsp_tag == TAG_W'(r))) begin
+          tag_owned[r] <= 1'b0;
+        end
+        if (tag_grant[r]) begin
+          tag_owned[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!active)
+      rd_rsp_valid |-> tag_pass[rd_rsp_tag] == tag_owned[rd_rsp_tag])
+  else $error("list beat of tag %0d passed %0d while owned %0d", rd_rsp_tag,
+              tag_pass[rd_rsp_tag], tag_owned[rd_rsp_tag]);
+
+  a_pass_only_rsp :
+  assert property (@(posedge clk) disable iff (!active)
+      (tag_pass & ~((1 << TAG_W)'(rd_rsp_valid) << rd_rsp_tag)) == '0)
+  else $error("list beat handed to a walker with no response");
+
+  for (genvar r = 0; r < (1 << TAG_W); r++) begin : g_restart
+    a_one_stale :
+    assert property (@(posedge clk) disable iff (!active)
+        tag_restart[r] |-> !(tag_open[r] && !tag_owned[r]))
+    else $error("tag %0d restarted over a stale read", r);
+  end
+
+  // GENERATORS
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!active)
+      !(gen_owns == 2'b11 && gen_engine_0 == gen_engine_1))
+  else $error("both generators run SGL engine %0d", gen_engine_0);
+
   // SEGMENTS
   a_seg_page :
   assert property (@(posedge clk) disable iff (!active)
@@ -99,27 +149,32 @@ module unv_xlat_chk
       (13'(seg_haddr[11:0]) + 13'(seg_len)) <= 13'd4096)
   else $error("segment %h of %0d bytes is empty or crosses a host page", seg_haddr, seg_len);
 
+  a_piece_end :
+  assert property (@(posedge clk) disable iff (!active)
+      seg_valid && seg_more |-> seg_last && !seg_err)
+  else $error("a piece that does not end a request is not a plain last segment");
+
   a_err_last :
   assert property (@(posedge clk) disable iff (!active) seg_valid && seg_err |-> seg_last)
   else $error("failed request gave more than one segment");
 
-  // Segments of one request are contiguous on the port
-  logic in_request;
-  logic [CTX_W-1:0] request_ctx;
+  // Segments of one request are contiguous among the segments of their direction
+  logic [1:0] in_request;
+  logic [CTX_W-1:0] request_ctx[2];
 
   always_ff @(posedge clk) begin
     if (!active) begin
-      in_request <= 1'b0;
+      in_request <= '0;
     end else if (seg_valid && seg_ready) begin
-      in_request  <= !seg_last;
-      request_ctx <= seg_ctx;
+      in_request[seg_dir]  <= !seg_last;
+      request_ctx[seg_dir] <= seg_ctx;
     end
   end
 
   a_seg_contiguous :
   assert property (@(posedge clk) disable iff (!active)
-      seg_valid && in_request |-> seg_ctx == request_ctx)
-  else $error("segments of two requests interleaved");
+      seg_valid && in_request[seg_dir] |-> seg_ctx == request_ctx[seg_dir])
+  else $error("segments of two requests interleaved in one direction");
 
   a_discard_read :
   assert property (@(posedge clk) disable iff (!active)

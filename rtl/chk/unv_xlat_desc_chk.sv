@@ -70,9 +70,10 @@ module unv_xlat_desc_chk
   assert property (list_rsp_valid |-> outstanding)
   else $error("segment read beat with no read in flight");
 
-  // A restart must not meet the beats of a read it did not issue
+  // A restart inside a request must not meet the beats of a read it did not issue. A new
+  // command restarts under hold, and the unit drops the old read's beats.
   a_start_quiet :
-  assert property (start |-> !outstanding && !s1_valid)
+  assert property (start && !hold |-> !outstanding && !s1_valid)
   else $error("descriptor walk restarted with a segment read in flight");
 
   a_skip_once :
