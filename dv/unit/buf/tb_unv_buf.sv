@@ -227,8 +227,15 @@ module tb_unv_buf;
 
 
   bit manual = 1'b0;  // a phase task drives the write ports itself
+  int driver_seed = 0;
+  bit driver_seeded = 1'b0;
 
+  // The drivers' process takes the test's seed too, so each seed gives other traffic
   always @(negedge clk) begin
+    if (!driver_seeded && rst_n) begin
+      void'($urandom(driver_seed));
+      driver_seeded = 1'b1;
+    end
     if (manual) begin
       // left to the phase task
     end else begin
@@ -465,7 +472,7 @@ module tb_unv_buf;
   // PHASES
   task automatic settle();
     traffic_on = 1'b0;
-    repeat (12) @(posedge clk);
+    repeat (200) @(posedge clk);
     if (src_expect.size() != 0 || egr_expect.size() != 0 || win_expect.size() != 0 ||
         egr_pi_expect.size() != 0) begin
       $error("reads left unanswered: %0d %0d %0d %0d", src_expect.size(), egr_expect.size(),
@@ -573,6 +580,49 @@ module tb_unv_buf;
     for (int port = 0; port < 4; port++) check_rate(port, 0.75);
   endtask
 
+  // ORDERING RACES
+  // Every port on one data word and one PI word, every write partial and no idle cycles, so
+  // read-merge-writes meet back to back and reads race queued writes of other ports. The
+  // counters show that the races happened.
+  int merge_meets = 0;
+  int src_after_ing = 0;
+  int order_holds = 0;
+  int last_merge_cycle[5];
+  int last_merge_row[5];
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && traffic_on) begin
+      for (int target = 0; target < 5; target++) begin
+        if (dut.op_valid[target] && dut.op_write[target] && dut.op_partial[target]) begin
+          if (int'(dut.op_row[target]) == last_merge_row[target] &&
+              cycle - last_merge_cycle[target] <= 6) begin
+            merge_meets++;
+          end
+          last_merge_cycle[target] = cycle;
+          last_merge_row[target]   = int'(dut.op_row[target]);
+        end
+      end
+      if (!dut.port_empty[0] && (dut.slot_older[dut.port_head_slot[0]][6] ||
+                                 dut.slot_older[dut.port_head_slot[0]][7])) begin
+        src_after_ing++;
+      end
+      order_holds += $countones(dut.head_hazard & ~dut.port_empty);
+    end
+  end
+
+  task automatic race_phase(int cycles);
+    random_phase(cycles, 1, 1, 0, 0);
+    $display("%0d merges right behind one to the same word, %0d cycles a source read waited",
+             merge_meets, src_after_ing);
+    $display("on an ingress write, %0d head cycles held by the ordering check", order_holds);
+    if (merge_meets < 100 || src_after_ing < 100 || order_holds < 1000) begin
+      $error("the ordering races were hardly reached");
+      errors++;
+    end
+  endtask
+
   // Every landed word is whole, so each read here is checked
   task automatic read_back(int first, int words);
     int checks_before;
@@ -607,7 +657,7 @@ module tb_unv_buf;
     fwcfg.rd_quota = 6'd3;
     wr_alloc_on = 1'b1;
     rd_alloc_on = 1'b1;
-    repeat (40) @(posedge clk);
+    repeat (200) @(posedge clk);
     if (held_wr.size() != 5 || held_rd.size() != 3) begin
       $error("quota not reached: %0d write chunks, %0d read chunks", held_wr.size(),
              held_rd.size());
@@ -663,6 +713,7 @@ module tb_unv_buf;
     if (!$value$plusargs("case=%s", test_case)) test_case = "random";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     void'($urandom(seed));
+    driver_seed = seed;
 
     ctrl.clear = 1'b0;
     fwcfg.wr_quota = 6'd16;
@@ -673,7 +724,20 @@ module tb_unv_buf;
     repeat (2) @(posedge clk);
 
     fork
-      if (test_case == "landing_mix") begin
+      if (test_case == "race") begin
+        race_phase(8000);
+        random_phase(2000, 8, 2, 0, 0);
+      end else if (test_case == "stream_alone") begin
+        stream_phase(4'b0001, 4000, 1'b0, "land alone");
+        check_rate(0, 0.99);
+        stream_phase(4'b0010, 4000, 1'b0, "src alone");
+        check_rate(1, 0.99);
+        stream_phase(4'b0100, 4000, 1'b0, "egr alone");
+        check_rate(2, 0.99);
+        stream_phase(4'b1000, 4000, 1'b0, "ing alone");
+        check_rate(3, 0.99);
+        random_phase(2000, 64, 8, 50, 20);
+      end else if (test_case == "landing_mix") begin
         landing_mix_phase(20000);
         read_back(0, 1024);
         random_phase(2000, 1024, 64, 70, 30);

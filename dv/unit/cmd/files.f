@@ -27,6 +27,7 @@ rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_wait.sv
 rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_range.sv
@@ -42,6 +43,7 @@ rtl/chk/unv_cmd_chk.sv
 rtl/chk/unv_cmd_lock_chk.sv
 rtl/chk/unv_cmd_abort_chk.sv
 rtl/chk/unv_cmd_issue_chk.sv
+rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cmd_bind.sv
 rtl/chk/unv_cmd_fused_bind.sv
@@ -50,3 +52,6 @@ rtl/chk/unv_cmd_fused_bind.sv
 dv/unit/cmd/tb_unv_cmd.sv
 dv/unit/cmd/tb_unv_cmd_lock.sv
 dv/unit/cmd/tb_unv_cmd_abort.sv
+dv/unit/cmd/tb_unv_cmd_park.sv
+dv/unit/cmd/tb_unv_cmd_pair.sv
+dv/unit/cmd/tb_unv_cmd_range.sv

@@ -524,12 +524,14 @@ module tb_unv_cmd #(
     egr.done_ctx = '0;
     egr.done_chunk = '0;
     egr.done_status = '0;
+    egr.done_pos = '0;
     ing.blk_valid = 1'b0;
     ing.blk_ctx = '0;
     ing.blk_chunk = '0;
     ing.blk_idx = '0;
     ing.blk_last = 1'b0;
     ing.blk_status = '0;
+    ing.blk_pos = '0;
     ing.open_valid = 1'b0;
     ing.open_ctx = '0;
     ing.open_chunk = '0;

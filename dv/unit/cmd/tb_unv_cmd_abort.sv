@@ -30,6 +30,7 @@ module tb_unv_cmd_abort;
   logic [ABORT_SLOTS-1:0] mark;
   logic [ABORT_SLOTS-1:0] match;
   logic [ABORT_SLOTS-1:0] cand_live;
+  logic [ABORT_SLOTS-1:0] hold;
   logic [ABORT_SLOTS-1:0] finish;
   logic cpl_valid;
   logic cpl_ready;
@@ -63,6 +64,7 @@ module tb_unv_cmd_abort;
       .mark      (mark),
       .match     (match),
       .cand_live (cand_live),
+      .hold      (hold),
       .finish    (finish),
       .cpl_valid (cpl_valid),
       .cpl_ready (cpl_ready),
@@ -130,13 +132,85 @@ module tb_unv_cmd_abort;
     return -1;
   endfunction
 
+  // TIME-OUT CASES
+  // An Abort whose SQ keeps commands unfetched, taken at cycle zero of its case
+  task automatic arm_unfetched(input int q, input logic [9:0] ctx);
+    @(negedge clk);
+    sq_tail[q] = sq_head[q] + 16'd5;
+    arm_valid = 1'b1;
+    arm_sqid = 16'(q);
+    arm_cid = 16'h1234;
+    arm_ctx = ctx;
+    arm_queued = '0;
+    #1 check(arm_ready, "the Abort was not taken");
+    @(negedge clk);
+    arm_valid = 1'b0;
+  endtask
+
+  // Cycles from the Abort's intake to its answer, or -1 within the limit
+  task automatic answer_after(input int limit, output int waited, output logic [31:0] dw0);
+    waited = -1;
+    for (int c = 1; c <= limit; c++) begin
+      #1;
+      if (cpl_valid) begin
+        waited = c;
+        dw0 = cpl_dw0;
+        check(cpl_status == STATUS_OK, "time-out answer status not success");
+        @(negedge clk);
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic timeout_cases();
+    int waited;
+    logic [31:0] dw0;
+    int slot;
+
+    // Nothing fetched: the slot gives up after ABORT_TIMEOUT cycles and reports 1
+    arm_unfetched(1, 10'd100);
+    answer_after(ABORT_TIMEOUT + 16, waited, dw0);
+    check(waited >= ABORT_TIMEOUT - 1 && waited <= ABORT_TIMEOUT + 4,
+          $sformatf("time-out answer after %0d cycles, expected about %0d", waited, ABORT_TIMEOUT));
+    check(dw0 == 32'd1, "time-out answer does not report the command as not aborted");
+    $display("MEASURE abort time-out answer %0d cycles after the Abort was taken", waited);
+    repeat (2) @(negedge clk);
+    check(dut.state == '0, "slot not freed after its time-out");
+
+    // A parked match holds the slot past its time-out, and then wins
+    arm_unfetched(2, 10'd101);
+    slot = 0;
+    repeat (ABORT_TIMEOUT - 10) @(negedge clk);
+    hold[slot] = 1'b1;
+    repeat (40) begin
+      #1 check(!cpl_valid, "the slot timed out under a held match");
+      @(negedge clk);
+    end
+    match[slot] = 1'b1;
+    hold[slot] = 1'b0;
+    @(negedge clk);
+    match[slot] = 1'b0;
+    answer_after(16, waited, dw0);
+    check(waited > 0 && dw0 == 32'd0, "the held match did not win over the time-out");
+
+    // A command delivered before the time-out still matches
+    arm_unfetched(3, 10'd102);
+    repeat (1000) @(negedge clk);
+    match[0] = 1'b1;
+    @(negedge clk);
+    match[0] = 1'b0;
+    answer_after(16, waited, dw0);
+    check(waited > 0 && dw0 == 32'd0, "a match before the time-out did not abort");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 30000;
     void'($urandom(seed));
     rst_n = 1'b0;
     clear = 1'b0;
-    {arm_valid, pop_valid, match, cand_live} = '0;
+    {arm_valid, pop_valid, match, cand_live, hold} = '0;
     {arm_ctx, arm_sqid, arm_cid, arm_queued, pop_sqid} = '0;
     cpl_ready = 1'b1;
     sq_valid = '1;
@@ -150,6 +224,17 @@ module tb_unv_cmd_abort;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("timeout_case")) begin
+      timeout_cases();
+      $display("abort time-out: %0d checks", checks);
+      if (errors == 0 && checks > 8) $display("TEST PASSED");
+      else begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     for (cycle = 0; cycle < max_cycles; cycle++) begin
       @(negedge clk);

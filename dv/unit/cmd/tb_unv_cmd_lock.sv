@@ -5,8 +5,8 @@ module tb_unv_cmd_lock;
 
   localparam int unsigned NumCtx = 64;
   localparam int unsigned DoneDelay = 2;  // completion to counter update
-  localparam int unsigned Buckets = 16;
-  localparam int unsigned RegionShift = 5;
+  localparam int unsigned Buckets = LOCK_BUCKETS;
+  localparam int unsigned RegionShift = LOCK_REGION_SHIFT;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -19,16 +19,19 @@ module tb_unv_cmd_lock;
   logic [LBA_W-1:0] query_elba;
   logic [NLB_W-1:0] query_nlb;
   logic overlap;
+  logic [LOCK_ENTRIES-1:0] hits;
   logic [Buckets-1:0] query_mask;
   logic entry_free;
   logic take;
   logic [NSID_W-1:0] take_nsid;
   logic [LBA_W-1:0] take_slba;
   logic [LBA_W-1:0] take_elba;
-  logic cancel;
-  logic bind_valid;
-  logic [CTX_W-1:0] bind_ctx;
+  logic [Buckets-1:0] take_mask;
+  logic [CTX_W-1:0] take_write_ctx;
+  logic [LOCK_ENTRIES-1:0] take_onehot;
+  logic [Buckets-1:0] ready;
   logic drained;
+  logic [LOCK_ENTRIES-1:0] releases;
   logic issue_valid;
   logic [CTX_W-1:0] issue_ctx;
   logic issue_counted;
@@ -51,6 +54,7 @@ module tb_unv_cmd_lock;
       .query_slba   (query_slba),
       .query_elba   (query_elba),
       .query_nlb    (query_nlb),
+      .hits         (hits),
       .overlap      (overlap),
       .query_mask   (query_mask),
       .entry_free   (entry_free),
@@ -58,10 +62,12 @@ module tb_unv_cmd_lock;
       .take_nsid    (take_nsid),
       .take_slba    (take_slba),
       .take_elba    (take_elba),
-      .cancel       (cancel),
-      .bind_valid   (bind_valid),
-      .bind_ctx     (bind_ctx),
+      .take_mask    (take_mask),
+      .take_write_ctx(take_write_ctx),
+      .take_onehot  (take_onehot),
+      .ready        (ready),
       .drained      (drained),
+      .releases     (releases),
       .issue_valid  (issue_valid),
       .issue_ctx    (issue_ctx),
       .issue_counted(issue_counted),
@@ -192,7 +198,7 @@ module tb_unv_cmd_lock;
   // DIRECTED BUCKET CASES
   // A write is left at the FTL, a pair takes an entry, and drained shows whether the pair
   // waits for it. Epochs carry from case to case, and the write completes and the entry is
-  // cancelled before the next.
+  // released before the next.
   task automatic bucket_case(input string name, input logic [63:0] write_slba,
                              input int write_nlb, input logic [63:0] pair_slba,
                              input int pair_nlb, input bit expect_wait);
@@ -216,6 +222,8 @@ module tb_unv_cmd_lock;
     take_nsid = query_nsid;
     take_slba = query_slba;
     take_elba = query_elba;
+    take_mask = query_mask;
+    take_write_ctx = 10'd2;
     @(negedge clk);
     take = 1'b0;
     repeat (3) @(negedge clk);
@@ -228,9 +236,12 @@ module tb_unv_cmd_lock;
     done_valid = 1'b0;
     repeat (DoneDelay + 1) @(negedge clk);
     check(drained, $sformatf("%s: not drained after the write completed", name));
-    cancel = 1'b1;
+    release_valid = 1'b1;
+    release_ctx = 10'd2;
+    #1 check(releases != '0, $sformatf("%s: the Write's release freed no entry", name));
     @(negedge clk);
-    cancel = 1'b0;
+    release_valid = 1'b0;
+    check(entry_free && hits == '0, $sformatf("%s: entry still held after release", name));
   endtask
 
   task automatic bucket_cases();
@@ -251,17 +262,15 @@ module tb_unv_cmd_lock;
   // STIMULUS AND CHECKS
   initial begin
     int max_cycles;
-    int pending_bind;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 20000;
     void'($urandom(seed));
     rst_n = 1'b0;
     clear = 1'b0;
-    {query_load, take, cancel, bind_valid, issue_valid, done_valid, release_valid} = '0;
+    {query_load, take, issue_valid, done_valid, release_valid} = '0;
     {query_nsid, query_slba, query_elba, query_nlb, take_nsid, take_slba, take_elba} = '0;
-    {bind_ctx, issue_ctx, issue_counted, issue_mask, done_ctx, release_ctx} = '0;
+    {take_mask, take_write_ctx, issue_ctx, issue_counted, issue_mask, done_ctx, release_ctx} = '0;
     foreach (flip[b]) flip[b] = -1;
-    pending_bind = -1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -269,7 +278,7 @@ module tb_unv_cmd_lock;
 
     for (cycle = 0; cycle < max_cycles; cycle++) begin
       @(negedge clk);
-      {query_load, take, cancel, bind_valid, issue_valid, done_valid, release_valid} = '0;
+      {query_load, take, issue_valid, done_valid, release_valid} = '0;
 
       // Outputs of the previous edge against the model
       check(entry_free == (locks.size() < LOCK_ENTRIES), "entry_free differs");
@@ -293,49 +302,36 @@ module tb_unv_cmd_lock;
       end
 
       // The command of the last query takes an entry as a pair, once drained, and never with
-      // a new query
-      if (!query_load && query_live && !query_taken && pending_bind < 0
-          && locks.size() < LOCK_ENTRIES && drained && $urandom_range(0, 3) == 0) begin
-        lock_t entry;
-        entry.nsid = q_nsid;
-        entry.slba = q_slba;
-        entry.elba = q_elba;
-        entry.id = next_id++;
-        entry.bound = 1'b0;
-        take = 1'b1;
-        take_nsid = entry.nsid;
-        take_slba = entry.slba;
-        take_elba = entry.elba;
-        locks.push_back(entry);
-        for (int b = 0; b < Buckets; b++) begin
-          if (query_mask[b]) flip[b] = cycle;
-        end
-        query_taken = 1'b1;
-        pending_bind = entry.id;
-        takes++;
-      end else if (pending_bind >= 0 && $urandom_range(0, 2) == 0) begin
-        // Either the Write reaches its hold, or the pair breaks
+      // a new query. The entry is bound to its Write's context at once.
+      if (!query_load && query_live && !query_taken && locks.size() < LOCK_ENTRIES && drained
+          && $urandom_range(0, 3) == 0) begin
         automatic int c = free_ctx();
-        foreach (locks[i]) begin
-          if (locks[i].id == pending_bind) begin
-            if ($urandom_range(0, 4) == 0 || c < 0) begin
-              cancel = 1'b1;
-              locks.delete(i);
-            end else begin
-              bind_valid = 1'b1;
-              bind_ctx = 10'(c);
-              ctx_busy[c] = 1'b1;
-              locks[i].bound = 1'b1;
-              locks[i].ctx = 10'(c);
-            end
-            break;
+        if (c >= 0) begin
+          lock_t entry;
+          entry.nsid = q_nsid;
+          entry.slba = q_slba;
+          entry.elba = q_elba;
+          entry.id = next_id++;
+          entry.bound = 1'b1;
+          entry.ctx = 10'(c);
+          ctx_busy[c] = 1'b1;
+          take = 1'b1;
+          take_nsid = entry.nsid;
+          take_slba = entry.slba;
+          take_elba = entry.elba;
+          take_mask = query_mask;
+          take_write_ctx = 10'(c);
+          locks.push_back(entry);
+          for (int b = 0; b < Buckets; b++) begin
+            if (query_mask[b]) flip[b] = cycle;
           end
+          query_taken = 1'b1;
+          takes++;
         end
-        pending_bind = -1;
       end
 
       // Commands issued to the FTL
-      if (!bind_valid && $urandom_range(0, 5) == 0) begin
+      if (!take && $urandom_range(0, 5) == 0) begin
         automatic int c = free_ctx();
         if (c >= 0) begin
           cmd_t command;
@@ -370,7 +366,7 @@ module tb_unv_cmd_lock;
       // Completion requests release bound entries
       if ($urandom_range(0, 9) == 0) begin
         foreach (locks[i]) begin
-          if (locks[i].bound && !(bind_valid && locks[i].ctx == bind_ctx)
+          if (locks[i].bound && !(take && locks[i].ctx == take_write_ctx)
               && $urandom_range(0, 1) == 0) begin
             release_valid = 1'b1;
             release_ctx = locks[i].ctx;
@@ -393,7 +389,7 @@ module tb_unv_cmd_lock;
       if (query_load) begin
         query_ids.delete();
         foreach (locks[i]) begin
-          if (!(take && locks[i].id == pending_bind)) query_ids.push_back(locks[i].id);
+          query_ids.push_back(locks[i].id);
         end
         query_live = 1'b1;
         query_taken = 1'b0;

@@ -12,6 +12,7 @@ rtl/if/unv_cplreq_if.sv
 rtl/if/unv_hwr_if.sv
 rtl/if/unv_irqev_if.sv
 rtl/common/unv_fifo.sv
+rtl/cpl/unv_cpl_select.sv
 rtl/cpl/unv_cpl_credit.sv
 rtl/cpl/unv_cpl_wait.sv
 rtl/cpl/unv_cpl_write.sv

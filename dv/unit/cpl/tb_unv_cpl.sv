@@ -319,6 +319,7 @@ module tb_unv_cpl;
       @(posedge clk);
       qstate.grant_valid <= 1'b1;
       qstate.grant_sqid  <= QID_W'(sqid);
+      qstate.grant_cqid  <= QID_W'(sq_to_cq[sqid]);
       qstate.grant_count <= QSZ_W'(count);
       @(posedge clk);
       qstate.grant_valid <= 1'b0;
@@ -507,6 +508,7 @@ module tb_unv_cpl;
     qstate.sq_fhead = '0;
     qstate.grant_valid = 1'b0;
     qstate.grant_sqid = '0;
+    qstate.grant_cqid = '0;
     qstate.grant_count = '0;
     for (int s = 0; s < Queues; s++) begin
       qstate.sq_head[s]  = sq_head_value[s];

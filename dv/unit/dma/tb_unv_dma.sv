@@ -114,8 +114,11 @@ module tb_unv_dma;
   int unsigned failed_reports = 0;
   int unsigned events_seen = 0;
   int unsigned inject_errors;
+  int unsigned evt_slow;  // events taken rarely and write errors often, so B waits for room
+  int unsigned b_held = 0;
   int unsigned perf;  // throughput run: no backpressure, 600-cycle host latency
   int unsigned join_run;  // reads only, each landing once its segments are queued
+  int unsigned pieces;  // some requests sent in pieces, with later requests between them
   longint unsigned aw_count = 0;
   longint unsigned expected_aws = 0;
   longint unsigned c2h_pieces = 0;  // pieces cut at max-payload windows, before joining
@@ -169,6 +172,7 @@ module tb_unv_dma;
     int unsigned boff[$];
     int unsigned fail_piece;  // controller to host: 512 B block whose check fails, 0 for none
     bit whole;  // controller to host: one 4 KiB block, checked once at its end
+    int unsigned from;  // first segment still to send, past the earlier pieces
   } request_t;
 
   request_t pending[$];
@@ -190,6 +194,7 @@ module tb_unv_dma;
   int unsigned next_id = 0;
   int unsigned done_count = 0;
   int unsigned sent_count = 0;
+  int unsigned pieces_sent = 0;
   int unsigned data_last_seq[int unsigned];  // request id to last W beat of its data
 
   // Before the request: fill the chunk, remember what must stay
@@ -249,6 +254,7 @@ module tb_unv_dma;
     r.ctx = r.id % 1024;
     r.fail_piece = 0;
     r.whole = !perf && rnd(0, 4) == 0;
+    r.from = 0;
     r.chunk = chunk;
     r.err = !perf && (rnd(0, 40) == 0);
     r.err_status = mk_status(SCT_GENERIC, SC_PRP_OFFSET);
@@ -305,25 +311,42 @@ module tb_unv_dma;
         end
       end
     endcase
+    // With pieces, a host read fails in the first page of one request in eight, so that an
+    // earlier piece fails often enough
+    if (pieces && inject_errors && r.dir == DIR_H2C && !r.err && r.haddr.size() > 1 &&
+        rnd(0, 7) == 0) begin
+      poisoned[r.haddr[0]>>12] = 1'b1;
+    end
     return r;
   endfunction
 
   // SEGMENT DRIVER
+  // A request sent in pieces ends each piece but the last with more set, and the rest goes
+  // back to the end of the send queue after a while, behind whatever was queued meanwhile.
+  task automatic send_rest(request_t r);
+    repeat (rnd(10, 400)) @(negedge clk);
+    to_send.push_back(r);
+  endtask
+
   task automatic drive_segments();
     forever begin
       request_t r;
+      int unsigned stop;
       while (to_send.size() == 0) @(negedge clk);
       r = to_send.pop_front();
       // A read unit's segments follow the opening of its packet
       while (r.dir == DIR_C2H && !opened.exists(r.id)) @(negedge clk);
-      for (int i = 0; i < (r.err ? 1 : r.haddr.size()); i++) begin
+      stop = r.err ? 1 : r.haddr.size();
+      if (pieces && !r.err && stop - r.from >= 2 && rnd(0, 1) == 0) stop = rnd(r.from + 1, stop - 1);
+      for (int i = r.from; i < stop; i++) begin
         seg.valid = 1'b1;
         seg.ctx = CTX_W'(r.ctx);
         seg.dir = r.dir;
         seg.chunk = CHUNK_W'(r.chunk);
         seg.err = r.err;
         seg.status = r.err ? r.err_status : STATUS_OK;
-        seg.last = r.err || (i == r.haddr.size() - 1);
+        seg.last = r.err || (i == stop - 1);
+        seg.more = !r.err && (i == stop - 1) && (stop != r.haddr.size());
         seg.haddr = r.err ? 64'd0 : r.haddr[i];
         seg.len = r.err ? '0 : XLEN_W'(r.len[i]);
         seg.target = r.err ? SEG_DATA : r.discard[i] ? SEG_DISCARD : r.pi[i] ? SEG_PI : SEG_DATA;
@@ -338,8 +361,18 @@ module tb_unv_dma;
         seg.valid = 1'b0;
         if (!perf && rnd(0, 3) == 0) repeat (rnd(1, 3)) @(negedge clk);
       end
-      segs_queued[r.id] = 1'b1;
-      sent_count++;
+      if (!r.err && stop != r.haddr.size()) begin
+        request_t rest;
+        rest = r;
+        rest.from = stop;
+        pieces_sent++;
+        fork
+          send_rest(rest);
+        join_none
+      end else begin
+        segs_queued[r.id] = 1'b1;
+        sent_count++;
+      end
     end
   endtask
 
@@ -536,6 +569,16 @@ module tb_unv_dma;
     end
   end
 
+  // FAILED READS TOLD: counted by context, each failed host read must be told before its report
+  int unsigned told[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && seg.fail_valid) begin
+      if (!told.exists(seg.fail_ctx)) told[seg.fail_ctx] = 0;
+      told[seg.fail_ctx]++;
+    end
+  end
+
   // XDONE CHECKER
   always @(posedge clk) begin
     if (rst_n && xdone.valid) begin
@@ -557,6 +600,10 @@ module tb_unv_dma;
           fail($sformatf("request %0d xdone status %h, expected %h", r.id, xdone.status, want));
         end
         if (r.dir == DIR_H2C && want == STATUS_OK) check_landed(r);
+        if (r.dir == DIR_H2C && !r.err && want != STATUS_OK && r.chunk != FW_CHUNK &&
+            !(told.exists(r.ctx) && told[r.ctx] != 0)) begin
+          fail($sformatf("request %0d failed a host read that was never told", r.id));
+        end
         if (r.dir == DIR_C2H && !issued_seen.exists(r.id))
           fail($sformatf("request %0d reported before its writes were issued", r.id));
         if (want != STATUS_OK) failed_reports++;
@@ -851,12 +898,13 @@ module tb_unv_dma;
     end else if (rst_n && !bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
       bvalid <= 1'b1;
       bid <= AWID_ORDERED;
-      bresp <= (inject_errors && rnd(0, 30) == 0) ? 2'b10 : 2'b00;
+      bresp <= (inject_errors && rnd(0, evt_slow ? 3 : 30) == 0) ? 2'b10 : 2'b00;
     end
   end
 
   always @(posedge clk) begin
-    evt.ready <= ($urandom % 2) != 0;
+    if (rst_n && bvalid && !bready) b_held++;
+    evt.ready <= evt_slow ? (($urandom % 64) == 0) : (($urandom % 2) != 0);
     if (rst_n && evt.valid && evt.ready) begin
       if (evt_expected.size() == 0) begin
         fail("event with no write error");
@@ -1110,8 +1158,10 @@ module tb_unv_dma;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 400;
     if (!$value$plusargs("errors=%d", inject_errors)) inject_errors = 1'b1;
+    if (!$value$plusargs("evt_slow=%d", evt_slow)) evt_slow = 0;
     if (!$value$plusargs("perf=%d", perf)) perf = 0;
     if (!$value$plusargs("join=%d", join_run)) join_run = 0;
+    if (!$value$plusargs("pieces=%d", pieces)) pieces = 0;
     if (perf || join_run) inject_errors = 0;
     void'($urandom(seed));
     max_payload  = 3'(rnd(0, 2));
@@ -1196,7 +1246,9 @@ module tb_unv_dma;
     ctrl.quiesce = 1'b0;
     bus_master_en = 1'b1;
     repeat (10) @(negedge clk);
-    while (client_done != client_reads || ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
+    while (client_done != client_reads || ctrl.dma_busy || b_due.size() != 0 ||
+           (evt_slow && evt_expected.size() != 0))
+      @(negedge clk);
     repeat (20) @(negedge clk);
 
     if (!perf && !join_run) held_requests_cleared();
@@ -1214,7 +1266,8 @@ module tb_unv_dma;
       ctrl.clear = 1'b0;
       for (int unsigned n = 0; n < 40; n++) issue_request();
       while (pending.size() != 0) @(negedge clk);
-      while (ctrl.dma_busy || b_due.size() != 0) @(negedge clk);
+      while (ctrl.dma_busy || b_due.size() != 0 || (evt_slow && evt_expected.size() != 0))
+        @(negedge clk);
       repeat (20) @(negedge clk);
     end
 
@@ -1258,6 +1311,14 @@ module tb_unv_dma;
       if (span_bursts == 0 || pi_bursts == 0) fail("a joined burst shape never came up");
     end
     $display("%0d joined bursts closed by a dropped piece", flush_count);
+    if (pieces) begin
+      $display("%0d requests sent in pieces", pieces_sent);
+      if (pieces_sent == 0) fail("no request was sent in pieces");
+    end
+    if (evt_slow) begin
+      $display("B held back for %0d cycles with four events unread", b_held);
+      if (b_held == 0) fail("the write error events never filled their queue");
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d requests (%0d failed), %0d client reads, %0d ordering checks", done_count,
              failed_reports, client_reads, ordering_checks);

@@ -292,6 +292,7 @@ module tb_unv_pi;
     logic [CTX_W-1:0]   ctx;
     logic [CHUNK_W-1:0] chunk;
     unv_status_t        status;
+    int                 pos;     // failing block within the command
   } done_t;
 
   typedef struct {
@@ -301,6 +302,7 @@ module tb_unv_pi;
     bit                 lba4k;
     bit                 pi_en;
     unv_picfg_t         picfg;
+    int                 first_blk;
     bit                 abandon;
   } unit_t;
 
@@ -309,6 +311,15 @@ module tb_unv_pi;
   unit_t unit_queue[$];
   int    egr_units_done = 0;
   int    wr_ready_ftl_pct = 80;
+
+  function automatic unv_status_t generic(logic [7:0] code);
+    unv_status_t status;
+    status = '0;
+    status.sct = SCT_GENERIC;
+    status.sc = code;
+    status.dnr = 1'b1;
+    return status;
+  endfunction
 
   function automatic unv_status_t media(logic [7:0] code);
     unv_status_t status;
@@ -359,6 +370,7 @@ module tb_unv_pi;
     logic [31:0] ref_base;
     bit check_on;
     bit insert;
+    int pos;
 
     app = $urandom();
     mask = $urandom_range(1) ? 16'hFFFF : 16'h0FF0;
@@ -378,8 +390,10 @@ module tb_unv_pi;
     unit.picfg.appmask = mask;
     unit.picfg.reftag = ref_base;
     unit.abandon = abandon;
+    unit.first_blk = $urandom_range(0, 8000);
     unit_queue.push_back(unit);
     status = '0;
+    pos = 0;
 
     if (abandon) begin
       beat_t beat;
@@ -389,7 +403,8 @@ module tb_unv_pi;
       beat.tuser[TUSER_ABANDON] = 1'b1;
       beat.tlast = 1'b1;
       expect_wr.push_back(beat);
-      expect_done.push_back('{ctx: CTX_W'(ctx), chunk: CHUNK_W'(chunk_index), status: status});
+      expect_done.push_back('{ctx: CTX_W'(ctx), chunk: CHUNK_W'(chunk_index), status: status,
+                            pos: pos});
       return;
     end
 
@@ -453,8 +468,10 @@ module tb_unv_pi;
         expect_wr.push_back(beat);
       end
       failed = bad;
+      if (bad) pos = unit.first_blk + blk;
     end
-    expect_done.push_back('{ctx: CTX_W'(ctx), chunk: CHUNK_W'(chunk_index), status: status});
+    expect_done.push_back('{ctx: CTX_W'(ctx), chunk: CHUNK_W'(chunk_index), status: status,
+                          pos: pos});
   endtask
 
   // Presents queued units to the DUT
@@ -477,6 +494,7 @@ module tb_unv_pi;
         egr.lba4k = unit.lba4k;
         egr.pi_en = unit.pi_en;
         egr.picfg = unit.picfg;
+        egr.first_blk = NLB_W'(unit.first_blk);
         egr.abandon = unit.abandon;
       end
     end
@@ -524,9 +542,11 @@ module tb_unv_pi;
         want = expect_done.pop_front();
         checks++;
         if (egr.done_ctx !== want.ctx || egr.done_chunk !== want.chunk ||
-            egr.done_status !== want.status) begin
-          $error("egress done: got ctx %0d chunk %0d status %h, expected %0d %0d %h", egr.done_ctx,
-                 egr.done_chunk, egr.done_status, want.ctx, want.chunk, want.status);
+            egr.done_status !== want.status ||
+            (want.status != '0 && int'(egr.done_pos) != want.pos)) begin
+          $error("egress done: got ctx %0d chunk %0d status %h pos %0d, expected %0d %0d %h %0d",
+                 egr.done_ctx, egr.done_chunk, egr.done_status, egr.done_pos, want.ctx, want.chunk,
+                 want.status, want.pos);
           errors++;
         end
         egr_units_done++;
@@ -534,8 +554,9 @@ module tb_unv_pi;
     end
   end
 
-  // pi_busy follows the packets the FTL has seen start. From the second cycle of quiesce no
-  // new packet may be offered; a first beat offered before it must still be held.
+  // pi_busy follows an offered beat and the packets the FTL has seen start. From the second
+  // cycle of quiesce no new packet may be offered; a first beat offered before it must still
+  // be held.
   bit packet_open = 1'b0;
   bit wr_pending = 1'b0;
   bit quiesce_q = 1'b0;
@@ -543,8 +564,9 @@ module tb_unv_pi;
   always @(posedge clk) begin
     if (ctrl.clear) packet_open = 1'b0;
     if (rst_n && !ctrl.clear) begin
-      if (ctrl.pi_busy !== packet_open) begin
-        $error("pi_busy is %0d with a packet %s", ctrl.pi_busy, packet_open ? "open" : "closed");
+      if (ctrl.pi_busy !== (packet_open || ftl_wr_tvalid)) begin
+        $error("pi_busy is %0d with a packet %s and TVALID %0d", ctrl.pi_busy,
+               packet_open ? "open" : "closed", ftl_wr_tvalid);
         errors++;
       end
       if (ftl_wr_tvalid && !packet_open && !wr_pending && ctrl.quiesce && quiesce_q) begin
@@ -564,7 +586,9 @@ module tb_unv_pi;
     logic [BLK_IN_UNIT_W-1:0] blk;
     bit                       last;
     unv_status_t              status;
+    int                       pos;       // failing block within the command
     logic [HDATA_W-1:0]       words[$];
+    int                       stride;    // words a block in the chunk
     logic [PI_W-1:0]          tuple;
     bit                       pi_en;
   } report_t;
@@ -572,23 +596,32 @@ module tb_unv_pi;
   typedef struct {
     bit         pi_en;
     unv_picfg_t picfg;
+    bit         lba4k;
+    int         blocks;  // blocks of the context's command
   } ctx_cfg_t;
 
-  report_t  expect_rep         [     $];
-  beat_t    rd_stream          [     $];
-  ctx_cfg_t ctx_cfg            [NumCtx];
-  int       ctx_blocks         [NumCtx];  // blocks already read by the context's command
-  int       packets_sent = 0;
-  int       rd_valid_pct = 85;
-  int       blk_ready_pct = 80;
-  int       reports_seen = 0;
-  int       packet_blocks_left [     $];
+  report_t expect_rep[$];
+  beat_t rd_stream[$];
+  ctx_cfg_t ctx_cfg[NumCtx];
+  int ctx_blocks[NumCtx];  // blocks already read by the context's command
+  int packets_sent = 0;
+  int rd_valid_pct = 85;
+  int blk_ready_pct = 80;
+  int reports_seen = 0;
+  int wrong_packets = 0;  // read packets sent short or long
+  int packet_blocks_left[$];
 
-  task automatic set_cfg(int ctx, bit pi_en, logic [2:0] prchk, logic [1:0] pit);
+  task automatic set_cfg(int ctx, bit pi_en, logic [2:0] prchk, logic [1:0] pit, int lba4k = -1,
+                         int blocks = 0);
+    if (lba4k < 0) lba4k = $urandom_range(3) == 0;
+    if (blocks == 0) blocks = lba4k ? $urandom_range(1, 6) : $urandom_range(1, 40);
     @(negedge clk);
     ing.cfg_valid = 1'b1;
     ing.cfg_ctx = CTX_W'(ctx);
-    ing.cfg_lba4k = 1'b0;
+    ing.cfg_lba4k = lba4k[0];
+    ing.cfg_nlb = NLB_W'(blocks - 1);
+    ctx_cfg[ctx].lba4k = lba4k[0];
+    ctx_cfg[ctx].blocks = blocks;
     ing.cfg_pi_en = pi_en;
     ing.cfg_picfg = '0;
     ing.cfg_picfg.pit = pit;
@@ -605,11 +638,16 @@ module tb_unv_pi;
     ing.cfg_valid = 1'b0;
   endtask
 
-  // Queues one read packet and predicts its block reports
+  // Queues one read packet and predicts its block reports. A negative extra cuts that many
+  // beats off the end and a positive one adds beats, and the packet then ends with an error.
   task automatic ingress_packet(int ctx, int nblk, bit lba4k, int bad_block, int bad_kind,
-                                bit report);
+                                bit report, int extra = 0);
     int words_per_block;
+    int total;
+    int end_blk;
     ctx_cfg_t cfg;
+    report_t reps[$];
+    beat_t beats[$];
     cfg = ctx_cfg[ctx];
     words_per_block = lba4k ? 128 : 16;
     if (lba4k) nblk = 1;
@@ -626,6 +664,8 @@ module tb_unv_pi;
       rep.blk = BLK_IN_UNIT_W'(blk);
       rep.last = blk == nblk - 1;
       rep.pi_en = cfg.pi_en;
+      rep.stride = words_per_block;
+      rep.pos = ctx_blocks[ctx] + blk;
       for (int word = 0; word < words_per_block; word++) rep.words.push_back(random_word());
       guard = block_guard(rep.words);
       ref_expect = cfg.picfg.reftag + ctx_blocks[ctx] + blk;
@@ -657,12 +697,74 @@ module tb_unv_pi;
           beat.tuser[PI_W-1:0] = cfg.pi_en ? user_tuple(guard, app_seen, ref_seen) : '0;
         end
         beat.tlast = (word == words_per_block - 1) && (blk == nblk - 1);
-        rd_stream.push_back(beat);
+        beats.push_back(beat);
       end
-      if (report) expect_rep.push_back(rep);
+      reps.push_back(rep);
     end
-    ctx_blocks[ctx] += nblk;
+
+    // Wrong length: the block that holds the end fails, and the rest of a long packet is
+    // dropped
+    total = beats.size() + extra;
+    if (total < 1) total = 1;
+    if (extra < 0) begin
+      end_blk = (total - 1) / words_per_block;
+      while (beats.size() > total) void'(beats.pop_back());
+      beats[total-1].tlast = 1'b1;
+      while (reps.size() > end_blk + 1) void'(reps.pop_back());
+      while (reps[end_blk].words.size() > total - end_blk * words_per_block)
+      void'(reps[end_blk].words.pop_back());
+    end else if (extra > 0) begin
+      end_blk = nblk - 1;
+      beats[beats.size()-1].tlast = 1'b0;
+      for (int index = 0; index < extra; index++) begin
+        beat_t beat;
+        beat.data  = random_word();
+        beat.tid   = CTX_W'(ctx);
+        beat.tuser = '0;
+        beat.tlast = index == extra - 1;
+        beats.push_back(beat);
+      end
+    end
+    if (extra != 0) begin
+      if (report) wrong_packets++;
+      reps[end_blk].last   = 1'b1;
+      reps[end_blk].status = generic(SC_INTERNAL_ERROR);
+      reps[end_blk].pos    = ctx_blocks[ctx];
+      reps[end_blk].pi_en  = 1'b0;
+    end
+
+    foreach (beats[index]) rd_stream.push_back(beats[index]);
+    if (report) foreach (reps[index]) expect_rep.push_back(reps[index]);
+    // A failed command sends nothing more, so the context takes a new one next
+    ctx_blocks[ctx] = (extra != 0) ? cfg.blocks : ctx_blocks[ctx] + nblk;
     if (report) packets_sent++;
+  endtask
+
+  // The next packet of a context's command, which is set up anew once it has had every block
+  task automatic ingress_next(int ctx, int error_pct, bit report);
+    int nblk;
+    int bad_block;
+    int extra;
+    if (ctx_blocks[ctx] >= ctx_cfg[ctx].blocks) begin
+      // The settings change only once the last packet's blocks have been counted
+      bit pending;
+      do begin
+        pending = 1'b0;
+        foreach (rd_stream[index]) if (int'(rd_stream[index].tid) == ctx) pending = 1'b1;
+        if (pending) @(posedge clk);
+      end while (pending);
+      repeat (8) @(posedge clk);
+      set_cfg(ctx, $urandom_range(3) != 0, 3'($urandom()), 2'($urandom_range(3)));
+    end
+    nblk = ctx_cfg[ctx].lba4k ? 1 : ctx_cfg[ctx].blocks - ctx_blocks[ctx];
+    if (nblk > 8) nblk = 8;
+    bad_block = ($urandom_range(99) < error_pct) ? $urandom_range(nblk - 1) : -1;
+    extra = 0;
+    if ($urandom_range(99) < error_pct / 4) begin
+      extra = $urandom_range(1) ? $urandom_range(1, 40) :
+          -$urandom_range(1, nblk * (ctx_cfg[ctx].lba4k ? 128 : 16) - 1);
+    end
+    ingress_packet(ctx, nblk, ctx_cfg[ctx].lba4k, bad_block, $urandom_range(5), report, extra);
   endtask
 
   // FTL read stream source
@@ -736,15 +838,17 @@ module tb_unv_pi;
         checks++;
         if (ing.blk_ctx !== want.ctx || int'(ing.blk_chunk) !== chunk_index ||
             ing.blk_idx !== want.blk || ing.blk_last !== want.last ||
-            ing.blk_status !== want.status) begin
-          $error("report ctx %0d chunk %0d blk %0d last %0d status %h, expected %0d %0d %0d %0d %h",
-                 ing.blk_ctx, ing.blk_chunk, ing.blk_idx, ing.blk_last, ing.blk_status, want.ctx,
-                 chunk_index, want.blk, want.last, want.status);
+            ing.blk_status !== want.status ||
+            (want.status != '0 && int'(ing.blk_pos) != want.pos)) begin
+          $error(
+              "report ctx %0d chunk %0d blk %0d last %0d status %h pos %0d, expected %0d %0d %0d %0d %h %0d",
+              ing.blk_ctx, ing.blk_chunk, ing.blk_idx, ing.blk_last, ing.blk_status, ing.blk_pos,
+              want.ctx, chunk_index, want.blk, want.last, want.status, want.pos);
           errors++;
         end else begin
           words = want.words.size();
           for (int word = 0; word < words; word++) begin
-            if (buf_data[chunk_index][int'(want.blk)*words+word] !== want.words[word]) begin
+            if (buf_data[chunk_index][int'(want.blk)*want.stride+word] !== want.words[word]) begin
               $error("ctx %0d block %0d word %0d not in chunk %0d at its report", want.ctx,
                      want.blk, word, chunk_index);
               errors++;
@@ -808,13 +912,7 @@ module tb_unv_pi;
 
   task automatic random_ingress(int packets, int error_pct);
     for (int packet = 0; packet < packets; packet++) begin
-      int ctx;
-      bit lba4k;
-      int bad_block;
-      ctx = $urandom_range(7);
-      lba4k = $urandom_range(3) == 0;
-      bad_block = ($urandom_range(99) < error_pct) ? $urandom_range(lba4k ? 0 : 7) : -1;
-      ingress_packet(ctx, $urandom_range(1, 8), lba4k, bad_block, $urandom_range(5), 1'b1);
+      ingress_next($urandom_range(7), error_pct, 1'b1);
       while (rd_stream.size() > 300) @(posedge clk);
     end
   endtask
@@ -902,8 +1000,12 @@ module tb_unv_pi;
     join_any
     disable fork;
 
-    $display("%0d checks, %0d egress units, %0d block reports", checks, egr_units_done,
-             reports_seen);
+    $display("%0d checks, %0d egress units, %0d block reports, %0d read packets of a wrong length",
+             checks, egr_units_done, reports_seen, wrong_packets);
+    if (!rate_only && wrong_packets < 5) begin
+      $error("only %0d read packets of a wrong length were sent", wrong_packets);
+      errors++;
+    end
     if (checks < 100) begin
       $error("only %0d checks were made", checks);
       errors++;
@@ -1042,7 +1144,7 @@ module tb_unv_pi;
     for (int pit = 0; pit < 4; pit++) begin
       for (int lba4k = 0; lba4k < 2; lba4k++) begin
         for (int kind = -1; kind < 6; kind++) begin
-          set_cfg(8, 1'b1, 3'b111, 2'(pit));
+          set_cfg(8, 1'b1, 3'b111, 2'(pit), lba4k, lba4k ? 2 : 16);
           // Two packets of one command, the second checked from where the first ended
           ingress_packet(8, 8, lba4k[0], -1, 0, 1'b1);
           ingress_packet(8, 8, lba4k[0], (kind < 0) ? -1 : $urandom_range(lba4k ? 0 : 7),
@@ -1079,7 +1181,8 @@ module tb_unv_pi;
     rd_beats = 0;
     wr_first_cycle = -1;
     rd_first_cycle = -1;
-    for (int ctx = 0; ctx < 8; ctx++) set_cfg(ctx, pi_on, 3'b111, 2'd1);
+    for (int ctx = 0; ctx < 8; ctx++)
+      set_cfg(ctx, pi_on, 3'b111, 2'd1, ctx % 2, (ctx % 2) ? 5 : 40);
     fork
       for (int unit = 0; unit < 40; unit++) begin
         egress_unit(unit % 8, (unit % (FirstReadChunk - 1)) + 1, 8, unit % 2, pi_on, 1'b0, 3'b111,

@@ -179,6 +179,7 @@ module unv_regs_tb
   assign qstate.sq_head     = '0;
   assign qstate.grant_valid = 1'b0;
   assign qstate.grant_sqid  = '0;
+  assign qstate.grant_cqid  = '0;
   assign qstate.grant_count = '0;
 
   assign ctrl.dma_busy      = dma_busy;

@@ -351,22 +351,28 @@ module tb_unv_xlat;
   end
 
   // SEGMENT CHECKER
-  bit in_request = 1'b0;
-  int unsigned current_ctx;
+  bit in_request[2] = '{1'b0, 1'b0};
+  int unsigned current_ctx[2];
 
   always @(posedge clk) begin
     seg.ready <= ($urandom % 4) != 0;
     seg.h2c_room <= ($urandom % 4) != 0;
     seg.c2h_room <= ($urandom % 4) != 0;
+    seg.fail_valid <= 1'b0;
     if (rst_n && seg.valid && seg.ready) begin
       int unsigned ctx;
       ctx = seg.ctx;
-      if (in_request && ctx != current_ctx) begin
-        $error("segments of two requests mixed: ctx %0d inside ctx %0d", ctx, current_ctx);
+      if (in_request[seg.dir] && ctx != current_ctx[seg.dir]) begin
+        $error("segments of two requests mixed: ctx %0d inside ctx %0d", ctx,
+               current_ctx[seg.dir]);
         errors++;
       end
-      in_request  = !seg.last;
-      current_ctx = ctx;
+      in_request[seg.dir]  = !seg.last;
+      current_ctx[seg.dir] = ctx;
+      if (seg.more) begin
+        $error("ctx %0d: a PRP request was cut in pieces", ctx);
+        errors++;
+      end
       if (expected[ctx].size() == 0) begin
         $error("segment for ctx %0d with no request outstanding", ctx);
         errors++;

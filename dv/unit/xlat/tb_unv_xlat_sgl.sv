@@ -93,7 +93,9 @@ module tb_unv_xlat_sgl;
     longint unsigned seg_count;
     bit seg_inline;
     bit in_last;
+    int unsigned chain_run;
     pos = 0;
+    chain_run = 0;
     seg_inline = inline_first;
     seg_addr = first_addr;
     seg_count = 1;
@@ -149,6 +151,13 @@ module tb_unv_xlat_sgl;
             w.fail_status = mk_status(SCT_GENERIC, SC_SGL_SEG_DESC);
             return w;
           end
+          // At most 16 segment descriptors in a row without bytes between them
+          if (chain_run == 16) begin
+            w.fail_pos = pos;
+            w.fail_status = mk_status(SCT_GENERIC, SC_SGL_SEG_DESC);
+            return w;
+          end
+          chain_run++;
           seg_inline = 1'b0;
           seg_addr = lo;
           seg_count = length / 16;
@@ -162,6 +171,7 @@ module tb_unv_xlat_sgl;
           e.addr = (kind == 0) ? lo : Discard;
           w.ext.push_back(e);
           pos += length;
+          chain_run = 0;
         end
       end
       if (!chained) begin
@@ -329,6 +339,7 @@ module tb_unv_xlat_sgl;
     int unsigned fail_at;  // items before the error, or ~0
     unv_status_t status;
     int unsigned next;
+    bit told;  // a failed data read was told: the request may end early with 0/04h
   } expect_t;
 
   expect_t expected[NumCtx][$];
@@ -427,6 +438,7 @@ module tb_unv_xlat_sgl;
     entry.dir = cmd.dir;
     entry.next = 0;
     entry.fail_at = 32'hFFFF_FFFF;
+    entry.told = 1'b0;
     entry.sticky = ctx_failed[cmd.ctx];
     entry.status = ctx_status[cmd.ctx];
     // A request after a failed one gives only the first status

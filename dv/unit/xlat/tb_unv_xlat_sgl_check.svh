@@ -63,24 +63,31 @@
   end
 
   // SEGMENT CHECKER
-  bit in_request = 1'b0;
-  int unsigned current_ctx;
+  bit in_request[2] = '{1'b0, 1'b0};
+  int unsigned current_ctx[2];
   longint unsigned first_segment[NumCtx];
+  int unsigned pieces_seen = 0;
+  int unsigned fail_pulse = 0;  // cycles of a failed data read told for fail_ctx_tb
+  int unsigned fail_ctx_tb = 0;
 
   always @(posedge clk) begin
     seg.ready <= ($urandom % 4) != 0;
     seg.h2c_room <= ($urandom % 4) != 0;
     seg.c2h_room <= ($urandom % 4) != 0;
+    seg.fail_valid <= (fail_pulse != 0);
+    seg.fail_ctx <= CTX_W'(fail_ctx_tb);
+    if (fail_pulse != 0) fail_pulse--;
     if (rst_n && seg.valid && seg.ready) begin
       int unsigned ctx;
       ctx = seg.ctx;
       if (first_segment[ctx] == 0) first_segment[ctx] = cycle;
-      if (in_request && ctx != current_ctx) begin
-        $error("segments of two requests mixed: ctx %0d inside ctx %0d", ctx, current_ctx);
+      if (in_request[seg.dir] && ctx != current_ctx[seg.dir]) begin
+        $error("segments of two requests mixed: ctx %0d inside ctx %0d", ctx,
+               current_ctx[seg.dir]);
         errors++;
       end
-      in_request  = !seg.last;
-      current_ctx = ctx;
+      in_request[seg.dir]  = !seg.last;
+      current_ctx[seg.dir] = ctx;
       if (expected[ctx].size() == 0) begin
         $error("segment for ctx %0d with no request outstanding", ctx);
         errors++;
@@ -88,6 +95,14 @@
         $error("ctx %0d segment chunk %0d dir %0d, expected %0d %0d", ctx, seg.chunk, seg.dir,
                expected[ctx][0].chunk, expected[ctx][0].dir);
         errors++;
+      end else if (seg.err && expected[ctx][0].told) begin
+        if (!seg.last || seg.status != mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR)) begin
+          $error("ctx %0d failed with %h after its data read was told failed", ctx, seg.status);
+          errors++;
+        end
+        failed_seen++;
+        void'(expected[ctx].pop_front());
+        requests_checked++;
       end else if (seg.err) begin
         int unsigned fail_at;
         fail_at = expected[ctx][0].sticky ? 0 : expected[ctx][0].fail_at;
@@ -142,7 +157,15 @@
           end
           expected[ctx][0].next++;
         end
-        if (seg.last) begin
+        if (seg.more) begin
+          // A piece ends where the walk ran out of descriptors, never at the request's end
+          if (!seg.last || expected[ctx][0].next >= expected[ctx][0].items.size()) begin
+            $error("ctx %0d piece ended after %0d of %0d bytes (last %0d)", ctx,
+                   expected[ctx][0].next, expected[ctx][0].items.size(), seg.last);
+            errors++;
+          end
+          pieces_seen++;
+        end else if (seg.last) begin
           if (expected[ctx][0].next != expected[ctx][0].items.size()) begin
             $error("ctx %0d request ended after %0d of %0d bytes", ctx, expected[ctx][0].next,
                    expected[ctx][0].items.size());
@@ -252,13 +275,279 @@
     drain();
   endtask
 
+  // Chains of segments that hold no bytes: 16 segment descriptors in a row are followed and
+  // the 17th fails with 0/0Dh. A segment that points to itself fails the same way, and its
+  // walker is free again for the next command.
+  task automatic chain_sgl(inout command_t cmd, input int unsigned links, input bit empty_data,
+                           input bit loop);
+    longint unsigned seg_addr[$];
+    for (int unsigned k = 0; k < links; k++) seg_addr.push_back(alloc(32, 16));
+    for (int unsigned k = 0; k + 1 < links; k++) begin
+      if (empty_data) begin
+        put_desc(seg_addr[k], alloc(16, 1), 0, 0);
+        put_desc(seg_addr[k] + 16, loop ? seg_addr[k] : seg_addr[k+1],
+                 (loop || k + 2 < links) ? 32 : 16, 2);
+      end else begin
+        put_desc(seg_addr[k], loop ? seg_addr[k] : seg_addr[k+1], 16, 2);
+      end
+    end
+    put_desc(seg_addr[links-1], alloc(cmd.total, 1), cmd.total, 0);
+    cmd.prp1 = seg_addr[0];
+    cmd.prp2 = {4'h2, 4'h0, 24'h0, empty_data && links > 1 ? 32'd32 : 32'd16};
+    cmd.data = walk_sgl(cmd.prp1, cmd.prp2, 1'b1, 0, cmd.dir, 1'b0);
+  endtask
+
+  task automatic chain_bound();
+    command_t cmd;
+    int unsigned links[4] = '{16, 17, 17, 3};
+    bit empty[4] = '{1'b0, 1'b0, 1'b1, 1'b0};
+    bit loop[4] = '{1'b0, 1'b0, 1'b0, 1'b1};
+    int unsigned failed_before;
+    for (int k = 0; k < 4; k++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        cmd.ctx = 12;
+        cmd.dir = unv_dir_e'(dir);
+        cmd.layout = '0;
+        cmd.layout.sgl = 1'b1;
+        cmd.total = 2048;
+        cmd.unit = 1024;
+        cmd.meta.ext.delete();
+        cmd.meta.fail_pos = ~64'h0;
+        chain_sgl(cmd, links[k], empty[k], loop[k]);
+        if ((links[k] == 16) != (cmd.data.fail_pos == 2048 &&
+            cmd.data.fail_status == mk_status(SCT_GENERIC, SC_SGL_DATA_LEN))) begin
+          $error("chain of %0d links walked to %0d with %h", links[k], cmd.data.fail_pos,
+                 cmd.data.fail_status);
+          errors++;
+        end
+        failed_before = failed_seen;
+        run_mix('{cmd});
+        drain();
+        if ((links[k] != 16) != (failed_seen != failed_before)) begin
+          $error("chain of %0d links (empty %0d, loop %0d) gave %0d failed requests", links[k],
+                 empty[k], loop[k], failed_seen - failed_before);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // A new command on a context restarts its walker while the old command's segment read is
+  // still out. The old read's descriptors must never be used, and the new command must not
+  // wait for it unless it needs the same list tag.
+  task automatic stale_read();
+    command_t old_cmd;
+    command_t new_cmd;
+    longint unsigned first_seg;
+    longint unsigned slow_seg;
+    longint unsigned next_seg;
+    longint unsigned sent;
+    for (int variant = 0; variant < 2; variant++) begin
+      old_cmd.ctx = 13;
+      old_cmd.dir = DIR_C2H;
+      old_cmd.layout = '0;
+      old_cmd.layout.sgl = 1'b1;
+      old_cmd.total = 8192;
+      old_cmd.unit = 4096;
+      old_cmd.meta.ext.delete();
+      old_cmd.meta.fail_pos = ~64'h0;
+      first_seg = alloc(32, 32);
+      slow_seg = alloc(32, 32);
+      put_desc(first_seg, alloc(4096, 1), 4096, 0);
+      put_desc(first_seg + 16, slow_seg, 16, 3);
+      put_desc(slow_seg, alloc(4096, 1), 4096, 0);
+      slow_block[slow_seg>>5] = 1'b1;
+      old_cmd.prp1 = first_seg;
+      old_cmd.prp2 = {4'h2, 4'h0, 24'h0, 32'd32};
+      old_cmd.data = walk_sgl(old_cmd.prp1, old_cmd.prp2, 1'b1, 0, old_cmd.dir, 1'b0);
+      ctx_failed[13] = 1'b0;
+      send_request(old_cmd, 1'b1, 0, 4096);
+      drain();
+      repeat (20) @(posedge clk);
+
+      // The old command ends here, with its read-ahead of the slow segment still out
+      new_cmd = old_cmd;
+      new_cmd.dir = unv_dir_e'(variant);
+      if (variant == 0) begin
+        new_cmd.prp1 = alloc(8192, 1);
+        new_cmd.prp2 = {4'h0, 4'h0, 24'h0, 32'd8192};
+      end else begin
+        next_seg = alloc(32, 32);
+        put_desc(next_seg, alloc(8192, 1), 8192, 0);
+        new_cmd.prp1 = next_seg;
+        new_cmd.prp2 = {4'h3, 4'h0, 24'h0, 32'd16};
+      end
+      new_cmd.data = walk_sgl(new_cmd.prp1, new_cmd.prp2, 1'b1, 0, new_cmd.dir, 1'b0);
+      ctx_failed[13] = 1'b0;
+      first_segment[13] = 0;
+      sent = cycle;
+      send_request(new_cmd, 1'b1, 0, 4096);
+      send_request(new_cmd, 1'b0, 4096, 4096);
+      drain();
+      if (variant == 0 && first_segment[13] > sent + 300) begin
+        $error("new command on ctx 13 sent at %0d waited for the stale read until %0d", sent,
+               first_segment[13]);
+        errors++;
+      end
+      slow_block.delete(slow_seg >> 5);
+    end
+  endtask
+
+  // A read request that needs more descriptors than its walk holds runs out of them while a
+  // 600-cycle segment read is out. Later requests of both directions, one of them a read like
+  // it, must still get their segments at once, and the long request ends in pieces.
+  task automatic no_stall();
+    command_t long_cmd;
+    command_t other;
+    command_t same;
+    longint unsigned seg_a;
+    longint unsigned seg_b;
+    longint unsigned sent;
+    int unsigned pieces_before;
+    long_cmd.ctx = 14;
+    long_cmd.dir = DIR_C2H;
+    long_cmd.layout = '0;
+    long_cmd.layout.sgl = 1'b1;
+    long_cmd.total = 4096;
+    long_cmd.unit = 4096;
+    long_cmd.meta.ext.delete();
+    long_cmd.meta.fail_pos = ~64'h0;
+    seg_a = alloc(16 * 21, 16);
+    seg_b = alloc(16 * 20, 32);
+    for (int k = 0; k < 20; k++) put_desc(seg_a + 16 * k, alloc(100, 1), 100, 0);
+    put_desc(seg_a + 16 * 20, seg_b, 16 * 20, 3);
+    for (int k = 0; k < 20; k++) put_desc(seg_b + 16 * k, alloc(200, 1), k == 19 ? 296 : 100, 0);
+    slow_block[seg_b>>5] = 1'b1;
+    long_cmd.prp1 = seg_a;
+    long_cmd.prp2 = {4'h2, 4'h0, 24'h0, 32'(16 * 21)};
+    long_cmd.data = walk_sgl(long_cmd.prp1, long_cmd.prp2, 1'b1, 0, long_cmd.dir, 1'b0);
+
+    other = prp_command(15);
+    other.dir = DIR_H2C;
+    same = prp_command(11);
+    same.dir = DIR_C2H;
+
+    ctx_failed[11] = 1'b0;
+    ctx_failed[14] = 1'b0;
+    ctx_failed[15] = 1'b0;
+    first_segment[11] = 0;
+    first_segment[14] = 0;
+    first_segment[15] = 0;
+    pieces_before = pieces_seen;
+    send_request(long_cmd, 1'b1, 0, 4096);
+    while (first_segment[14] == 0) @(posedge clk);
+    // Long enough for the walk to use up its queue, well short of the slow read
+    repeat (150) @(posedge clk);
+    sent = cycle;
+    send_request(other, 1'b1, 0, other.total);
+    send_request(same, 1'b1, 0, same.total);
+    while ((first_segment[15] == 0 || first_segment[11] == 0) && cycle < sent + 2000) begin
+      @(posedge clk);
+    end
+    if (first_segment[15] == 0 || first_segment[15] > sent + 100 || first_segment[11] == 0 ||
+        first_segment[11] > sent + 100 || expected[14].size() == 0) begin
+      $error("ctx 15 and 11 sent at %0d gave their first segments at %0d and %0d, ctx 14 still open %0d",
+             sent, first_segment[15], first_segment[11], expected[14].size());
+      errors++;
+    end
+    drain();
+    if (pieces_seen == pieces_before) begin
+      $error("ctx 14 needed 41 descriptors and came in one piece");
+      errors++;
+    end
+    slow_block.delete(seg_b >> 5);
+  endtask
+
+  // The same long read, told of a failed data read of its command while the walk waits for
+  // the held segment. The rest of the request must end at once with 0/04h.
+  task automatic told_failed();
+    command_t long_cmd;
+    longint unsigned seg_a;
+    longint unsigned seg_b;
+    longint unsigned told_at;
+    long_cmd.ctx = 9;
+    long_cmd.dir = DIR_C2H;
+    long_cmd.layout = '0;
+    long_cmd.layout.sgl = 1'b1;
+    long_cmd.total = 4096;
+    long_cmd.unit = 4096;
+    long_cmd.meta.ext.delete();
+    long_cmd.meta.fail_pos = ~64'h0;
+    seg_a = alloc(16 * 21, 16);
+    seg_b = alloc(16 * 20, 32);
+    for (int k = 0; k < 20; k++) put_desc(seg_a + 16 * k, alloc(100, 1), 100, 0);
+    put_desc(seg_a + 16 * 20, seg_b, 16 * 20, 3);
+    for (int k = 0; k < 20; k++) put_desc(seg_b + 16 * k, alloc(200, 1), k == 19 ? 296 : 100, 0);
+    slow_block[seg_b>>5] = 1'b1;
+    long_cmd.prp1 = seg_a;
+    long_cmd.prp2 = {4'h2, 4'h0, 24'h0, 32'(16 * 21)};
+    long_cmd.data = walk_sgl(long_cmd.prp1, long_cmd.prp2, 1'b1, 0, long_cmd.dir, 1'b0);
+
+    ctx_failed[9] = 1'b0;
+    first_segment[9] = 0;
+    send_request(long_cmd, 1'b1, 0, 4096);
+    while (first_segment[9] == 0) @(posedge clk);
+    repeat (150) @(posedge clk);
+    if (expected[9].size() == 0) begin
+      $error("ctx 9 ended before its held segment read returned");
+      errors++;
+    end else begin
+      expected[9][0].told = 1'b1;
+      ctx_failed[9] = 1'b1;
+      ctx_status[9] = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+      @(negedge clk);
+      fail_ctx_tb = 9;
+      fail_pulse = 1;
+      told_at = cycle;
+      while (expected[9].size() != 0 && cycle < told_at + 2000) @(posedge clk);
+      if (expected[9].size() != 0 || cycle > told_at + 50) begin
+        $error("ctx 9 told at %0d ended at %0d, open %0d", told_at, cycle, expected[9].size());
+        errors++;
+      end
+    end
+    drain();
+    repeat (700) @(posedge clk);
+    slow_block.delete(seg_b >> 5);
+  endtask
+
   task automatic directed();
     command_t cmd;
     command_t mix[$];
+    int unsigned pieces_before;
 
     article_read();
     pass_by();
     out_of_order();
+    chain_bound();
+    stale_read();
+    no_stall();
+    told_failed();
+
+    // Descriptors of 1 to 64 bytes, so that requests are cut in pieces in every layout, inside
+    // a block's data, inside its PI and in a metadata SGL's walk
+    pieces_before = pieces_seen;
+    for (int k = 0; k < 8; k++) begin
+      mix.delete();
+      for (int dir = 0; dir < 2; dir++) begin
+        cmd = random_command(2 * dir + (k % 2));
+        cmd.dir = unv_dir_e'(dir);
+        cmd.layout.lba4k = 1'b0;
+        cmd.layout.ms8 = 1'b1;
+        cmd.layout.ext = k[1];
+        cmd.layout.pi_xfer = 1'b1;
+        cmd.layout.msgl = k[2];
+        cmd.total = 512 * rnd(2, 8);
+        cmd.unit = (cmd.dir == DIR_H2C) ? 4096 : 512;
+        make_command(cmd, 0, 1'b0, 0, 8);
+        mix.push_back(cmd);
+      end
+      run_mix(mix);
+      drain();
+    end
+    if (pieces_seen < pieces_before + 20) begin
+      $error("descriptors of up to 64 bytes cut only %0d requests", pieces_seen - pieces_before);
+      errors++;
+    end
 
     // Long chains, descriptors ending mid-block and mid-PI piece in extended LBA
     for (int k = 0; k < 4; k++) begin
@@ -372,8 +661,8 @@
     drain();
     repeat (20) @(posedge clk);
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("%0d requests checked (%0d failed) in %0d cycles", requests_checked, failed_seen,
-             cycle);
+    $display("%0d requests checked (%0d failed, %0d pieces cut) in %0d cycles", requests_checked,
+             failed_seen, pieces_seen, cycle);
     $display("TEST PASSED");
     $finish;
   end
