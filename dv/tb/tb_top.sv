@@ -5,7 +5,8 @@ module tb_top
 #(
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter string TEST_GROUP = ""  // a Verilator build holds one test group, "" holds all
 );
 
   // CLOCK, RESET AND WATCHDOG
@@ -440,6 +441,29 @@ module tb_top
     end
   end
 
+  // CONTROL OUTPUTS KNOWN AFTER RESET
+  // Every handshake, interrupt and reset output is 0 or 1 from the first cycle after rst_n,
+  // also in a netlist whose registers start unknown
+  localparam int unsigned CONTROL_OUTPUTS = 24;
+  logic [CONTROL_OUTPUTS-1:0] control_outputs;
+  int unsigned unknown_reports = 0;
+
+  assign control_outputs = {
+    bar0_awready, bar0_wready, bar0_bvalid, bar0_arready, bar0_rvalid,
+    host_awvalid, host_wvalid, host_bready, host_arvalid, host_rready,
+    ep_flr_done, ep_intx, ep_subsys_reset,
+    ftl_cmd_valid, ftl_cpl_ready, ftl_wr_tvalid, ftl_rd_tready, ftl_abort_req,
+    fw_awready, fw_wready, fw_bvalid, fw_arready, fw_rvalid, fw_irq
+  };
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && $isunknown(control_outputs)) begin
+      unknown_reports++;
+      if (unknown_reports <= 4)
+        tb_fail($sformatf("unknown control output after reset: %b", control_outputs));
+    end
+  end
+
   // FTL commands as issued, and the tags the FTL still owes a completion
   int unsigned ftl_log_tag[$];
   int unsigned ftl_log_opc[$];
@@ -574,40 +598,80 @@ module tb_top
           count = model.reaped[q].size();
           model.reaped[q].delete();
           model.cq[q].head = (model.cq[q].head + count) % model.cq[q].entries;
+          // The inner fork runs in a process of its own, because Verilator's disable fork
+          // copies every child its process ever had, which grew with each access.
           fork
-            bar0.cq_doorbell(q, model.cq[q].head);
-            @(negedge rst_n);
-          join_any
-          disable fork;
+            begin
+              fork
+                bar0.cq_doorbell(q, model.cq[q].head);
+                @(negedge rst_n);
+              join_any
+              disable fork;
+            end
+          join
         end
       end
     end
   end
 
+  `include "unv_tb_covers.svh"
   `include "unv_tb_host.svh"
   `include "unv_tb_tests.svh"
   `include "unv_tb_limit_tests.svh"
   `include "unv_tb_fused_tests.svh"
-  `include "unv_tb_arb_tests.svh"
-  `include "unv_tb_data_tests.svh"
-  `include "unv_tb_ctrl_tests.svh"
+
+  // TEST GROUPS
+  // A test file with its own is_<group>_test and run_<group>_test is one line of
+  // unv_tb_groups.svh, and the tests of the three files above form the group "base". Verilator
+  // builds tb_top once per group, because every test that one process can reach is inlined into
+  // that process, and all of them together make a coroutine that takes the C++ compiler about
+  // 25 minutes.
+`define UNV_TB_GROUP(NAME) `include `"unv_tb_``NAME``_tests.svh`"
+  `include "unv_tb_groups.svh"
+`undef UNV_TB_GROUP
+
+  // The group is compared with literals only, so that Verilator folds away every other group
+  task automatic select_test(input string name, input bit run, output string group);
+`define UNV_TB_GROUP(NAME) \
+    if (is_``NAME``_test(name)) begin \
+      group = `"NAME`"; \
+      if (!run) return; \
+      if (TEST_GROUP == "" || TEST_GROUP == `"NAME`") run_``NAME``_test(name); \
+      else $fatal(1, "test %s belongs to group %s, which this build leaves out", name, group); \
+      return; \
+    end
+    `include "unv_tb_groups.svh"
+`undef UNV_TB_GROUP
+    group = "base";
+    if (!run) return;
+    if (TEST_GROUP == "" || TEST_GROUP == "base") run_test(name);
+    else $fatal(1, "test %s belongs to group base, which this build leaves out", name);
+  endtask
 
   // TEST SELECTION
+  // +test_group only prints the test's group, for the runner to pick the build
   initial begin
+    string group;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("test=%s", test_name));
-    trace = $test$plusargs("trace");
-    void'($value$plusargs("enable_wait=%d", enable_wait));
-    void'($urandom(seed));
-    model = new();
-    rst_n = 1'b0;
-    repeat (10) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    if (is_ctrl_test(test_name)) run_ctrl_test(test_name);
-    else run_test(test_name);
-    finish_test();
+    if ($test$plusargs("test_group")) begin
+      select_test(test_name, 1'b0, group);
+      $display("TEST GROUP %s", group);
+      $finish(0);
+    end else begin
+      trace = $test$plusargs("trace");
+      void'($value$plusargs("enable_wait=%d", enable_wait));
+      void'($urandom(seed));
+      model = new();
+      rst_n = 1'b0;
+      repeat (10) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      $display("test %s, seed %0d", test_name, seed);
+      select_test(test_name, 1'b1, group);
+      finish_test();
+    end
   end
 
 endmodule

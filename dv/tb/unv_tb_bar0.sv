@@ -1,4 +1,4 @@
-// PCIe endpoint side of BAR0: AXI4 master with 32- and 64-bit accesses and INCR bursts.
+// PCIe endpoint side of BAR0: AXI4 master with 32- and 64-bit accesses and INCR or FIXED bursts.
 module unv_tb_bar0
   import unv_pkg::*;
   import unv_tb_pkg::*;
@@ -39,6 +39,7 @@ module unv_tb_bar0
 
   // KNOBS
   int unsigned w_gap_pct = 0;  // chance of an idle cycle between burst beats
+  bit burst_fixed = 1'b0;  // writes use FIXED bursts
   int unsigned timeout = 20000;
 
   bit busy = 1'b0;
@@ -66,8 +67,38 @@ module unv_tb_bar0
     arburst = 2'b01;
   end
 
+  // HANDSHAKES
+  // Every handshake is judged from valid and ready sampled together at the clock edge by a
+  // static process, which sees them as the controller's flops do. A task that tests ready alone
+  // after its wait on the edge can count a beat whose valid the controller never saw.
+  event sampled;
+  bit aw_taken;
+  bit w_taken;
+  bit b_taken;
+  bit ar_taken;
+  bit r_taken;
+  bit [1:0] b_response;
+  bit [BAR0_DATA_W-1:0] r_data;
+  bit [1:0] r_response;
+  bit r_last;
+  longint unsigned sample_cycle;
+
+  always @(posedge clk) begin
+    aw_taken = awvalid && awready;
+    w_taken = wvalid && wready;
+    b_taken = bvalid && bready;
+    ar_taken = arvalid && arready;
+    r_taken = rvalid && rready;
+    b_response = bresp;
+    r_data = rdata;
+    r_response = rresp;
+    r_last = rlast;
+    sample_cycle = cycle;
+    ->sampled;
+  end
+
   task automatic acquire();
-    while (busy) @(posedge clk);
+    while (busy) @(sampled);
     busy = 1'b1;
   endtask
 
@@ -82,7 +113,7 @@ module unv_tb_bar0
     awaddr <= addr;
     awlen <= data.size() - 1;
     awsize <= size;
-    awburst <= 2'b01;
+    awburst <= burst_fixed ? 2'b00 : 2'b01;
     awvalid <= 1'b1;
     next_id++;
     address_done = 1'b0;
@@ -93,35 +124,45 @@ module unv_tb_bar0
       wlast <= (beat == data.size() - 1);
       wvalid <= 1'b1;
       do begin
-        @(posedge clk);
+        @(sampled);
         waited++;
-        if (awvalid && awready) begin
+        if (aw_taken) begin
           awvalid <= 1'b0;
           address_done = 1'b1;
         end
         if (waited > timeout) $fatal(1, "BAR0 write to %h: no handshake in %0d cycles", addr, timeout);
-      end while (!wready);
-      last_write_cycle = cycle;
-      wvalid <= 1'b0;
-      if (beat != data.size() - 1)
-        while ($urandom_range(0, 99) < w_gap_pct) begin
-          @(posedge clk);
-          if (awvalid && awready) begin
+      end while (!w_taken);
+      last_write_cycle = sample_cycle;
+
+      // WVALID is dropped only where no beat follows in the same cycle. Under Verilator a drop
+      // followed by the next beat's raise left WVALID low, as the drop stands later in the code.
+      if (beat == data.size() - 1) wvalid <= 1'b0;
+      else if ($urandom_range(0, 99) < w_gap_pct) begin
+        wvalid <= 1'b0;
+        do begin
+          @(sampled);
+          if (aw_taken) begin
             awvalid <= 1'b0;
             address_done = 1'b1;
           end
-        end
+        end while ($urandom_range(0, 99) < w_gap_pct);
+      end
     end
     while (!address_done) begin
-      @(posedge clk);
-      if (awready) begin
+      @(sampled);
+      if (++waited > timeout) $fatal(1, "BAR0 write to %h: no address handshake", addr);
+      if (aw_taken) begin
         awvalid <= 1'b0;
         address_done = 1'b1;
       end
     end
+
     bready <= 1'b1;
-    do @(posedge clk); while (!bvalid);
-    response = bresp;
+    do begin
+      @(sampled);
+      if (++waited > timeout) $fatal(1, "BAR0 write to %h: no response", addr);
+    end while (!b_taken);
+    response = b_response;
     bready <= 1'b0;
     busy = 1'b0;
   endtask
@@ -141,19 +182,20 @@ module unv_tb_bar0
     next_id++;
     waited = 0;
     do begin
-      @(posedge clk);
+      @(sampled);
       if (++waited > timeout) $fatal(1, "BAR0 read of %h: no AR handshake", addr);
-    end while (!arready);
+    end while (!ar_taken);
     arvalid <= 1'b0;
+
     rready <= 1'b1;
     while (data.size() < beats) begin
-      @(posedge clk);
+      @(sampled);
       if (++waited > timeout) $fatal(1, "BAR0 read of %h: no data", addr);
-      if (rvalid) begin
-        data.push_back(rdata);
-        if (rresp != 2'b00) response = rresp;
-        if (rlast != (data.size() == beats))
-          tb_fail($sformatf("BAR0 read of %h: RLAST %0d on beat %0d of %0d", addr, rlast,
+      if (r_taken) begin
+        data.push_back(r_data);
+        if (r_response != 2'b00) response = r_response;
+        if (r_last != (data.size() == beats))
+          tb_fail($sformatf("BAR0 read of %h: RLAST %0d on beat %0d of %0d", addr, r_last,
                             data.size(), beats));
       end
     end
@@ -191,19 +233,29 @@ module unv_tb_bar0
         if (request_write.pop_front()) begin
           data.push_back(request_data.pop_front());
           strobes.push_back(size == 3'd3 ? 8'hFF : (addr[2] ? 8'hF0 : 8'h0F));
+          // The inner fork runs in a process of its own, because Verilator's disable fork
+          // copies every child its process ever had, which grew with each access.
           fork
-            write_burst(addr, data, strobes, size, response);
-            @(negedge rst_n);
-          join_any
-          disable fork;
+            begin
+              fork
+                write_burst(addr, data, strobes, size, response);
+                @(negedge rst_n);
+              join_any
+              disable fork;
+            end
+          join
           data.push_back('0);
         end else begin
           void'(request_data.pop_front());
           fork
-            read_burst(addr, 1, size, data, response);
-            @(negedge rst_n);
-          join_any
-          disable fork;
+            begin
+              fork
+                read_burst(addr, 1, size, data, response);
+                @(negedge rst_n);
+              join_any
+              disable fork;
+            end
+          join
         end
         if (!rst_n) begin
           abandon();
@@ -230,70 +282,8 @@ module unv_tb_bar0
   end
 
   // A read driven by the caller itself, for the first cycle after a reset
-  task automatic read32_now(input bit [31:0] addr, output bit [31:0] value);
-    bit [63:0] data[$];
-    bit [1:0] response;
-    read_burst(addr, 1, 3'd2, data, response);
-    value = addr[2] ? data[0][63:32] : data[0][31:0];
-    if (response != 2'b00) tb_fail($sformatf("BAR0 read32 %h: response %0d", addr, response));
-  endtask
-
-  task automatic access(input bit write, input bit [31:0] addr, input bit [63:0] value,
-                        input bit [2:0] size, output bit [63:0] data, output bit [1:0] response);
-    int ticket;
-    ticket = next_ticket++;
-    request_write.push_back(write);
-    request_addr.push_back(addr);
-    request_data.push_back(value);
-    request_size.push_back(size);
-    request_ticket.push_back(ticket);
-    while (!result_response.exists(ticket)) @(posedge clk);
-    data = result_data[ticket];
-    response = result_response[ticket];
-    result_data.delete(ticket);
-    result_response.delete(ticket);
-  endtask
-
-  task automatic write32(input bit [31:0] addr, input bit [31:0] value);
-    bit [63:0] data;
-    bit [1:0] response;
-    access(1'b1, addr, addr[2] ? {value, 32'h0} : {32'h0, value}, 3'd2, data, response);
-    if (response == 2'b11) return;
-    if (response != 2'b00) tb_fail($sformatf("BAR0 write32 %h: response %0d", addr, response));
-  endtask
-
-  task automatic write64(input bit [31:0] addr, input bit [63:0] value);
-    bit [63:0] data;
-    bit [1:0] response;
-    access(1'b1, addr, value, 3'd3, data, response);
-    if (response == 2'b11) return;
-    if (response != 2'b00) tb_fail($sformatf("BAR0 write64 %h: response %0d", addr, response));
-  endtask
-
-  task automatic read32(input bit [31:0] addr, output bit [31:0] value);
-    bit [63:0] data;
-    bit [1:0] response;
-    access(1'b0, addr, '0, 3'd2, data, response);
-    value = addr[2] ? data[63:32] : data[31:0];
-    if (response == 2'b11) return;
-    if (response != 2'b00) tb_fail($sformatf("BAR0 read32 %h: response %0d", addr, response));
-  endtask
-
-  task automatic read64(input bit [31:0] addr, output bit [63:0] value);
-    bit [1:0] response;
-    access(1'b0, addr, '0, 3'd3, value, response);
-    if (response == 2'b11) return;
-    if (response != 2'b00) tb_fail($sformatf("BAR0 read64 %h: response %0d", addr, response));
-  endtask
 
   // DOORBELLS
-  task automatic sq_doorbell(input int unsigned qid, input int unsigned tail);
-    write32(32'h1000 + (2 * qid) * (4 << model.dstrd), tail);
-  endtask
-
-  task automatic cq_doorbell(input int unsigned qid, input int unsigned head);
-    write32(32'h1000 + (2 * qid + 1) * (4 << model.dstrd), head);
-  endtask
 
   // Releases the bus after a reset cut an access short
   task automatic abandon();
@@ -303,6 +293,113 @@ module unv_tb_bar0
     bready <= 1'b0;
     rready <= 1'b0;
     busy = 1'b0;
+  endtask
+
+  // CALLS
+  // The bodies sit in a class and the tasks of the same names only call them. A module
+  // task's body is copied into every caller by Verilator, while a class method stays a
+  // function of its own.
+  class unv_tb_bar0_calls;
+
+    task automatic read32_now(input bit [31:0] addr, output bit [31:0] value);
+      bit [63:0] data[$];
+      bit [1:0] response;
+      read_burst(addr, 1, 3'd2, data, response);
+      value = addr[2] ? data[0][63:32] : data[0][31:0];
+      if (response != 2'b00) tb_fail($sformatf("BAR0 read32 %h: response %0d", addr, response));
+    endtask
+
+    task automatic access(input bit write, input bit [31:0] addr, input bit [63:0] value,
+                          input bit [2:0] size, output bit [63:0] data, output bit [1:0] response);
+      int ticket;
+      ticket = next_ticket++;
+      request_write.push_back(write);
+      request_addr.push_back(addr);
+      request_data.push_back(value);
+      request_size.push_back(size);
+      request_ticket.push_back(ticket);
+      while (!result_response.exists(ticket)) @(posedge clk);
+      data = result_data[ticket];
+      response = result_response[ticket];
+      result_data.delete(ticket);
+      result_response.delete(ticket);
+    endtask
+
+    task automatic write32(input bit [31:0] addr, input bit [31:0] value);
+      bit [63:0] data;
+      bit [1:0] response;
+      access(1'b1, addr, addr[2] ? {value, 32'h0} : {32'h0, value}, 3'd2, data, response);
+      if (response == 2'b11) return;
+      if (response != 2'b00) tb_fail($sformatf("BAR0 write32 %h: response %0d", addr, response));
+    endtask
+
+    task automatic write64(input bit [31:0] addr, input bit [63:0] value);
+      bit [63:0] data;
+      bit [1:0] response;
+      access(1'b1, addr, value, 3'd3, data, response);
+      if (response == 2'b11) return;
+      if (response != 2'b00) tb_fail($sformatf("BAR0 write64 %h: response %0d", addr, response));
+    endtask
+
+    task automatic read32(input bit [31:0] addr, output bit [31:0] value);
+      bit [63:0] data;
+      bit [1:0] response;
+      access(1'b0, addr, '0, 3'd2, data, response);
+      value = addr[2] ? data[63:32] : data[31:0];
+      if (response == 2'b11) return;
+      if (response != 2'b00) tb_fail($sformatf("BAR0 read32 %h: response %0d", addr, response));
+    endtask
+
+    task automatic read64(input bit [31:0] addr, output bit [63:0] value);
+      bit [1:0] response;
+      access(1'b0, addr, '0, 3'd3, value, response);
+      if (response == 2'b11) return;
+      if (response != 2'b00) tb_fail($sformatf("BAR0 read64 %h: response %0d", addr, response));
+    endtask
+
+    task automatic sq_doorbell(input int unsigned qid, input int unsigned tail);
+      write32(32'h1000 + (2 * qid) * (4 << model.dstrd), tail);
+    endtask
+
+    task automatic cq_doorbell(input int unsigned qid, input int unsigned head);
+      write32(32'h1000 + (2 * qid + 1) * (4 << model.dstrd), head);
+    endtask
+
+  endclass
+
+  unv_tb_bar0_calls calls = new();
+
+  task automatic read32_now(input bit [31:0] addr, output bit [31:0] value);
+    calls.read32_now(addr, value);
+  endtask
+
+  task automatic access(input bit write, input bit [31:0] addr, input bit [63:0] value,
+                        input bit [2:0] size, output bit [63:0] data, output bit [1:0] response);
+    calls.access(write, addr, value, size, data, response);
+  endtask
+
+  task automatic write32(input bit [31:0] addr, input bit [31:0] value);
+    calls.write32(addr, value);
+  endtask
+
+  task automatic write64(input bit [31:0] addr, input bit [63:0] value);
+    calls.write64(addr, value);
+  endtask
+
+  task automatic read32(input bit [31:0] addr, output bit [31:0] value);
+    calls.read32(addr, value);
+  endtask
+
+  task automatic read64(input bit [31:0] addr, output bit [63:0] value);
+    calls.read64(addr, value);
+  endtask
+
+  task automatic sq_doorbell(input int unsigned qid, input int unsigned tail);
+    calls.sq_doorbell(qid, tail);
+  endtask
+
+  task automatic cq_doorbell(input int unsigned qid, input int unsigned head);
+    calls.cq_doorbell(qid, head);
   endtask
 
 endmodule

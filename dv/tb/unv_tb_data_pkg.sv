@@ -99,6 +99,7 @@ package unv_tb_data_pkg;
     unv_tb_sgl_elem elems[$];
     int unsigned segment_elems[$];
     unv_tb_sgl_fault_e sgl_fault = SGL_OK;
+    bit elems_page_aligned;  // data elements start on a page, else at a random offset
     bit [63:0] segment_addr[$];  // where each segment was placed
 
     // separate metadata: a buffer at MPTR, or with meta_sgl a one-descriptor SGL at MPTR
@@ -198,7 +199,7 @@ package unv_tb_data_pkg;
         int unsigned pages;
         int unsigned offset;
         if (xfer.elems[i].kind != SGL_DATA) continue;
-        offset = $urandom_range(0, PAGE_BYTES - 1);
+        offset = xfer.elems_page_aligned ? 0 : $urandom_range(0, PAGE_BYTES - 1);
         pages = (offset + xfer.elems[i].length + PAGE_BYTES - 1) / PAGE_BYTES + 1;
         xfer.elems[i].addr = model.alloc_pages(pages) + offset;
       end

@@ -51,11 +51,20 @@ module unv_tb_ftl
   int abandon_reply = 0;  // status returned for an abandoned command
   int unsigned cpl_batch = 0;  // hold completions until this many are ready, then send back to back
   bit hold_writes = 1'b0;  // Write completions wait until this is cleared
+  // The read packet whose first block is cut_lba loses cut_beats beats at its end (negative)
+  // or gets that many extra beats after its last one (positive)
+  bit [63:0] cut_lba = '1;
+  int cut_beats = 0;
+  bit hold_range = 1'b0;  // as hold_writes, for Writes that touch the blocks below
+  int unsigned hold_nsid = 1;
+  bit [63:0] hold_first = '0;
+  bit [63:0] hold_last = '0;
 
   // Counters for the tests
   int unsigned commands = 0;
   int unsigned completions = 0;
   int unsigned abandons = 0;
+  int unsigned cut_packets = 0;
   int unsigned aborts = 0;
   int unsigned active = 0;
 
@@ -73,6 +82,7 @@ module unv_tb_ftl
   bit tag_mismatch[CTX_MAX];
   bit [14:0] tag_status[CTX_MAX];
   longint unsigned tag_ready[CTX_MAX];
+  bit [7:0] tag_pending[CTX_MAX][bit [63:0]];  // media bytes of a write, by media key
 
   int read_tags[$];
   int held_tags[$];
@@ -86,6 +96,9 @@ module unv_tb_ftl
   int unsigned packet_offset;
   bit beat_ends_command;
   int beat_tag;
+  int unsigned packet_beats_left;  // of a packet that is cut short, beats still to send
+  int unsigned packet_extra;  // of a packet that runs long, beats to add after its end
+  bit packet_cut;
   bit aborting;
   bit batch_open = 1'b0;
 
@@ -118,13 +131,37 @@ module unv_tb_ftl
     return '0;
   endfunction
 
+  function automatic bit held(int tag);
+    if (tag_opc[tag] != FTL_WRITE) return 1'b0;
+    if (hold_writes) return 1'b1;
+    return hold_range && tag_nsid[tag] == hold_nsid && tag_slba[tag] <= hold_last &&
+        tag_slba[tag] + tag_blocks[tag] - 1 >= hold_first;
+  endfunction
+
   function automatic void schedule_completion(int tag);
     cpl_tags.push_back(tag);
     cpl_ready_cycle.push_back(cycle + $urandom_range(cpl_latency_min, cpl_latency_max));
   endfunction
 
+  // A write reaches the media when the FTL completes it, so a command issued before that
+  // completion still sees the old data. Data taken before an abort or reset is kept.
+  function automatic void apply_writes(int tag);
+    bit [63:0] index;
+    if (tag_pending[tag].first(index))
+      do model.ftl_media.bytes[index] = tag_pending[tag][index];
+      while (tag_pending[tag].next(index));
+    tag_pending[tag].delete();
+  endfunction
+
+  function automatic void pend8(int tag, bit [63:0] lba, int unsigned offset, bit [7:0] value);
+    tag_pending[tag][unv_tb_media::key(tag_nsid[tag], lba, offset)] = value;
+  endfunction
+
   function automatic void clear_all();
-    for (int i = 0; i < CTX_MAX; i++) tag_active[i] = 1'b0;
+    for (int i = 0; i < CTX_MAX; i++) begin
+      apply_writes(i);
+      tag_active[i] = 1'b0;
+    end
     read_tags.delete();
     held_tags.delete();
     cpl_tags.delete();
@@ -171,7 +208,7 @@ module unv_tb_ftl
           FTL_WZEROES: begin
             for (int unsigned block = 0; block < tag_blocks[tag]; block++)
               for (int unsigned offset = 0; offset < block_bytes(cmd_nsid); offset++)
-                model.ftl_media.write8(cmd_nsid, cmd_slba + block, offset, 8'h00);
+                pend8(tag, cmd_slba + block, offset, 8'h00);
             schedule_completion(tag);
           end
           FTL_FLUSH: schedule_completion(tag);
@@ -208,7 +245,7 @@ module unv_tb_ftl
           lba = tag_slba[tag] + tag_moved[tag];
           for (int i = 0; i < 32; i++) begin
             if (tag_opc[tag] == FTL_WRITE)
-              model.ftl_media.write8(tag_nsid[tag], lba, tag_offset[tag] + i, wr_tdata[8*i+:8]);
+              pend8(tag, lba, tag_offset[tag] + i, wr_tdata[8*i+:8]);
             else if (model.ftl_media.read8(tag_nsid[tag], lba, tag_offset[tag] + i) !=
                      wr_tdata[8*i+:8])
               tag_mismatch[tag] = 1'b1;
@@ -225,7 +262,7 @@ module unv_tb_ftl
             if (tag_pi[tag])
               for (int i = 0; i < 8; i++)
                 if (tag_opc[tag] == FTL_WRITE)
-                  model.ftl_media.write8(tag_nsid[tag], lba, size + i, wr_tuser[8*i+:8]);
+                  pend8(tag, lba, size + i, wr_tuser[8*i+:8]);
             tag_offset[tag] = 0;
             tag_moved[tag]++;
             tag_in_packet[tag]++;
@@ -239,7 +276,7 @@ module unv_tb_ftl
           if (tag_moved[tag] == tag_blocks[tag]) begin
             if (tag_mismatch[tag] && tag_status[tag] == 0)
               tag_status[tag] = status_of(SCT_MEDIA, SC_COMPARE_FAIL);
-            if (hold_writes && tag_opc[tag] == FTL_WRITE) held_tags.push_back(tag);
+            if (held(tag)) held_tags.push_back(tag);
             else schedule_completion(tag);
           end
         end
@@ -292,11 +329,31 @@ module unv_tb_ftl
             if (packet_blocks > unit_blocks(tag_nsid[packet_tag]))
               packet_blocks = unit_blocks(tag_nsid[packet_tag]);
             packet_offset = 0;
+            packet_cut = tag_slba[packet_tag] + packet_block == cut_lba && cut_beats != 0;
+            packet_beats_left = packet_blocks * block_bytes(tag_nsid[packet_tag]) / 32;
+            packet_extra = 0;
+            if (packet_cut) begin
+              cut_packets++;
+              if (cut_beats < 0) packet_beats_left = packet_beats_left - (-cut_beats);
+              else packet_extra = cut_beats;
+            end
             tag_moved[packet_tag] += packet_blocks;
             if (tag_moved[packet_tag] == tag_blocks[packet_tag]) read_tags.delete(pick);
           end
         end
-        if (packet_tag >= 0 && chance(rd_valid_pct)) begin
+        if (packet_tag >= 0 && packet_beats_left == 0 && chance(rd_valid_pct)) begin
+          // beats past the end of a long packet
+          read_busy = 1'b1;
+          rd_tvalid <= 1'b1;
+          rd_tid <= packet_tag;
+          rd_tdata <= {8{32'hBAD0_0000 + packet_extra}};
+          rd_tuser <= '0;
+          rd_tlast <= packet_extra == 1;
+          beat_tag = packet_tag;
+          beat_ends_command = packet_extra == 1 && tag_moved[packet_tag] == tag_blocks[packet_tag];
+          packet_extra--;
+          if (packet_extra == 0) packet_tag = -1;
+        end else if (packet_tag >= 0 && chance(rd_valid_pct)) begin
           int unsigned size;
           bit [63:0] lba;
           bit [255:0] data;
@@ -307,7 +364,8 @@ module unv_tb_ftl
           for (int i = 0; i < 32; i++)
             data[8*i+:8] = model.ftl_media.read8(tag_nsid[packet_tag], lba, packet_offset + i);
           block_end = packet_offset + 32 >= size;
-          last = block_end && packet_block + 1 == tag_moved[packet_tag];
+          last = (block_end && packet_block + 1 == tag_moved[packet_tag]) || packet_beats_left == 1;
+          packet_beats_left--;
           read_busy = 1'b1;
           rd_tvalid <= 1'b1;
           rd_tid <= packet_tag;
@@ -315,21 +373,26 @@ module unv_tb_ftl
           rd_tuser <= '0;
           rd_tuser[TUSER_BLK_END] <= block_end;
           if (block_end && tag_pi[packet_tag]) rd_tuser[PI_W-1:0] <= pi_tuple(tag_nsid[packet_tag], lba);
-          rd_tlast <= last;
+          rd_tlast <= last && packet_extra == 0;
           beat_tag = packet_tag;
-          beat_ends_command = last && tag_moved[packet_tag] == tag_blocks[packet_tag];
+          beat_ends_command = last && packet_extra == 0 &&
+              tag_moved[packet_tag] == tag_blocks[packet_tag];
           packet_offset += 32;
           if (block_end) begin
             packet_offset = 0;
             packet_block++;
           end
-          if (last) packet_tag = -1;
+          if (last && packet_extra == 0) packet_tag = -1;
         end
       end
 
       // completions
-      if (!hold_writes)
-        while (held_tags.size() != 0) schedule_completion(held_tags.pop_front());
+      for (int i = 0; i < held_tags.size(); i++)
+        if (!held(held_tags[i])) begin
+          schedule_completion(held_tags[i]);
+          held_tags.delete(i);
+          i--;
+        end
       if (cpl_valid && cpl_ready) begin
         cpl_valid <= 1'b0;
         completions++;
@@ -357,6 +420,7 @@ module unv_tb_ftl
           cpl_valid <= 1'b1;
           cpl_tag <= tag;
           cpl_status <= tag_abandoned[tag] ? 15'(abandon_reply) : tag_status[tag];
+          apply_writes(tag);
           tag_active[tag] = 1'b0;
           active--;
         end

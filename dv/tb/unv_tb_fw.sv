@@ -60,68 +60,33 @@ module unv_tb_fw
   end
 
   // BUS ACCESS
+  // Handshakes are judged from valid and ready sampled together at the clock edge, as in the
+  // BAR0 model
+  event sampled;
+  bit aw_taken;
+  bit w_taken;
+  bit b_taken;
+  bit ar_taken;
+  bit r_taken;
+  bit [1:0] b_response;
+  logic [FW_DATA_W-1:0] r_data;
+  bit [1:0] r_response;
+
+  always @(posedge clk) begin
+    aw_taken = awvalid && awready;
+    w_taken = wvalid && wready;
+    b_taken = bvalid && bready;
+    ar_taken = arvalid && arready;
+    r_taken = rvalid && rready;
+    b_response = bresp;
+    r_data = rdata;
+    r_response = rresp;
+    ->sampled;
+  end
+
   task automatic acquire();
-    while (busy) @(posedge clk);
+    while (busy) @(sampled);
     busy = 1'b1;
-  endtask
-
-  task automatic write(input bit [15:0] addr, input bit [31:0] value);
-    bit address_done;
-    bit data_done;
-    int unsigned waited;
-    acquire();
-    awaddr <= addr;
-    awvalid <= 1'b1;
-    wdata <= value;
-    wstrb <= 4'hF;
-    wvalid <= 1'b1;
-    address_done = 1'b0;
-    data_done = 1'b0;
-    waited = 0;
-    while (!(address_done && data_done)) begin
-      @(posedge clk);
-      if (++waited > timeout) $fatal(1, "firmware write %h: no handshake", addr);
-      if (awvalid && awready) begin
-        awvalid <= 1'b0;
-        address_done = 1'b1;
-      end
-      if (wvalid && wready) begin
-        wvalid <= 1'b0;
-        data_done = 1'b1;
-      end
-    end
-    bready <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (++waited > timeout) $fatal(1, "firmware write %h: no response", addr);
-    end while (!bvalid);
-    bready <= 1'b0;
-    if (bresp != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, bresp));
-    busy = 1'b0;
-  endtask
-
-  task automatic read(input bit [15:0] addr, output bit [31:0] value);
-    int unsigned waited;
-    acquire();
-    araddr <= addr;
-    arvalid <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      if (++waited > timeout) $fatal(1, "firmware read %h: no handshake", addr);
-    end while (!arready);
-    arvalid <= 1'b0;
-    rready <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (++waited > timeout) $fatal(1, "firmware read %h: no data", addr);
-    end while (!rvalid);
-    rready <= 1'b0;
-    value = rdata;
-    read_data = rdata;
-    read_unknown = $isunknown(rdata);
-    if (rresp != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, rresp));
-    busy = 1'b0;
   endtask
 
   task automatic abandon();
@@ -134,59 +99,10 @@ module unv_tb_fw
   endtask
 
   // SET-UP
-  task automatic set_namespace(input int unsigned nsid);
-    bit [15:0] entry;
-    entry = FW_NS_TABLE + 16 * (nsid - 1);
-    write(entry, model.ns[nsid].nsze[31:0]);
-    write(entry + 4, model.ns[nsid].nsze[63:32]);
-    write(entry + 8, model.ns[nsid].format_word());
-  endtask
 
   // COMPLETION AND TRANSFER
-  task automatic complete(input bit [31:0] handle, input bit [31:0] dw0, input bit [31:0] dw1,
-                          input bit [14:0] status);
-    write(FW_CPL_HANDLE, handle);
-    write(FW_CPL_DW0, dw0);
-    write(FW_CPL_DW1, dw1);
-    write(FW_CPL_STATUS, {17'd0, status});
-  endtask
-
-  task automatic wait_qcfg(output bit error);
-    bit [31:0] status;
-    int unsigned polls = 0;
-    do begin
-      read(FW_QCFG_STATUS, status);
-      if (++polls > timeout / 8) $fatal(1, "firmware: queue configuration never finished");
-    end while (status[0] || !status[1]);
-    error = status[2];
-  endtask
 
   // One transfer at a time, and the window stays untouched while a transfer reads it
-  task automatic wait_transfer_idle();
-    bit [31:0] status;
-    int unsigned polls = 0;
-    do begin
-      read(FW_XFER_STATUS, status);
-      if (++polls > timeout / 8) $fatal(1, "firmware: transfer engine stayed busy");
-    end while (status[0]);
-  endtask
-
-  task automatic transfer_to_host(input bit [31:0] handle, input int unsigned length);
-    bit [31:0] status;
-    int unsigned polls = 0;
-    write(FW_XFER_HANDLE, handle);
-    write(FW_XFER_TOTAL, length);
-    write(FW_XFER_OFFSET, 0);
-    write(FW_XFER_LEN, length);
-    write(FW_XFER_CTRL, 32'd0);
-    if (wait_transfer)
-      do begin
-        read(FW_XFER_STATUS, status);
-        if (++polls > timeout / 8) $fatal(1, "firmware: transfer never finished");
-      end while (status[0] || !status[1]);
-    if (wait_transfer && status[2])
-      tb_fail($sformatf("firmware: transfer of handle %h rejected as stale", handle));
-  endtask
 
   // ADMIN COMMANDS
   task automatic admin(input bit [31:0] handle, input bit [511:0] sqe);
@@ -291,7 +207,7 @@ module unv_tb_fw
     if (status != 0) write(FW_IRQ_STATUS, status);
 
     read(FW_EVT_STATUS, count);
-    while (count != 0) begin
+    while (count[15:0] != 0) begin
       bit [31:0] kind;
       bit [31:0] value;
       write(FW_EVT_POP, 32'd1);
@@ -361,20 +277,30 @@ module unv_tb_fw
       idle_cycles++;
       if (service_on && rst_n && !irq && idle_cycles >= 256) begin
         idle_cycles = 0;
+        // The inner fork runs in a process of its own, because Verilator's disable fork
+        // copies every child its process ever had, which grew with each access.
         fork
-          poll();
-          @(negedge rst_n);
-        join_any
-        disable fork;
+          begin
+            fork
+              poll();
+              @(negedge rst_n);
+            join_any
+            disable fork;
+          end
+        join
         if (!rst_n) abandon();
       end
       if (service_on && rst_n && irq) begin
         idle_cycles = 0;
         fork
-          service();
-          @(negedge rst_n);
-        join_any
-        disable fork;
+          begin
+            fork
+              service();
+              @(negedge rst_n);
+            join_any
+            disable fork;
+          end
+        join
         if (!rst_n) abandon();
       end
     end
@@ -386,5 +312,159 @@ module unv_tb_fw
     aer_events.delete();
     held_handles.delete();
   endfunction
+
+  // CALLS
+  // The bodies sit in a class and the tasks of the same names only call them. A module
+  // task's body is copied into every caller by Verilator, while a class method stays a
+  // function of its own.
+  class unv_tb_fw_calls;
+
+    task automatic write(input bit [15:0] addr, input bit [31:0] value,
+                         input bit [3:0] strobe = 4'hF);
+      bit address_done;
+      bit data_done;
+      int unsigned waited;
+      acquire();
+      awaddr <= addr;
+      awvalid <= 1'b1;
+      wdata <= value;
+      wstrb <= strobe;
+      wvalid <= 1'b1;
+      address_done = 1'b0;
+      data_done = 1'b0;
+      waited = 0;
+      while (!(address_done && data_done)) begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware write %h: no handshake", addr);
+        if (aw_taken) begin
+          awvalid <= 1'b0;
+          address_done = 1'b1;
+        end
+        if (w_taken) begin
+          wvalid <= 1'b0;
+          data_done = 1'b1;
+        end
+      end
+
+      bready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware write %h: no response", addr);
+      end while (!b_taken);
+      bready <= 1'b0;
+      if (b_response != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, b_response));
+      busy = 1'b0;
+    endtask
+
+    task automatic read(input bit [15:0] addr, output bit [31:0] value);
+      int unsigned waited;
+      acquire();
+      araddr <= addr;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware read %h: no handshake", addr);
+      end while (!ar_taken);
+      arvalid <= 1'b0;
+
+      rready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware read %h: no data", addr);
+      end while (!r_taken);
+      rready <= 1'b0;
+      value = r_data;
+      read_data = r_data;
+      read_unknown = $isunknown(r_data);
+      if (r_response != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, r_response));
+      busy = 1'b0;
+    endtask
+
+    task automatic set_namespace(input int unsigned nsid);
+      bit [15:0] entry;
+      entry = FW_NS_TABLE + 16 * (nsid - 1);
+      write(entry, model.ns[nsid].nsze[31:0]);
+      write(entry + 4, model.ns[nsid].nsze[63:32]);
+      write(entry + 8, model.ns[nsid].format_word());
+    endtask
+
+    task automatic complete(input bit [31:0] handle, input bit [31:0] dw0, input bit [31:0] dw1,
+                            input bit [14:0] status);
+      write(FW_CPL_HANDLE, handle);
+      write(FW_CPL_DW0, dw0);
+      write(FW_CPL_DW1, dw1);
+      write(FW_CPL_STATUS, {17'd0, status});
+    endtask
+
+    task automatic wait_qcfg(output bit error);
+      bit [31:0] status;
+      int unsigned polls = 0;
+      do begin
+        read(FW_QCFG_STATUS, status);
+        if (++polls > timeout / 8) $fatal(1, "firmware: queue configuration never finished");
+      end while (status[0] || !status[1]);
+      error = status[2];
+    endtask
+
+    task automatic wait_transfer_idle();
+      bit [31:0] status;
+      int unsigned polls = 0;
+      do begin
+        read(FW_XFER_STATUS, status);
+        if (++polls > timeout / 8) $fatal(1, "firmware: transfer engine stayed busy");
+      end while (status[0]);
+    endtask
+
+    task automatic transfer_to_host(input bit [31:0] handle, input int unsigned length);
+      bit [31:0] status;
+      int unsigned polls = 0;
+      write(FW_XFER_HANDLE, handle);
+      write(FW_XFER_TOTAL, length);
+      write(FW_XFER_OFFSET, 0);
+      write(FW_XFER_LEN, length);
+      write(FW_XFER_CTRL, 32'd0);
+      if (wait_transfer)
+        do begin
+          read(FW_XFER_STATUS, status);
+          if (++polls > timeout / 8) $fatal(1, "firmware: transfer never finished");
+        end while (status[0] || !status[1]);
+      if (wait_transfer && status[2])
+        tb_fail($sformatf("firmware: transfer of handle %h rejected as stale", handle));
+    endtask
+
+  endclass
+
+  unv_tb_fw_calls calls = new();
+
+  task automatic write(input bit [15:0] addr, input bit [31:0] value,
+                       input bit [3:0] strobe = 4'hF);
+    calls.write(addr, value, strobe);
+  endtask
+
+  task automatic read(input bit [15:0] addr, output bit [31:0] value);
+    calls.read(addr, value);
+  endtask
+
+  task automatic set_namespace(input int unsigned nsid);
+    calls.set_namespace(nsid);
+  endtask
+
+  task automatic complete(input bit [31:0] handle, input bit [31:0] dw0, input bit [31:0] dw1,
+                          input bit [14:0] status);
+    calls.complete(handle, dw0, dw1, status);
+  endtask
+
+  task automatic wait_qcfg(output bit error);
+    calls.wait_qcfg(error);
+  endtask
+
+  task automatic wait_transfer_idle();
+    calls.wait_transfer_idle();
+  endtask
+
+  task automatic transfer_to_host(input bit [31:0] handle, input int unsigned length);
+    calls.transfer_to_host(handle, length);
+  endtask
 
 endmodule

@@ -167,11 +167,11 @@ module unv_tb_host_mem
         end
         if (current_read >= 0 && !interleave) candidates.push_back(current_read);
         else begin
+          bit [(1 << HID_W)-1:0] id_seen;
+          id_seen = '0;
           foreach (reads[i]) begin
-            bit older_same_id;
-            older_same_id = 1'b0;
-            for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1'b1;
-            if (!older_same_id && reads[i].ready_cycle <= cycle) candidates.push_back(i);
+            if (!id_seen[reads[i].id] && reads[i].ready_cycle <= cycle) candidates.push_back(i);
+            id_seen[reads[i].id] = 1'b1;
             if (!reorder) break;
           end
         end

@@ -249,6 +249,10 @@ task automatic test_urgent_bound();
   drain(2000000);
 endtask
 
+function automatic bit is_arb_test(input string name);
+  return name inside {"rst_pulse_fetch", "wrr_weights", "wrr_pairs", "urgent_bound"};
+endfunction
+
 task automatic run_arb_test(input string name);
   case (name)
     "rst_pulse_fetch": test_rst_pulse_fetch();

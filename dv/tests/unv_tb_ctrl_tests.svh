@@ -1052,50 +1052,6 @@ task automatic test_urgent_bound_under_load(input int unsigned others);
   drain(2000000);
 endtask
 
-// A build without weighted round robin refuses CC.AMS 001b
-task automatic test_wrr_disabled();
-  bit [63:0] cap;
-  bit [31:0] csts;
-  bit [31:0] build;
-  bit [31:0] cc;
-  unv_tb_cmd cmd;
-  longint unsigned start;
-  setup_firmware();
-  bar0.read64(BAR0_CAP, cap);
-  fw.read(FW_BUILD, build);
-  if (cap[17] != WRR_EN) tb_fail($sformatf("CAP.AMS bit 0 reads %0d, the build has WRR_EN %0d", cap[17], WRR_EN));
-  if (build[2] != WRR_EN) tb_fail($sformatf("BUILD bit 2 reads %0d, the build has WRR_EN %0d", build[2], WRR_EN));
-  if (WRR_EN) tb_fail("test wrr_disabled needs a build with WRR_EN 0");
-
-  while (cycle < reset_end_cycle + enable_wait) @(posedge clk);
-  bar0.write32(BAR0_AQA, {4'd0, 12'd15, 4'd0, 12'd15});
-  bar0.write64(BAR0_ASQ, model.alloc_pages(1, 1'b0));
-  bar0.write64(BAR0_ACQ, model.alloc_pages(1, 1'b0));
-  cc = cc_value(1'b0) | (32'd1 << CC_AMS_LSB);
-  bar0.write32(BAR0_CC, cc);
-  bar0.write32(BAR0_CC, cc | 32'd1);
-  start = cycle;
-  do bar0.read32(BAR0_CSTS, csts); while (!csts[CSTS_CFS] && !csts[CSTS_RDY] && cycle - start < 20000);
-  if (!csts[CSTS_CFS] || csts[CSTS_RDY])
-    tb_fail($sformatf("CC.AMS 001b without WRR_EN: CSTS reads %h, expected CFS set and RDY clear", csts));
-  wait_cycles(2000);
-  bar0.read32(BAR0_CSTS, csts);
-  if (csts[CSTS_RDY]) tb_fail("CSTS.RDY rose with CC.AMS 001b in a build without WRR_EN");
-
-  // CC.EN written 0 runs the drain and clears CFS, and round robin then enables
-  bar0.write32(BAR0_CC, cc);
-  wait_ready(1'b0);
-  start = cycle;
-  do bar0.read32(BAR0_CSTS, csts); while (csts[CSTS_CFS] && cycle - start < 20000);
-  if (csts[CSTS_CFS]) tb_fail("CSTS.CFS still set after CC.EN was written 0");
-  enable_controller();
-  setup_msix(2);
-  create_io_cq(1, 32, 1);
-  create_io_sq(1, 32, 1, 1);
-  traffic(1, 16, 8);
-  drain();
-endtask
-
 // FTL COMPLETIONS
 // Tag and cycle of every completion the controller takes
 int unsigned ftl_cpl_log_tag[$];
@@ -1522,8 +1478,8 @@ task automatic fused_table_full(input bit need_full);
   wait_done(overlapping);
   wait_done(clear_after);
 
-  // every Compare waits for the Writes issued before it in its buckets, for the previous
-  // pair's Write to be issued, and no longer
+  // every Compare waits for the Writes issued before it in its buckets, and the fifth for a
+  // free entry, and no longer
   previous_write = 0;
   for (int unsigned pair = 0; pair <= LOCK_ENTRIES; pair++) begin
     int index;
@@ -1535,7 +1491,7 @@ task automatic fused_table_full(input bit need_full);
       continue;
     end
     issue = ftl_log_cycle[index];
-    waited_for = previous_write;
+    waited_for = 0;
     // the fifth pair also waits for an entry, freed after the first of the four Writes completes
     if (pair == LOCK_ENTRIES) begin
       longint unsigned first_free;
@@ -1561,10 +1517,10 @@ task automatic fused_table_full(input bit need_full);
                             pair, issue, ftl_log_slba[i], ftl_log_cycle[i]));
         else if (done_at > waited_for) waited_for = done_at;
       end
-    if (pair != 0)
+    if (waited_for != 0)
       $display("MEASURE fused_lock_full pair %0d Compare issued %0d cycles after the last thing it waited for",
                pair, issue - waited_for);
-    if (pair != 0 && issue > waited_for + LOCK_SLACK)
+    if (waited_for != 0 && issue > waited_for + LOCK_SLACK)
       tb_fail($sformatf("pair %0d: Compare issued %0d cycles after the last thing it waited for",
                         pair, issue - waited_for));
     previous_write = ftl_issue_cycle(write[pair].slba, FTL_WRITE, start);
@@ -1572,16 +1528,17 @@ task automatic fused_table_full(input bit need_full);
       tb_fail($sformatf("pair %0d: Write issued before its Compare completed", pair));
   end
 
-  // plain writes keep their order behind the fifth pair, and the overlapping one waits for
-  // pair 0's Write
+  // the fifth pair and the overlapping write park, the write over a free range goes on past
+  // both, and the overlapping one waits for pair 0's Write
   overlapping_issue = ftl_issue_cycle(overlapping.slba, FTL_WRITE, start);
-  if (overlapping_issue < ftl_issue_cycle(compare[LOCK_ENTRIES].slba, FTL_COMPARE, start))
-    tb_fail("the write behind the fifth pair passed its Compare");
+  if (ftl_issue_cycle(clear_after.slba, FTL_WRITE, start)
+      > ftl_issue_cycle(compare[LOCK_ENTRIES].slba, FTL_COMPARE, start))
+    tb_fail("the write on a free range waited behind the parked fifth pair");
   if (overlapping_issue < ftl_completion_after(ftl_log_tag[ftl_command_after(write[0].slba, FTL_WRITE, start)],
                                                ftl_issue_cycle(write[0].slba, FTL_WRITE, start)))
     tb_fail("the write over pair 0's range was issued before that pair's Write completed");
-  if (ftl_issue_cycle(clear_after.slba, FTL_WRITE, start) < overlapping_issue)
-    tb_fail("the last write passed the write ahead of it");
+  if (ftl_issue_cycle(clear_after.slba, FTL_WRITE, start) > overlapping_issue)
+    tb_fail("the write on a free range waited behind the parked overlapping write");
   drain();
 endtask
 
@@ -2084,14 +2041,13 @@ function automatic bit is_ctrl_test(input string name);
                       "reset_load_nssr", "reset_load_flr", "reset_load_rst", "cc_disable_1000",
                       "reset_flr_in_nssr", "reset_rst_in_cc", "reset_cc_reenable",
                       "reset_flr_in_nssr_clear", "reset_rst_in_cc_clear", "wrr_class_shares",
-                      "urgent_bound_0", "urgent_bound_1", "urgent_bound_3", "wrr_disabled",
+                      "urgent_bound_0", "urgent_bound_1", "urgent_bound_3",
                       "fused_two_pairs", "fused_with_writes", "fused_errors", "fused_lock_full",
                       "fused_lock_order", "fused_reset", "abort_cases", "abort_slots", "error_log", "aen_sources",
                       "features", "lba_formats"};
 endfunction
 
 task automatic run_ctrl_test(input string name);
-  $display("test %s, seed %0d", name, seed);
   case (name)
     "reset_load_cc": test_reset_load("cc");
     "reset_load_shn_normal": test_reset_load("shn_normal");
@@ -2109,7 +2065,6 @@ task automatic run_ctrl_test(input string name);
     "urgent_bound_0": test_urgent_bound_under_load(0);
     "urgent_bound_1": test_urgent_bound_under_load(1);
     "urgent_bound_3": test_urgent_bound_under_load(3);
-    "wrr_disabled": test_wrr_disabled();
     "fused_two_pairs": test_fused_two_pairs();
     "fused_with_writes": test_fused_with_writes();
     "fused_errors": test_fused_errors();

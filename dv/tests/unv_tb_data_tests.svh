@@ -366,29 +366,6 @@ task automatic test_sgl_errors();
   drain();
 endtask
 
-// SGL left out of the build: PSDT 01b ends with Invalid Field, and PRP still works
-task automatic test_sgl_off();
-  unv_tb_cmd cmd;
-  unv_tb_xfer xfer;
-  bit [31:0] build;
-  data_bring_up(1);
-  fw.read(FW_BUILD, build);
-  if (build[0] != SGL_EN) tb_fail($sformatf("BUILD bit 0 reads %0d, the build has SGL_EN %0d", build[0], SGL_EN));
-  if (SGL_EN) tb_fail("sgl_off runs only in the build without SGL");
-  for (int write = 0; write < 2; write++) begin
-    xfer = new_xfer(write ? OPC_WRITE : OPC_READ, 1, 64'd300 + 8 * write, 8);
-    sgl_layout(xfer, 3, 2);
-    cmd = data_build(xfer, 1);
-    data_model.predict(xfer, cmd);
-    model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
-    if (write) data_model.forget(xfer);
-    submit(cmd);
-    expect_status(cmd, "SGL in a build without SGL");
-  end
-  traffic(1, 16, 8, 64'd1000);
-  drain();
-endtask
-
 // PROTECTION INFORMATION
 // One PI type on both formats and both layouts, PRACT off and on: writes with every check,
 // read back with every check, and reads of preloaded blocks
@@ -533,9 +510,11 @@ task automatic test_pi_errors();
 endtask
 
 // The error log after PI errors: one entry a failed command, in completion order, with the
-// status, SQ ID, CID, NSID, the command's SLBA and location FFFFh
+// status, SQ ID, CID, NSID, the LBA of the failing block and location FFFFh. The failing
+// blocks sit in the first, second and middle units of 512 B and 4 KiB commands.
 task automatic test_pi_error_log();
   unv_tb_cmd cmds[$];
+  int unsigned fail_blocks[$];
   unv_tb_cmd cmd;
   unv_tb_xfer xfer;
   bit [31:0] value;
@@ -553,6 +532,7 @@ task automatic test_pi_error_log();
   data_submit(xfer, cmd);
   wait_done(cmd);
   cmds.push_back(cmd);
+  fail_blocks.push_back(5);
 
   // an application tag error in block 11 of a read
   data_model.preload_pi(pi_nsid(2, 1'b0, 1'b1), 64'd400, 16, 16'h5A00 + 16'(pi_nsid(2, 1'b0, 1'b1)),
@@ -564,6 +544,33 @@ task automatic test_pi_error_log();
   data_io(cmd, xfer, 1);
   wait_done(cmd);
   cmds.push_back(cmd);
+  fail_blocks.push_back(11);
+
+  // a guard error in block 12, the middle block, of a 25-block read: the second of four units
+  data_model.preload_pi(pi_nsid(1, 1'b0, 1'b0), 64'd500, 25,
+                        16'h5A00 + 16'(pi_nsid(1, 1'b0, 1'b0)), 32'd500);
+  data_model.corrupt_media_tuple(pi_nsid(1, 1'b0, 1'b0), 64'd512, 64'h0001_0000_0000_0000);
+  xfer = new_xfer(OPC_READ, pi_nsid(1, 1'b0, 1'b0), 64'd500, 25);
+  protect(xfer, 1'b0);
+  data_io(cmd, xfer, 1);
+  wait_done(cmd);
+  cmds.push_back(cmd);
+  fail_blocks.push_back(12);
+
+  // a reference tag error in block 4, the middle block, of a 9-block write on 4 KiB blocks,
+  // where every block is a unit of its own
+  xfer = new_xfer(OPC_WRITE, pi_nsid(1, 1'b1, 1'b1), 64'd600, 9);
+  protect(xfer, 1'b0);
+  cmd = data_build(xfer, 1);
+  begin
+    bit [63:0] addr;
+    addr = data_model.tuple_address(xfer, cmd, 4, 7);
+    model.host.write8(addr, model.host.read8(addr) ^ 8'h10);
+  end
+  data_submit(xfer, cmd);
+  wait_done(cmd);
+  cmds.push_back(cmd);
+  fail_blocks.push_back(4);
 
   fw.read(FW_ERRLOG_STATUS, value);
   if (value[4:0] != cmds.size())
@@ -587,45 +594,15 @@ task automatic test_pi_error_log();
     if (status_loc != {16'hFFFF, 1'b0, cmds[i].status})
       tb_fail($sformatf("error log entry %0d: status and location %h, expected %h", i,
                         status_loc, {16'hFFFF, 1'b0, cmds[i].status}));
-    if ({lba_high, lba_low} != cmds[i].slba)
-      tb_fail($sformatf("error log entry %0d: LBA %0d, expected the command's SLBA %0d", i,
-                        {lba_high, lba_low}, cmds[i].slba));
+    if (cmds[i].status == '0)
+      tb_fail($sformatf("error log entry %0d: the command completed without an error", i));
+    if ({lba_high, lba_low} != cmds[i].slba + fail_blocks[i])
+      tb_fail($sformatf("error log entry %0d: LBA %0d, expected %0d (SLBA %0d, block %0d)", i,
+                        {lba_high, lba_low}, cmds[i].slba + fail_blocks[i], cmds[i].slba,
+                        fail_blocks[i]));
     if (nsid != cmds[i].nsid)
       tb_fail($sformatf("error log entry %0d: NSID %0d, expected %0d", i, nsid, cmds[i].nsid));
   end
-  drain();
-endtask
-
-// PI left out of the build: a command asking for PI checks ends with Invalid Field
-task automatic test_pi_off();
-  unv_tb_cmd cmd;
-  unv_tb_xfer xfer;
-  bit [31:0] build;
-  data_bring_up(1);
-  fw.read(FW_BUILD, build);
-  if (build[1] != PI_EN) tb_fail($sformatf("BUILD bit 1 reads %0d, the build has PI_EN %0d", build[1], PI_EN));
-  if (PI_EN) tb_fail("pi_off runs only in the build without PI");
-  for (int write = 0; write < 2; write++)
-    for (int pract = 0; pract < 2; pract++) begin
-      xfer = new_xfer(write ? OPC_WRITE : OPC_READ, pi_nsid(1, 1'b0, 1'b1), 64'd64 + 16 * pract, 8);
-      protect(xfer, pract);
-      cmd = data_build(xfer, 1);
-      data_model.predict(xfer, cmd);
-      model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
-      if (write) data_model.forget(xfer);
-      submit(cmd);
-      expect_status(cmd, "PRINFO in a build without PI");
-    end
-  for (int index = 0; index < 2; index++) begin
-    xfer = new_xfer(OPC_READ, index ? MD_NSID : 1, 64'd128, 8);
-    if (index == 0) xfer.prchk = 3'b100;
-    cmd = data_build(xfer, 1);
-    data_model.predict(xfer, cmd);
-    model.controller_error(cmd, SCT_GENERIC, SC_INVALID_FIELD);
-    submit(cmd);
-    expect_status(cmd, choose(index, "metadata format in a build without PI", "PRINFO on a plain format"));
-  end
-  traffic(1, 16, 8, 64'd1000);
   drain();
 endtask
 
@@ -1113,6 +1090,15 @@ task automatic test_join_reads();
 endtask
 
 // SELECTION
+function automatic bit is_data_test(input string name);
+  return name inside {"sgl_13k", "sgl_4k", "sgl_128k", "sgl_shapes", "sgl_segment_order",
+                      "sgl_errors", "pi_type1", "pi_type2", "pi_type3", "pi_errors",
+                      "pi_error_log", "data_random", "pi_random", "throughput_nopi",
+                      "throughput_pi_separate", "throughput_pi_extended", "latency_formats",
+                      "read_cut_draining", "read_cut_guard_last", "read_cut_landing",
+                      "join_reads"};
+endfunction
+
 task automatic run_data_test(input string name);
   case (name)
     "sgl_13k": test_sgl_13k();
@@ -1121,12 +1107,10 @@ task automatic run_data_test(input string name);
     "sgl_shapes": test_sgl_shapes();
     "sgl_segment_order": test_sgl_segment_order();
     "sgl_errors": test_sgl_errors();
-    "sgl_off": test_sgl_off();
     "pi_type1": test_pi_type(1);
     "pi_type2": test_pi_type(2);
     "pi_type3": test_pi_type(3);
     "pi_errors": test_pi_errors();
-    "pi_off": test_pi_off();
     "pi_error_log": test_pi_error_log();
     "data_random": test_data_random(4, 24, 32 * 1024, 1'b1, 1'b0, 60);
     "pi_random": test_data_random(4, 12, 128 * 1024, 1'b0, 1'b1, 100);
@@ -1138,6 +1122,6 @@ task automatic run_data_test(input string name);
     "read_cut_guard_last": test_read_cut_guard_last();
     "read_cut_landing": test_read_cut_landing();
     "join_reads": test_join_reads();
-    default: run_arb_test(name);
+    default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask

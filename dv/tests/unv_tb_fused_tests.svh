@@ -252,3 +252,121 @@ task automatic test_abort_in_sq();
   wait_done(abort);
   drain();
 endtask
+
+// A full lock table with pairs that share lock buckets, then an Abort of a Compare that holds
+// its entry while the writes of its bucket drain. Pairs 0 to 2 and 4 are in buckets of their
+// own, and pair 3 shares pair 0's bucket 512 blocks away from it, so it takes the fourth entry
+// and waits for pair 0's Write. The FTL holds every Write completion at first.
+task automatic test_fused_lock_shared();
+  unv_tb_cmd compare[5];
+  unv_tb_cmd write[5];
+  unv_tb_cmd earlier;
+  unv_tb_cmd abort;
+  bit [63:0] slba[5];
+  bit [63:0] base;
+  longint unsigned start;
+  longint unsigned first_free;
+  int index[5];
+  int write_index[5];
+  bring_up(6, 64);
+  base = 64'd24000;
+  slba = '{base, base + 64'd32, base + 64'd64, base + 64'd520, base + 64'd96};
+  start = cycle;
+  ftl.hold_writes = 1'b1;
+
+  for (int unsigned pair = 0; pair < 5; pair++) begin
+    fused_half(compare[pair], 1 + pair, OPC_COMPARE, 2'b01, 1, slba[pair], 8);
+    fused_half(write[pair], 1 + pair, OPC_WRITE, 2'b10, 1, slba[pair], 8);
+    submit(compare[pair], 1'b0);
+    submit(write[pair]);
+    write_landed(write[pair]);
+    if (pair >= 2) wait_cycles(1500);
+  end
+  wait_cycles(1500);
+
+  for (int unsigned pair = 0; pair < 3; pair++)
+    if (ftl_command_after(slba[pair], FTL_WRITE, start) < 0)
+      tb_fail($sformatf("shared buckets: pair %0d's Write never reached the FTL", pair));
+  if (ftl_command_after(slba[3], FTL_COMPARE, start) >= 0)
+    tb_fail("shared buckets: pair 3's Compare was issued while pair 0's Write, in its bucket, was held");
+  if (ftl_command_after(slba[4], FTL_COMPARE, start) >= 0)
+    tb_fail("shared buckets: a fifth pair's Compare was issued while four pairs held entries");
+  ftl.hold_writes = 1'b0;
+  for (int unsigned pair = 0; pair < 5; pair++) begin
+    wait_done(compare[pair]);
+    wait_done(write[pair]);
+  end
+
+  // every Compare after every write issued before it in its buckets, every Write after its
+  // Compare, and the fifth pair only once an entry was free
+  first_free = 64'hFFFF_FFFF_FFFF_FFFF;
+  for (int unsigned pair = 0; pair < 5; pair++) begin
+    index[pair] = ftl_command_after(slba[pair], FTL_COMPARE, start);
+    write_index[pair] = ftl_command_after(slba[pair], FTL_WRITE, start);
+    if (index[pair] < 0 || write_index[pair] < 0) begin
+      tb_fail($sformatf("shared buckets: pair %0d never reached the FTL", pair));
+      return;
+    end
+    if (pair < 4 && ftl_completion_after(ftl_log_tag[write_index[pair]], ftl_log_cycle[write_index[pair]]) < first_free)
+      first_free = ftl_completion_after(ftl_log_tag[write_index[pair]], ftl_log_cycle[write_index[pair]]);
+    if (ftl_log_cycle[write_index[pair]] < ftl_completion_after(ftl_log_tag[index[pair]], ftl_log_cycle[index[pair]]))
+      tb_fail($sformatf("shared buckets: pair %0d's Write was issued before its Compare completed", pair));
+    for (int i = 0; i < index[pair]; i++)
+      if (ftl_log_cycle[i] > start && ftl_log_opc[i] == FTL_WRITE &&
+          (lock_buckets(ftl_log_slba[i], ftl_log_nlb[i]) & lock_buckets(slba[pair], 7)) != '0 &&
+          ftl_completion_after(ftl_log_tag[i], ftl_log_cycle[i]) > ftl_log_cycle[index[pair]])
+        tb_fail($sformatf("shared buckets: pair %0d's Compare was issued before the write of LBA %0d in its bucket completed",
+                          pair, ftl_log_slba[i]));
+  end
+  if (ftl_log_cycle[index[4]] < first_free)
+    tb_fail("shared buckets: the fifth pair's Compare was issued before any entry was free");
+  $display("MEASURE fused_lock_shared pair 3 Compare issued %0d cycles after pair 0's Write completed",
+           ftl_log_cycle[index[3]] - ftl_completion_after(ftl_log_tag[write_index[0]], ftl_log_cycle[write_index[0]]));
+  drain();
+
+  // ABORT WHILE THE BUCKET DRAINS
+  // A plain write in the pair's region is held at the FTL. The pair's Compare waits for it and
+  // is aborted. A second pair on the same range then waits for the same write.
+  base = 64'd26048;
+  start = cycle;
+  ftl.hold_nsid = 1;
+  ftl.hold_first = base + 16;
+  ftl.hold_last = base + 23;
+  ftl.hold_range = 1'b1;
+  io(earlier, OPC_WRITE, 2, 1, base + 16, 8);
+  while (ftl_command_after(base + 16, FTL_WRITE, start) < 0 && cycle - start < 20000) @(posedge clk);
+  fused_half(compare[0], 1, OPC_COMPARE, 2'b01, 1, base, 8);
+  submit(compare[0], 1'b0);
+  write_kept_out(write[0], 1, 1, base, 8);
+  set_fuse(write[0], 2'b10);
+  ring_sq(1);
+  compare[0].status = status_of(SCT_GENERIC, SC_ABORT_REQUESTED);
+  write[0].status = status_of(SCT_GENERIC, SC_FUSED_FAILED);
+  wait_cycles(2000);
+  abort_cmd(abort, 1, compare[0].cid, 32'd0);
+  wait_done(abort, 10000);
+  wait_done(compare[0], 10000);
+  wait_done(write[0], 10000);
+  if (ftl_command_after(base, FTL_COMPARE, start) >= 0) tb_fail("the aborted Compare reached the FTL");
+
+  fused_half(compare[1], 3, OPC_COMPARE, 2'b01, 1, base, 8);
+  fused_half(write[1], 3, OPC_WRITE, 2'b10, 1, base, 8);
+  submit(compare[1], 1'b0);
+  submit(write[1]);
+  write_landed(write[1]);
+  wait_cycles(2000);
+  if (ftl_command_after(base, FTL_COMPARE, start) >= 0)
+    tb_fail("the next pair's Compare was issued while the write in its bucket was still held");
+  ftl.hold_range = 1'b0;
+  wait_done(write[1]);
+  begin
+    int compare_index;
+    int earlier_index;
+    compare_index = ftl_command_after(base, FTL_COMPARE, start);
+    earlier_index = ftl_command_after(base + 16, FTL_WRITE, start);
+    if (compare_index >= 0 && earlier_index >= 0 &&
+        ftl_log_cycle[compare_index] < ftl_completion_after(ftl_log_tag[earlier_index], ftl_log_cycle[earlier_index]))
+      tb_fail("the next pair's Compare was issued before the write in its bucket completed");
+  end
+  drain();
+endtask

@@ -571,11 +571,18 @@ task automatic test_pm_pipe4();
   drain();
 endtask
 
+// RESET ALONE
+// Nothing is driven after rst_n for as long as the tables take to clear, and twice that,
+// while the output checks in tb_top watch the control outputs
+task automatic test_reset_idle();
+  wait_cycles(3000);
+endtask
+
 // SELECTION
 task automatic run_test(input string name);
-  $display("test %s, seed %0d", name, seed);
   case (name)
     "init_sequence": test_init_sequence(1'b0);
+    "reset_idle": test_reset_idle();
     "init_with_reads": test_init_sequence(1'b1);
     "enable_early": test_enable_early();
     "prp_4k": test_prp(1'b0);
@@ -622,6 +629,6 @@ task automatic run_test(input string name);
     "abort_smoke": test_abort_smoke();
     "fused_overlap": test_fused_overlap();
     "abort_in_sq": test_abort_in_sq();
-    default: run_data_test(name);
+    default: $fatal(1, "unknown test '%s'", name);
   endcase
 endtask
