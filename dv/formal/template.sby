@@ -2,6 +2,7 @@
 mode {mode}
 depth {depth}
 timeout {timeout}
+vcd_sim on
 
 [engines]
 {engine}

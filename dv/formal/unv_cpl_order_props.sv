@@ -2,14 +2,15 @@
 module unv_cpl_order_props
   import unv_pkg::*;
 #(
-    parameter int unsigned NQ = 2,
-    parameter int unsigned NUM_CTX = 4
+    parameter int unsigned NQ = 5,
+    parameter int unsigned NUM_CTX = 8,
+    parameter bit PROMPT = 1'b0  // cover runs: base, CQE and interrupt ports never stall
 ) (
     input logic          clk,
     input logic          rst_n,
     input logic          req_in,
     input logic [   2:0] ctx_in,
-    input logic [   1:0] sqid_in,
+    input logic [   2:0] sqid_in,
     input logic [NQ-1:0] host_pop,       // the host consumes one CQE and rings the head
     input logic          base_ready_in,
     input logic          cqe_ready_in,
@@ -54,7 +55,8 @@ module unv_cpl_order_props
   assign ctrl.shutdown = 1'b0;
 
   // QUEUES
-  // CQ 0 has three entries and CQ 1 two, and SQ q completes on CQ q.
+  // CQs of two and three entries, and SQ q completes on CQ q except SQ 4, which shares CQ 1
+  // with SQ 1.
   logic [NQ-1:0][QSZ_W-1:0] head;
   logic [NQ-1:0][QSZ_W-1:0] written_tail;
   logic [NQ-1:0]            written_phase;
@@ -65,10 +67,10 @@ module unv_cpl_order_props
       qstate.sq_valid[q] = 1'b1;
       qstate.sq_tail[q] = '0;
       qstate.sq_size[q] = QSZ_W'(3);
-      qstate.sq_cqid[q] = (q == 0) ? 8'd0 : 8'd1;
+      qstate.sq_cqid[q] = (q == 4) ? 8'd1 : 8'(q);
       qstate.sq_prio[q] = '0;
       qstate.cq_valid[q] = 1'b1;
-      qstate.cq_size[q] = (q == 0) ? QSZ_W'(2) : QSZ_W'(1);
+      qstate.cq_size[q] = (q % 2 == 0) ? QSZ_W'(2) : QSZ_W'(1);
       qstate.cq_ien[q] = 1'b1;
       qstate.cq_vector[q] = VEC_W'(q);
       qstate.sq_fhead[q] = '0;
@@ -77,15 +79,16 @@ module unv_cpl_order_props
     qstate.cq_head = head;
     qstate.grant_valid = 1'b0;
     qstate.grant_sqid = '0;
+    qstate.grant_cqid = '0;
     qstate.grant_count = '0;
   end
 
   // BASE ADDRESSES
   // CQ c sits at page c, so the address gives the CQ and the slot.
-  logic [1:0] cq_base_qid_q;
+  logic [2:0] cq_base_qid_q;
 
   assign cq_base.req_ready = base_ready_in;
-  assign cq_base.rsp_base  = {50'h0, cq_base_qid_q, 12'h000};
+  assign cq_base.rsp_base  = {49'h0, cq_base_qid_q, 12'h000};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -93,7 +96,7 @@ module unv_cpl_order_props
     end else begin
       cq_base.rsp_valid <= cq_base.req_valid && cq_base.req_ready;
     end
-    cq_base_qid_q <= cq_base.req_qid[1:0];
+    cq_base_qid_q <= cq_base.req_qid[2:0];
   end
 
   // COMPLETIONS
@@ -128,12 +131,12 @@ module unv_cpl_order_props
 
   // HOST
   logic             accept;
-  logic [      1:0] accept_cq;
+  logic [      2:0] accept_cq;
   logic [QSZ_W-1:0] accept_slot;
   logic             accept_phase;
 
   assign accept = cqe_wr.valid && cqe_wr.ready;
-  assign accept_cq = cqe_wr.addr[13:12];
+  assign accept_cq = cqe_wr.addr[14:12];
   assign accept_slot = QSZ_W'(cqe_wr.addr[11:4]);
   assign accept_phase = cqe_wr.data[112];
 
@@ -184,9 +187,15 @@ module unv_cpl_order_props
     initial_cycle <= 1'b0;
   end
 
+  // A cover run may take the port stalls out of the environment, and each such trace is also
+  // one of the proof's environment.
   always_comb begin
     if (initial_cycle) begin
       assume (!rst_n);
+    end
+    if (PROMPT) begin
+      assume (initial_cycle || rst_n);
+      assume (base_ready_in && cqe_ready_in && irq_ready_in);
     end
   end
 
@@ -196,12 +205,18 @@ module unv_cpl_order_props
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (accept) begin
-        a_cq_exists : assert (int'(accept_cq) < NQ && cqe_wr.addr[HADDR_W-1:14] == '0);
+        a_cq_exists : assert (int'(accept_cq) < NQ && cqe_wr.addr[HADDR_W-1:15] == '0);
         a_in_order_slot : assert (accept_slot == written_tail[accept_cq]);
         a_not_head_slot : assert (int'(unreleased[accept_cq]) < int'(qstate.cq_size[accept_cq]));
         a_phase_on_wrap : assert (accept_phase == written_phase[accept_cq]);
       end
       a_irq_after_cqe : assert (!irqev.valid || (irq_count < cqe_count));
+
+      // Second pass of CQ 1, and a completion for CQ 0 offered while the host holds every slot
+      c_wrap_phase : cover (accept && accept_cq == 3'd1 && !accept_phase);
+      c_full_cq :
+      cover (cplreq.valid && cplreq.req.sqid == '0 &&
+             int'(unreleased[0]) == int'(qstate.cq_size[0]));
     end
   end
 

@@ -5,6 +5,7 @@ rtl/regs/unv_regs.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_pkg.sv
 rtl/dma/unv_dma_ar.sv
+rtl/dma/unv_dma_rd_piece.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_rel.sv

@@ -174,6 +174,7 @@ module unv_drain_bound_props
   always_ff @(posedge clk) begin
     if (rst_n && !initial_cycle) begin
       a_rdy_within_bound : assert (int'(elapsed) + 1 < Bound);
+      c_fall_busy : cover (en_q && !ctrl.cc[CC_EN] && rdy && dma_busy_in && pi_busy_in);
       c_drain_done : cover (draining && !rdy);
     end
   end

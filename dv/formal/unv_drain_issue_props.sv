@@ -3,7 +3,8 @@ module unv_drain_issue_props
   import unv_pkg::*;
 #(
     parameter int unsigned NUM_IOQ = 4,
-    parameter int unsigned NUM_CTX = 8
+    parameter int unsigned NUM_CTX = 8,
+    parameter bit QUIET_START = 1'b0  // cover runs: a narrowed environment, see RESET FIRST
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -97,6 +98,7 @@ module unv_drain_issue_props
   logic                   arvalid;
   logic                   rready;
   logic [            7:0] writes_open;
+  logic [            7:0] reads_open;
 
   unv_formal_bar0 u_bar0 (
       .clk     (clk),
@@ -242,6 +244,7 @@ module unv_drain_issue_props
   assign seg.chunk = seg_chunk_in;
   assign seg.boff = seg_boff_in;
   assign seg.last = seg_last_in;
+  assign seg.more = 1'b0;
   assign seg.err = seg_err_in;
   assign seg.status = '0;
   assign cqe_wr.valid = cqe_valid_in;
@@ -258,12 +261,17 @@ module unv_drain_issue_props
   assign src_rd.rsp_data = '0;
   assign evt.ready = evt_ready_in;
 
+  // Reads never return here, so every accepted AR stays open.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       writes_open <= '0;
+      reads_open  <= '0;
     end else begin
       writes_open <= writes_open + 8'(awvalid && awready_in) -
           8'(bvalid_in && bready && writes_open != '0);
+      if (arvalid && arready_in && reads_open != '1) begin
+        reads_open <= reads_open + 1'b1;
+      end
     end
   end
 
@@ -318,11 +326,41 @@ module unv_drain_issue_props
     initial_cycle <= 1'b0;
   end
 
+  // A cover run may narrow the environment so that the solver gets through the clear that
+  // follows reset (NUM_CTX + 64 cycles) and the enable. The units stay idle until CC.EN is first
+  // set, then only the fetch unit reads and the completion unit writes, at fixed addresses and
+  // tag, the BAR0 master writes AQA and CC values that enable and disable the controller, reads
+  // are taken at once and never answered, write responses never come, and only AWREADY, WREADY
+  // and the FTL abort acknowledge are left free among the ready inputs. Every such trace is
+  // also one of the proof's free environment.
+  logic enabled_once;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_once <= 1'b0;
+    end else if (ctrl.cc[CC_EN]) begin
+      enabled_once <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (initial_cycle) begin
       assume (!rst_n);
     end else begin
       assume (rst_n);
+    end
+    if (QUIET_START) begin
+      assume (!list_valid_in && !seg_valid_in && !irq_valid_in);
+      assume (fetch_addr_in == 64'h1000 && fetch_len_in == XLEN_W'(64) && fetch_tag_in == '0 &&
+              cqe_addr_in == 64'h2000);
+      assume (master_en_in && db_ready_in && msix_ready_in && land_ready_in && src_ready_in &&
+              evt_ready_in && arready_in && !bvalid_in && !src_rsp_in);
+      assume (!bar0_start_in || !ctrl.clear);
+      assume (bar0_aqa_in ? (bar0_value_in == 32'h001F_001F) :
+              (bar0_value_in == 32'h0046_0001 || bar0_value_in == 32'h0046_0000));
+      if (!enabled_once) begin
+        assume (!fetch_valid_in && !cqe_valid_in);
+      end
     end
   end
 
@@ -356,6 +394,7 @@ module unv_drain_issue_props
         a_no_new_read : assert (!new_ar);
       end
       c_write_before : cover (new_aw && ctrl.cc[CC_EN]);
+      c_fall_outstanding : cover (en_q && !ctrl.cc[CC_EN] && writes_open != '0 && reads_open != '0);
       c_window : cover (window && int'(since_fall) == 3 && aw_open_q);
     end
   end

@@ -2,7 +2,8 @@
 module unv_fetch_tail_props
   import unv_pkg::*;
 #(
-    parameter int unsigned NQ = 5
+    parameter int unsigned NQ = 5,
+    parameter bit PROMPT = 1'b0  // cover runs: the bus, memory and command unit never stall
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -184,9 +185,16 @@ module unv_fetch_tail_props
     initial_cycle <= 1'b0;
   end
 
+  // A cover run may take every stall out of the environment, and each such trace is also one
+  // of the proof's environment.
   always_comb begin
     if (initial_cycle) begin
       assume (!rst_n);
+    end
+    if (PROMPT) begin
+      assume (initial_cycle || rst_n);
+      assume (base_ready_in && rd_ready_in && rsp_valid_in && !rsp_err_in && sqe_ready_in &&
+              ctx_free_in && evt_ready_in);
     end
   end
 
@@ -216,6 +224,34 @@ module unv_fetch_tail_props
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_fetch_within_tail : assert (tail_ok);
+    end
+  end
+
+  // COVERS
+  // SQ 1 has three slots. Its fetch head catches up with the written tail, and after the host
+  // writes more, fetching goes on across the old tail.
+  logic [QSZ_W-1:0] fhead_q;
+  logic             caught_up;
+  logic             advance;
+
+  assign advance = qstate.sq_fhead[1] != fhead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fhead_q   <= '0;
+      caught_up <= 1'b0;
+    end else begin
+      fhead_q <= qstate.sq_fhead[1];
+      if (advance && qstate.sq_fhead[1] == tail[1]) begin
+        caught_up <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_fetch_up_to_tail : cover (advance && qstate.sq_fhead[1] == tail[1]);
+      c_fetch_across_tail : cover (advance && caught_up);
     end
   end
 

@@ -53,7 +53,7 @@ report() {
 }
 
 # MODELS OF THE DESIGN
-for model in unv_queue_msgs unv_queue_pipe; do
+for model in unv_queue_msgs unv_queue_pipe unv_queue_db; do
   states=
   seconds=
   check "$model_dir/$model.m" "$model" 2
@@ -91,6 +91,9 @@ unv_queue_pipe|1||CQE lands on a slot the host owns
 unv_queue_pipe|2||SQ slot fetched past the written tail
 unv_queue_pipe|3||fetch head within the written tail
 unv_queue_pipe|4||no completion waits for a CQ slot
+unv_queue_db|1||CQ head doorbell checked against an old head
+unv_queue_db|2||CQ head doorbell checked against an old head
+unv_queue_db|3||CQ head doorbell checked against an old head
 VARIANTS
 
 echo "$passed passed, $failed failed"

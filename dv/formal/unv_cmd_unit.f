@@ -1,15 +1,13 @@
-// Arbiter, fetch, command and completion units
+// Command unit
 -f dv/formal/unv_queue_formal.f
 rtl/cmd/unv_cmd_pkg.sv
-rtl/arb/unv_arb.sv
-rtl/fetch/unv_fetch_land.sv
-rtl/fetch/unv_fetch.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
 rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv
 rtl/cmd/unv_cmd_abort.sv
 rtl/cmd/unv_cmd_lock.sv
+rtl/cmd/unv_cmd_wait.sv
 rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_range.sv
@@ -20,7 +18,3 @@ rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd.sv
-rtl/cpl/unv_cpl_credit.sv
-rtl/cpl/unv_cpl_wait.sv
-rtl/cpl/unv_cpl_write.sv
-rtl/cpl/unv_cpl.sv
