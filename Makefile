@@ -1,5 +1,6 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 0  # compile jobs of a Verilator build, 0 for a quarter of JOBS
 SEED ?= 1
 
 all: lint test elab
@@ -14,7 +15,7 @@ LINT_SOURCES_full = -f rtl/unv_full.f
 LINT_SOURCES_pnr = -DUNV_RAM_MACROS -f rtl/unv_models.f -f rtl/unv_pnr.f
 LINT_SOURCES_formal = -f rtl/unv_formal.f
 
-.PHONY: all lint test elab model formal mutants mutants-ci synth pnr clean
+.PHONY: all lint test test-sim elab coverage model formal mutants mutants-ci synth pnr gates clean
 
 # LINT
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -30,6 +31,21 @@ lint-slang-%:
 test:
 	python3 scripts/run_tests.py --build $(BUILD) -j $(JOBS) --seed $(SEED) --sim 'sim=$(SIM_RUN)' \
 	  --random-start '$(SIM_RANDOM_START)'
+
+# The simulator's runs alone, for CI, where make coverage makes the Verilator runs
+test-sim:
+	python3 scripts/run_tests.py --build $(BUILD) -j $(JOBS) --seed $(SEED) --sim 'sim=$(SIM_RUN)' \
+	  --random-start '$(SIM_RANDOM_START)' --no-verilator
+
+# COVERAGE
+# Every unit and top-level test in Verilator with line and user coverage, then the report
+coverage:
+	rm -rf $(BUILD)/coverage/tests/verilator
+	python3 scripts/run_tests.py --build $(BUILD)/coverage -j $(JOBS) --seed $(SEED) --coverage \
+	  --build-jobs $(BUILD_JOBS); \
+	  tests=$$?; python3 scripts/coverage.py --build $(BUILD)/coverage \
+	  --annotate $(BUILD)/coverage/annotate; report=$$?; \
+	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # SYNTHESIS LINT
 elab:
@@ -54,7 +70,7 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)'
 
 mutants-ci:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)' \
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)' -j $(JOBS) \
 	  --enabled dv/mutants/enabled.txt
 
 # SYNTHESIS AND LAYOUT
@@ -64,11 +80,14 @@ synth:
 	  status=$$?; tail -n 12 $(BUILD)/synth/synth.log; exit $$status
 	$(SYNTH_REPORT) $(BUILD)/synth $(BUILD)/synth/synth.log
 
+# The equivalence check runs even when the layout check fails, and either failure fails
 pnr:
-	$(SYNTH) rtl/unv_pnr.f $(BUILD)/pnr/synth
-	$(MAKE) pnr-layout
-	python3 scripts/pnr_check.py $(PNR_LOGS)
-	$(MAKE) pnr-equivalence
+	$(MAKE) pnr-layout UNIT=$(UNIT)
+	status=0; \
+	python3 scripts/pnr_check.py $(PNR_LOGS) $(PNR_REPORTS) --figures $(PNR_WORK)/$(UNIT).json \
+	  || status=1; \
+	$(MAKE) pnr-equivalence UNIT=$(UNIT) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

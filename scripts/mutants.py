@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import re
@@ -8,6 +9,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -261,11 +263,27 @@ def run(args):
     simulators = dict(entry.partition("=")[::2] for entry in args.sim)
     sim = next(iter(simulators), "verilator")
     build = Path(args.build).resolve()
-    options = SimpleNamespace(sim=simulators, seed=args.seed, max_cycles=args.max_cycles, jobs=1,
-                              timeout=args.timeout, build=None)
+
+    def options_for(folder):
+        return SimpleNamespace(sim=simulators, seed=args.seed, max_cycles=args.max_cycles, jobs=1,
+                               timeout=args.timeout, build=folder)
+
+    # The named test must pass on the unchanged tree first, once a test
     baseline = {}
-    results = []
-    for row in rows:
+    baseline_locks = {}
+    guard = threading.Lock()
+
+    def baseline_of(test_name, test):
+        with guard:
+            lock = baseline_locks.setdefault(test_name, threading.Lock())
+        with lock:
+            if test_name not in baseline:
+                passed, reason, _, _ = run_tests.Runner(
+                    options_for(build / "baseline" / test_name), root).execute(sim, test)
+                baseline[test_name] = (passed, reason)
+            return baseline[test_name]
+
+    def run_row(row):
         ident = row["id"]
         test_name = row["test"].strip()
         path = root / row["file"]
@@ -275,30 +293,19 @@ def run(args):
             # Edits above the line move it; an old text found exactly once still counts
             places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
             if len(places) != 1:
-                results.append((ident, "line gone", "remove the row"))
-                continue
+                return ident, "line gone", "remove the row"
             number = places[0]
         if not test_name:
-            results.append((ident, "no test", "the test column is empty"))
-            continue
+            return ident, "no test", "the test column is empty"
         # A waived row's reason is in the table's notes
         if test_name == "waived":
-            results.append((ident, "waived", "see the table's notes"))
-            continue
+            return ident, "waived", "see the table's notes"
         test = find_test(root, test_name)
         if test is None:
-            results.append((ident, "no test", f"{test_name} is not in any test list"))
-            continue
-
-        # The named test must pass on the unchanged tree first
-        if test_name not in baseline:
-            options.build = build / "baseline"
-            passed, reason, _, _ = run_tests.Runner(options, root).execute(sim, test)
-            baseline[test_name] = (passed, reason)
-        if not baseline[test_name][0]:
-            results.append((ident, "no result", f"{test_name} fails unchanged: "
-                                                 f"{baseline[test_name][1]}"))
-            continue
+            return ident, "no test", f"{test_name} is not in any test list"
+        passed, reason = baseline_of(test_name, test)
+        if not passed:
+            return ident, "no result", f"{test_name} fails unchanged: {reason}"
 
         copy = build / f"m{ident}"
         copy_tree(root, copy)
@@ -310,16 +317,17 @@ def run(args):
         target.write_text("".join(text))
 
         if not compiles(copy, test, copy / "compile.log"):
-            results.append((ident, "build error", f"remove the row, see {copy / 'compile.log'}"))
-            continue
-        options.build = copy / "build"
-        passed, reason, log, _ = run_tests.Runner(options, copy).execute(sim, test)
+            return ident, "build error", f"remove the row, see {copy / 'compile.log'}"
+        passed, reason, log, _ = run_tests.Runner(options_for(copy / "build"), copy).execute(sim,
+                                                                                            test)
         if passed:
-            results.append((ident, "survived", test_name))
-        elif reason == "wall-clock time-out":
-            results.append((ident, "time-out", f"not a kill, {log}"))
-        else:
-            results.append((ident, "killed", f"{test_name}: {reason}"))
+            return ident, "survived", test_name
+        if reason == "wall-clock time-out":
+            return ident, "time-out", f"not a kill, {log}"
+        return ident, "killed", f"{test_name}: {reason}"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(run_row, rows))
 
     for ident, status, detail in results:
         print(f"mutant {ident:>3}  {status:11} {detail}")
@@ -343,6 +351,7 @@ def main():
     running.add_argument("--sim", action="append", default=[], metavar="NAME=COMMAND")
     running.add_argument("--enabled", default="")
     running.add_argument("--seed", type=int, default=1)
+    running.add_argument("-j", "--jobs", type=int, default=1, help="mutants run at once")
     running.add_argument("--max-cycles", type=int, default=2_000_000)
     running.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()

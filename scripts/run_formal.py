@@ -2,7 +2,9 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -39,15 +41,23 @@ def expand(root, words):
 
 
 def split_options(words):
-    """Take the optional engine=WORDS, cover=WORDS and reach=N off the front of the sources."""
+    """Take budget=S, engine=WORDS, cover=WORDS, reach=N and cover_param=P=V off the front."""
     engines = {"engine": ENGINE, "cover": COVER_ENGINE}
-    reach = None
-    while words and "=" in words[0] and words[0].partition("=")[0] in ("engine", "cover", "reach"):
+    numbers = {"reach": None, "budget": None}
+    cover_params = []
+    while words and "=" in words[0] and words[0].partition("=")[0] in \
+            ("engine", "cover", "reach", "budget", "cover_param"):
         key, _, first = words[0].partition("=")
-        if key == "reach":
+        if key == "cover_param":
+            if not re.fullmatch(r"[A-Za-z_]\w*=\S+", first):
+                raise ValueError(f"cover_param= takes NAME=VALUE, not '{first}'")
+            cover_params.append(f"-G{first}")
+            words = words[1:]
+            continue
+        if key in numbers:
             if not first.isdigit():
-                raise ValueError(f"reach= takes a number of steps, not '{first}'")
-            reach = first
+                raise ValueError(f"{key}= takes a number, not '{first}'")
+            numbers[key] = int(first)
             words = words[1:]
             continue
         engine = [first]
@@ -61,7 +71,10 @@ def split_options(words):
             raise ValueError(f"{key}= names no engine")
         engines[key] = " ".join(engine)
         words = words[index:]
-    return engines["engine"], engines["cover"], reach, words
+    if numbers["budget"] is None:
+        raise ValueError("the line gives no budget= in seconds")
+    return (engines["engine"], engines["cover"], numbers["reach"], numbers["budget"],
+            cover_params, words)
 
 
 def run_sby(root, folder, name, mode, depth, timeout, engine, sources, top):
@@ -71,16 +84,26 @@ def run_sby(root, folder, name, mode, depth, timeout, engine, sources, top):
     script.write_text(template.format(mode=mode, depth=depth, timeout=timeout, engine=engine,
                                       sources=" ".join(sources), top=top))
     log = folder / "sby.log"
+    code = None
     with open(log, "w") as handle:
-        result = subprocess.run(["sby", "-f", "-d", str(folder / "work"), str(script)],
-                                stdout=handle, stderr=subprocess.STDOUT, text=True)
+        # sby stops the engines at its own timeout; the wait here only catches a hang after it
+        process = subprocess.Popen(["sby", "-f", "-d", str(folder / "work"), str(script)],
+                                   stdout=handle, stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout + 120)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
     text = log.read_text()
     match = RESULT.search(text)
     status = match.group(1) if match else "NO RESULT"
-    return result.returncode == 0 and status == "PASS", status, result.returncode, text, log
+    if code is None:
+        status = "TIMEOUT"
+    return code == 0 and status == "PASS", status, code, text, log
 
 
-def prove(root, build, timeout, entry):
+def prove(root, build, scale, entry):
     words = entry.split()
     if len(words) < 5:
         return words[0] if words else entry, "BAD LINE", "expected: name top mode depth sources"
@@ -89,19 +112,23 @@ def prove(root, build, timeout, entry):
     if mode not in ("prove", "bmc") or not depth.isdigit():
         return name, "BAD LINE", f"mode must be prove or bmc and depth a number: '{entry}'"
     try:
-        engine, cover_engine, reach, source_words = split_options(words[4:])
+        engine, cover_engine, reach, budget, cover_params, source_words = \
+            split_options(words[4:])
         if not source_words:
             raise ValueError("no sources after the engine")
         sources = expand(root, source_words)
     except (ValueError, OSError, IndexError) as error:
         return name, "BAD LINE", str(error)
 
+    # The budget covers the proof and its cover run together
+    budget = max(1, round(budget * scale))
     start = time.monotonic()
-    passed, status, code, _, log = run_sby(root, folder / mode, name, mode, depth, timeout,
+    passed, status, code, _, log = run_sby(root, folder / mode, name, mode, depth, budget,
                                            engine, sources, top)
     proof_time = time.monotonic() - start
     if not passed:
-        return name, "FAIL", f"{status} (sby exit {code}, {engine}, {proof_time:.0f}s), see {log}"
+        return name, "FAIL", (f"{status} (sby exit {code}, {engine}, {proof_time:.0f}s of a "
+                              f"{budget}s budget), see {log}")
     kind = "proved by induction" if mode == "prove" else "bounded"
     detail = f"{kind}, depth {depth}, {engine}, {proof_time:.0f}s"
 
@@ -110,14 +137,17 @@ def prove(root, build, timeout, entry):
                  if source.endswith(".sv") and "/dv/formal/" in source)
     if not covers:
         return name, "PASS", f"{detail}, no covers"
+    left = budget - int(proof_time)
+    if left <= 0:
+        return name, "FAIL", f"{detail}, but no budget is left for the cover run"
     start = time.monotonic()
     reach = reach or depth
     passed, status, code, text, log = run_sby(root, folder / "cover", name, "cover", reach,
-                                              timeout, cover_engine, sources, top)
+                                              left, cover_engine, sources + cover_params, top)
     cover_time = time.monotonic() - start
     if not passed:
         return name, "FAIL", (f"{detail}, but covers {status} (sby exit {code}, {cover_engine}, "
-                              f"{cover_time:.0f}s), see {log}")
+                              f"{cover_time:.0f}s of {left}s left), see {log}")
 
     # sby passes a cover run only when every cover is reached, each with a trace of its own
     traces = len(re.findall(r"summary: cover trace: ", text))
@@ -145,7 +175,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs.")
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("-j", "--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds a proof")
+    parser.add_argument("--budget-scale", type=float, default=1.0,
+                        help="factor on every proof's budget= for a slower machine")
     parser.add_argument("--known", default="dv/formal/known_failures.txt")
     parser.add_argument("--filter", default="", help="regular expression on the proof name")
     args = parser.parse_args()
@@ -169,7 +200,8 @@ def main():
     build = Path(args.build).resolve()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(prove, root, build, args.timeout, entry) for entry in entries]
+        futures = [pool.submit(prove, root, build, args.budget_scale, entry)
+                   for entry in entries]
         for future in concurrent.futures.as_completed(futures):
             try:
                 name, status, detail = future.result()

@@ -18,18 +18,23 @@ PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|%Fatal|\bERROR\b|\bError:|Assertion failed")
 
-# The top-level test process becomes one large coroutine, which takes the C++ compiler over a
-# quarter of an hour at its default optimisation and a few minutes at -O0
+GROUP_LINE = re.compile(r"^`UNV_TB_GROUP\((\w+)\)$")
+GROUP_REPLY = re.compile(r"^TEST GROUP (\w+)$", re.MULTILINE)
+GROUP_FILE = "unv_tb_groups.svh"
+BASE_GROUP = "base"
+
+# -O1 made a top-level build many times slower to compile than -O0
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
     "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+COVERAGE_BUILD = ["--coverage-line", "--coverage-user"]
 
 
 class Test:
     def __init__(self, suite, name, top, plusargs, files, random_start=None, params=(),
-                 simulators=None):
+                 simulators=None, groups=None):
         self.suite = suite
         self.name = name
         self.top = top
@@ -38,6 +43,8 @@ class Test:
         self.random_start = random_start
         self.params = tuple(params)
         self.simulators = simulators  # None runs the test in every simulator
+        self.groups = groups  # Verilator builds the top once per group, None for one build
+        self.group = None  # found by asking a build, see Runner.find_groups
 
     def runs_in(self, sim):
         return self.simulators is None or sim in self.simulators
@@ -48,7 +55,7 @@ class Test:
 
     @property
     def build_key(self):
-        return (self.files, self.top, self.params)
+        return (self.files, self.top, self.params, self.group)
 
     # Folder name of a build with parameter overrides, for example "SGL_EN-0"
     @property
@@ -56,8 +63,27 @@ class Test:
         return "_".join(f"{name}-{value}" for name, value in self.params)
 
 
-def build_name(top, params):
-    return top + (f"[{','.join(f'{name}={value}' for name, value in params)}]" if params else "")
+def build_name(top, params, group=None):
+    name = top + (f"[{','.join(f'{name}={value}' for name, value in params)}]" if params else "")
+    return name + (f"/{group}" if group else "")
+
+
+# Test groups of a folder: the base group, then one a line of its group file
+def read_groups(folder, problems):
+    path = folder / GROUP_FILE
+    if not path.exists():
+        return None
+    groups = [BASE_GROUP]
+    for raw in path.read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if not line:
+            continue
+        match = GROUP_LINE.match(line)
+        if match and match.group(1) not in groups:
+            groups.append(match.group(1))
+        else:
+            problems.append(f"{path.name}: cannot read '{line}'")
+    return groups
 
 
 def read_params(text):
@@ -96,6 +122,7 @@ def discover(root, problems):
             problems.append(f"{folder.relative_to(root)}: files.f or tests.txt is missing")
             continue
         entries = read_list(listing)
+        groups = read_groups(folder, problems)
         if not entries:
             problems.append(f"{listing.relative_to(root)}: lists no test")
         for entry in entries:
@@ -114,7 +141,8 @@ def discover(root, problems):
                 continue
             tests.append(Test(suite, words[0], words[1], plusargs,
                               str(files.relative_to(root)), starts[0] if starts else None,
-                              overrides[0] if overrides else (), only[0] if only else None))
+                              overrides[0] if overrides else (), only[0] if only else None,
+                              groups))
     return tests
 
 
@@ -149,6 +177,10 @@ class Runner:
         self.locks = {}
         self.built = {}
         self.build_times = {}
+        self.unwanted = set()  # builds queued before the tests' groups were known, not needed
+        self.build_slots_count = max(1, getattr(args, "max_builds", 0) or
+                                     args.jobs // self.build_jobs())
+        self.build_slots = threading.Semaphore(self.build_slots_count)
         self.guard = threading.Lock()
 
     def run(self, command, log, cwd, timeout=None):
@@ -204,32 +236,65 @@ class Runner:
                     verdicts.append("TEST FAILED (errors reported before the output was cut)\n")
         return code, "".join(verdicts), time.monotonic() - start
 
-    # Verilator builds once per file list and top, and every test of that pair runs from it
-    def verilator_binary(self, test):
-        key = test.build_key
+    # Verilator builds once per file list, top, parameters and group, and every test of that
+    # build runs from it
+    def verilator_binary(self, key, suite):
         with self.guard:
             lock = self.locks.setdefault(key, threading.Lock())
         with lock:
             if key not in self.built:
-                out = self.verilator_folder(test)
-                out.mkdir(parents=True, exist_ok=True)
-                log = out / "build.log"
-                log.write_text("")
-                command = VERILATOR_BUILD + ["-f", test.files, "--top-module", test.top,
-                                             "-Mdir", str(out / "obj"),
-                                             "-j", str(self.build_jobs())]
-                command += [f"-G{name}={value}" for name, value in test.params]
                 self.built[key] = None
-                code, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
-                binary = out / "obj" / f"V{test.top}"
+                with self.build_slots:
+                    if key in self.unwanted:
+                        return None
+                    files, top, params, group = key
+                    out = self.verilator_folder(suite, key)
+                    out.mkdir(parents=True, exist_ok=True)
+                    log = out / "build.log"
+                    log.write_text("")
+                    command = VERILATOR_BUILD + self.coverage_options() + [
+                        "-f", files, "--top-module", top, "-Mdir", str(out / "obj"),
+                        "-j", str(self.build_jobs())]
+                    command += [f"-G{name}={value}" for name, value in params]
+                    if group:
+                        command.append(f'-GTEST_GROUP="{group}"')
+                    code, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
+                binary = out / "obj" / f"V{top}"
                 if code == 0 and binary.exists():
                     self.built[key] = binary
                 self.build_times[key] = elapsed
             return self.built[key]
 
-    def verilator_folder(self, test):
-        folder = test.top + (f"-{test.build_tag}" if test.params else "")
-        return self.build / "verilator" / test.suite / folder
+    def coverage_options(self):
+        return COVERAGE_BUILD if getattr(self.args, "coverage", False) else []
+
+    def verilator_folder(self, suite, key):
+        _, top, params, group = key
+        tag = "_".join(f"{name}-{value}" for name, value in params)
+        folder = top + (f"-{tag}" if tag else "") + (f"-{group}" if group else "")
+        kind = "coverage" if getattr(self.args, "coverage", False) else "verilator"
+        return self.build / kind / suite / folder
+
+    # Asks a build of a grouped testbench which group each test belongs to
+    def find_groups(self, tests, binary):
+        problems = {}
+        for test in tests:
+            test_words = [arg for arg in test.plusargs if arg.startswith("+test=")]
+            # A coverage build writes its counts on exit, so they go beside the binary
+            command = [str(binary), "+test_group",
+                       f"+verilator+coverage+file+{binary.parent / 'asked.dat'}"] + test_words
+            try:
+                result = subprocess.run(command, cwd=self.root, capture_output=True, text=True,
+                                        timeout=120)
+                match = GROUP_REPLY.search(result.stdout)
+            except subprocess.TimeoutExpired:
+                result, match = None, None
+            if match and match.group(1) in test.groups and result.returncode == 0:
+                test.group = match.group(1)
+            else:
+                problems[test.ident] = (f"no group found for it by {binary.name} +test_group"
+                                        + (f", the reply names {match.group(1)}" if match else ""))
+        return problems
 
     def build_jobs(self):
         jobs = getattr(self.args, "build_jobs", 0)
@@ -270,11 +335,14 @@ class Runner:
         seed = self.args.seed
         command, plusargs = self.command(sim, test, seed)
         if command is None:
-            binary = self.verilator_binary(test)
+            binary = self.verilator_binary(test.build_key, test.suite)
             if binary is None:
-                build_log = self.verilator_folder(test) / "build.log"
+                build_log = self.verilator_folder(test.suite, test.build_key) / "build.log"
                 return False, f"build failed, see {build_log}", log, 0.0
             command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+            if getattr(self.args, "coverage", False):
+                (out / "coverage.dat").unlink(missing_ok=True)
+                command.append(f"+verilator+coverage+file+{out / 'coverage.dat'}")
             command += plusargs
         code, output, elapsed = self.run(command, log, self.root)
         if code is None:
@@ -305,6 +373,14 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of one Verilator build (default: a quarter of -j)")
+    parser.add_argument("--max-builds", type=int, default=0,
+                        help="Verilator builds at once (default: -j over the compile jobs)")
+    parser.add_argument("--groups", default="",
+                        help="build only these test groups of a grouped testbench, for a run "
+                             "of some of its tests")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator with line and user coverage and keep each run's "
+                             "coverage.dat")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=2_000_000)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a run")
@@ -359,18 +435,49 @@ def main():
         results.append((ident, passed, listed))
         run_times[sim] += elapsed
 
-    # Verilator builds start first, largest test list first, so the top-level build overlaps the
-    # other simulators' runs. A build's tests are queued the moment it finishes.
+    # Verilator builds start first, largest test list first, so the top-level builds overlap the
+    # other simulators' runs. A build's tests are queued the moment it finishes. A grouped
+    # testbench builds every group at its default parameters, the first build to finish tells
+    # each test's group, and builds with parameters follow from that.
     start = time.monotonic()
-    groups = {}
+    waiting = {}  # build key -> tests to queue when it is built
+    grouped = {}  # (files, top) -> tests whose group is not known yet
     for test in tests:
-        if test.runs_in("verilator"):
-            groups.setdefault(test.build_key, []).append(test)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        if "verilator" not in order or not test.runs_in("verilator"):
+            continue
+        if test.groups:
+            grouped.setdefault((test.files, test.top), []).append(test)
+            for group in test.groups:
+                if not args.groups or group in args.groups.split(","):
+                    waiting.setdefault((test.files, test.top, (), group), [])
+        else:
+            waiting.setdefault(test.build_key, []).append(test)
+    suites = {key: tests_of[0].suite for key, tests_of in grouped.items()}
+    for key, tests_of in waiting.items():
+        if tests_of:
+            suites.setdefault(key[:2], tests_of[0].suite)
+    built = set()
+    # Builds have a pool of their own, so that a build asked for late does not queue behind runs
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=runner.build_slots_count)
+    askers = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool, builders, \
+            askers:
         pending = {}
-        if "verilator" in order:
-            for key in sorted(groups, key=lambda key: -len(groups[key])):
-                pending[pool.submit(runner.verilator_binary, groups[key][0])] = ("build", key)
+
+        def submit_build(key):
+            pending[builders.submit(runner.verilator_binary, key, suites[key[:2]])] = \
+                ("build", key)
+
+        def queue_runs(key):
+            for test in sorted(waiting.pop(key, []), key=expected_length):
+                pending[pool.submit(runner.execute, "verilator", test)] = ("verilator", test)
+
+        # A group build of a grouped testbench counts every test of its testbench
+        def queued(key):
+            return len(waiting[key]) or len(grouped.get(key[:2], []))
+
+        for key in sorted(waiting, key=lambda key: -queued(key)):
+            submit_build(key)
         for test in sorted(tests, key=expected_length):
             for sim in order:
                 if sim != "verilator" and test.runs_in(sim):
@@ -381,11 +488,37 @@ def main():
             for future in done:
                 sim, item = pending.pop(future)
                 if sim == "build":
-                    for test in sorted(groups[item], key=expected_length):
-                        pending[pool.submit(runner.execute, "verilator", test)] = \
-                            ("verilator", test)
+                    built.add(item)
+                    bench = item[:2]
+                    binary = future.result() if not future.exception() else None
+                    if bench in grouped and item[2] == () and binary is not None:
+                        pending[askers.submit(runner.find_groups, grouped[bench], binary)] = \
+                            ("groups", bench)
+                        grouped[bench + ("asked",)] = grouped.pop(bench)
+                    queue_runs(item)
+                elif sim == "groups":
+                    bench_tests = grouped.pop(item + ("asked",))
+                    problems_found = future.result()
+                    for test in bench_tests:
+                        if test.ident in problems_found:
+                            problems.append(f"{test.ident}:verilator: {problems_found[test.ident]}")
+                            continue
+                        waiting.setdefault(test.build_key, []).append(test)
+                        if test.build_key in built:
+                            queue_runs(test.build_key)
+                        elif not any(kind == "build" and key == test.build_key
+                                     for kind, key in pending.values()):
+                            submit_build(test.build_key)
+                    # Builds still queued for a group that no selected test needs are dropped
+                    for kind, key in list(pending.values()):
+                        if kind == "build" and key[:2] == item and not waiting.get(key):
+                            runner.unwanted.add(key)
                 else:
                     report(future, sim, item)
+        # A grouped testbench none of whose builds succeeded leaves its tests unasked
+        for bench, bench_tests in grouped.items():
+            for test in bench_tests:
+                problems.append(f"{test.ident}:verilator: no build of its testbench succeeded")
     wall = time.monotonic() - start
 
     # Time spent, summed over parallel jobs
@@ -394,8 +527,8 @@ def main():
         line = f"time {sim}: {runs} runs {run_times[sim]:.0f}s"
         if sim == "verilator":
             timed = sorted(runner.build_times.items(), key=lambda item: -item[1])
-            builds = " ".join(f"{build_name(top, params)} {seconds:.0f}s"
-                              for (_, top, params), seconds in timed)
+            builds = " ".join(f"{build_name(top, params, group)} {seconds:.0f}s"
+                              for (_, top, params, group), seconds in timed)
             line += f", {len(runner.build_times)} builds {sum(runner.build_times.values()):.0f}s"
             line += f" ({builds})" if builds else ""
         print(line)

@@ -1,8 +1,11 @@
 UNV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# The whole reduced build, or one of its units laid out alone (UNIT=unv_fetch)
+UNIT ?= unv_top
+
 export PLATFORM = asap7
-export DESIGN_NAME = unv_top
-export DESIGN_NICKNAME = unv_top
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 
 # Reduced size for place and route
 export VERILOG_FILES = $(addprefix $(UNV_ROOT)/,$(shell sed -e 's|//.*||' $(UNV_ROOT)/rtl/unv_full.f))
@@ -15,10 +18,30 @@ export SDC_FILE = $(UNV_ROOT)/syn/unv_top.sdc
 UNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
              fakeram7_128x64 fakeram7_2048x39 fakeram_512x8 fakeregfile_128x64 \
              fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach macro,$(UNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# The register files' views are rewritten with each M4 signal pin drawn 0.5 um into the macro
+# and the M4 rails and blockage 0.1 um behind it, so that the router can drop a via from M5
+# onto a pin clear of the blockage. The new views go to the flow's work folder.
+UNV_REGFILES = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+UNV_VIEWS = $(abspath $(or $(WORK_HOME),.))/views
+UNV_VIEWS_WRITTEN := $(shell python3 $(UNV_ROOT)/syn/regfile_pins.py --depth 0.5 --clearance 0.1 \
+  --out $(UNV_VIEWS) $(foreach macro,$(UNV_REGFILES),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef) \
+  && echo yes)
+ifneq ($(UNV_VIEWS_WRITTEN),yes)
+$(error register-file views were not written to $(UNV_VIEWS))
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(filter-out $(UNV_REGFILES),$(UNV_MACROS)), \
+                           $(PLATFORM_DIR)/lef/$(macro).lef) \
+                         $(foreach macro,$(UNV_REGFILES),$(UNV_VIEWS)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Macro placement
+# The register files have every pin on M4 along one edge, three tracks apart. Each macro is
+# placed on the M4 and M5 track grid so that every pin has a track through it, and the halo
+# keeps cells and their M1 to M3 wiring clear of the pin edge.
+export MACRO_PLACE_HALO = 4 4
+export POST_MACRO_PLACE_TCL = $(UNV_ROOT)/syn/macro_snap.tcl
 
 # Corners
 export CORNER = WC
@@ -27,5 +50,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# unv_arb (3,739 ports) and unv_irq (4,207) have more ports than cells need die edge for, so
+# their dies are sized by the pin places on M4 and M5
+CORE_UTILIZATION_unv_arb = 2
+CORE_UTILIZATION_unv_irq = 10
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.55
+
+# Hold is repaired to 5 ps, because detailed routing took up to 2 ps of hold slack at BC from
+# paths that repair had left at zero after global routing. At 20 ps the repair of unv_irq
+# reached its limit of buffers, a fifth of the cells, and left more unrepaired.
+export HOLD_SLACK_MARGIN = 5
+
+# Slack of each corner, unrouted nets and size, for the layout check
+export POST_FINAL_REPORT_TCL = $(UNV_ROOT)/syn/corner_report.tcl
