@@ -42,9 +42,9 @@ partners:
   always takes it, so a requester keeps room for every response it can get.
 - Every output that crosses a unit boundary comes from a flop unless the interface says
   otherwise. Per-queue arrays in ``unv_qstate_if`` are flop arrays of their only writer.
-  The buffer's ready signals are the exception: unv_buf decides acceptance by bank
-  arbitration in the cycle of the request, and acceptance is its ordering point. The
-  landing port's ready depends only on the full flag of the queue its word goes to.
+  The buffer's ready signals are flops, gated by ``ctrl.clear``, which is itself a flop of
+  unv_regs. The gate keeps the rule that nothing is accepted during a clear without a
+  cycle's delay.
 - While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
 
 .. list-table:: Interfaces
@@ -80,7 +80,7 @@ partners:
      - Per-queue flop arrays. Doorbell: valid, tail, size, CQ binding, priority, CQ head,
        vector, interrupt enable. Fetch: fetch head ``sq_fhead`` (advanced at grant) and
        delivered head ``sq_head`` (reported in CQEs), and ``grant_*``, a pulse for every
-       fetch granted with its SQE count. Cpl: CQ tail and phase (advanced when a slot is
+       fetch granted with its SQ, the SQ's CQ and its SQE count. Cpl: CQ tail and phase (advanced when a slot is
        taken), ``cq_credit`` (free slots not promised to a fetched command, saturating at
        zero) and ``sq_busy`` (the SQ has fetched commands whose CQE write is not issued).
    * - ``unv_qbase_if``
@@ -118,26 +118,36 @@ partners:
        packet takes its chunk, ahead of the data. ``first`` restarts the walker at PRP1.
    * - ``unv_seg_if``
      - xlat to dma
-     - The request's segments, contiguous on the port (no other request's segments between
-       them), ``last`` on the final one. A failed request gives one segment with ``err`` and
-       ``last`` and no transfer.
+     - The request's segments, ``last`` on the final one. A request comes whole or in
+       pieces, and each piece is contiguous among the segments of its direction (no other
+       request of that direction inside it). Every piece but the last ends with ``last``
+       and ``more``, and other requests of the direction may come between two pieces. Each
+       segment carries its own buffer offset, so a piece needs nothing from the one before.
+       A failed request gives one segment with ``err`` and ``last`` and no transfer.
+       ``fail_valid`` (dma to xlat) names the context of a data read that failed, always
+       before the request's report.
    * - ``unv_xdone_if``
      - dma to cmd
      - ``valid`` pulses once a request. Host to controller: every byte has landed in the
        buffer, reported as soon as it has, so requests of different commands report in any
        order. Controller to host: every buffer read for it has returned, so the chunk may be
-       freed, in the order the requests arrived on ``seg``.
-       ``issued_valid`` pulses once a read unit, before its ``valid``, when its last segment
-       is in the write splitter, so a CQE offered later cannot pass its data.
+       freed, in the order in which the requests' last pieces arrived on ``seg``.
+       ``issued_valid`` pulses once a read unit, before its ``valid``, when the last segment
+       of its last piece is in the write splitter, so a CQE offered later cannot pass its
+       data.
        ``issued_drained`` says that some of its writes were dropped after a failure.
        ``open_valid`` (cmd to dma) names a context just taken by a read, whose earlier
        failures dma forgets.
    * - ``unv_bufwr_if``, ``unv_bufrd_if``
      - dma, pi to buf
      - Word writes with byte enables (a partial word is merged inside unv_buf) and word reads
-       answered exactly 4 cycles after acceptance. A write accepted in cycle t is seen by
-       every read accepted after t on any port. Of two writes to one word accepted in the
-       same cycle, the landing port's takes effect last.
+       answered in order, 5 cycles after acceptance when nothing holds the request in its
+       queue and later when an older access to its word or another port holds its bank.
+       Ready comes from a flop and means the port's request queue has a free slot, so a
+       stream alone moves one word a cycle. A write accepted in cycle t is seen by every
+       read accepted after t on any port, and by no read accepted in or before t. Of two
+       writes to one word accepted in the same cycle, the FTL ingress port's lands first,
+       then the PI ingress port's, the window's and the landing port's.
    * - ``unv_chunk_if``
      - cmd, pi to buf
      - Chunk grants from the write quota (cmd) and the read quota (pi). Only cmd frees chunks.
@@ -188,7 +198,8 @@ unv_regs
   quiesce (settle 8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to be low together),
   the FTL abort handshake and a clear of ``NUM_CTX + 64`` cycles. An FLR or NSSR that comes
   during quiesce or abort joins the drain, and one that comes during the clear restarts it
-  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``rst_n`` starts the
+  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``clear_flr`` and
+  ``clear_nssr`` tell unv_fw which reset asked for the clear, for its event. ``rst_n`` starts the
   sequencer in clear. The drain bound holds only while the units keep the promises that the
   interface specification lists, and the top-level checker asserts each of them. The
   controller registers and the sequencer are in ``unv_regs_ctrl``, which takes the registered
@@ -199,7 +210,8 @@ unv_doorbell
   checked in the third. It then either raises an event or writes the tail or head flops in a
   fourth cycle, from registers. A head write that has not landed by the lookup or the check of
   a later doorbell to the same CQ is taken from the write stage. The base addresses of SQs and CQs are in two RAMs, each
-  with one reader (fetch and cpl) and firmware as the only writer.
+  with one reader (fetch and cpl) and firmware as the only writer. A queue command is decoded
+  to one-hot create and delete strobes as it is taken, and applied from them a cycle later.
 
 unv_arb
   Four stages: per-SQ flags (SQ non-empty, CQ credit), requests sorted by class with the
@@ -219,7 +231,10 @@ unv_arb
     then. Together with the room flags this keeps grants from coming back empty.
   - The room of the grant's class (``res_normal``, ``res_reserve``, ``res_admin``) is read
     in the cycle the grant is loaded. The older copy in the request stage only steers the
-    class choice.
+    class choice. The group stage also registers whether SQ 0 wins, which is what decides
+    between the admin room and the class room, so the load of a grant does not wait for the
+    winner's SQ ID. The group winners of all five classes are found side by side, and the
+    class choice only selects one set of them.
 
 unv_fetch
   Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
@@ -228,6 +243,11 @@ unv_fetch
   a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
   credit in unv_cpl follows a grant two cycles later.
 
+  - The queue state stage works out the SQ's own limits: the distances to the tail and to the
+    queue's end, and the least of the 4 KiB page, the burst and the CQ credit. A tail never
+    passes the queue's end, so the commit stage takes the distance to the tail, or to the
+    end once the tail has wrapped, and the minimum of four. A burst that reaches the queue's
+    end is found by an equal compare, and the fetch head then goes to zero.
   - The room flags for the arbiter count every grant between acceptance and commit as a full
     burst, so a flag read the cycle after a grant was taken already leaves room for it. A
     flag means room for at least one SQE, and the commit stage sizes the burst.
@@ -243,6 +263,9 @@ unv_fetch
   - The landing read address is a register that steps with each beat read and skips a dropped
     burst. Landing space is taken and freed in grant order, so it always points at the head
     burst without a tag table lookup.
+  - A released burst leaves the landing count one cycle after its release, from registers, so
+    the count reads high for that cycle. The burst's CQ credit is read through a one-hot CQ
+    select registered in the queue state stage.
   - The landing buffer, the tag table and in-order delivery are in ``unv_fetch_land``. The
     issue, base and output queues are the shared FIFO.
 
@@ -270,8 +293,12 @@ unv_cmd
   checked, so its CQE follows the issue report of the last unit and the check of the last
   block, and chunks still being read out do not hold it. A unit that dropped writes or
   failed a check counts as pending until its chunk goes back, by which time its error is in
-  the status table. The issue report and the last block's report each go to the gate in the
-  cycle they arrive when no other chunk event waits. A completion leaves three cycles after
+  the status table. The sent flag of a released context is set a cycle after the release,
+  from a register that the next event compares with its own context. The status and
+  identity tables are read on every event the gate takes, opened or not, so the open
+  decision drives neither their read enables nor the decode of the flags. The issue report
+  and the last block's report each go to the gate in the cycle they arrive when no other
+  chunk event waits. A completion leaves three cycles after
   the event that opens the gate. At a read's FTL completion that finds data still leaving, the gate reads the
   context's SQ and gives cpl a hint.
 
@@ -280,20 +307,35 @@ unv_cmd
   copied into a register and decoded from there in the following cycle, ahead of that SQE, so
   the two halves always pass decode back to back and the lookup by SQ stays off the decode
   path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
-  injected the same way and completed with an error. The issue stage holds the Compare until no lock entry overlaps
-  it and then takes one of four entries. The write epochs are kept in 16 buckets, each
+  injected the same way and completed with an error. At shutdown that waits until no SQ
+  has fetched SQEs left to deliver (fetch head against delivered head, every SQ, registered)
+  and 64 cycles have passed, so a second half already fetched still pairs. The drop flags
+  of the four entries are registered, which keeps the lookup by each entry's SQ ID off the
+  injection choice.
+
+  The issue stage sends a command to the FTL, parks it in an 8-entry wait list beside the
+  stage, or completes it. A Write or Write Zeroes parks when it overlaps a held lock entry or
+  a parked command, a fused Compare always parks, and the pair's Write parks right behind
+  it until the Compare's completion request is released. A Compare leaves the head only
+  with two list entries free, so its Write always finds one. When nothing older overlaps it,
+  an entry is free and the epochs it would reuse are empty, the Compare takes one of four
+  lock entries at the head and parks to drain, or parks first and takes the entry from the
+  list later. Each parked entry keeps, as bit vectors fixed at its park, the older entries
+  and the lock entries that it overlaps. The vectors only shrink as those leave or are
+  released, except that an entry's lock is added to every vector that holds the entry when
+  the entry takes it, so an overlapping command stays behind the pair after its Compare has
+  issued. No range is compared after the park, so the list needs one set of compares, at the
+  head, in two stages like the lock's. The write epochs are kept in 16 buckets, each
   with two epochs and an in-flight counter for each. A Write or Write Zeroes counts in the
   buckets of its LBA regions (32 blocks, region mod 16), and one over 16 regions or more
-  counts in all. The Compare flips the epochs of its own buckets and waits for their old
-  counters to reach zero, which covers every write issued before it that could overlap it.
+  counts in all. A take flips the epochs of the pair's buckets and the pair waits for the
+  old counters to reach zero, which covers every write issued before it that could overlap
+  it. Each draining entry clears a pending bit per bucket as its old epoch empties, and a
+  take waits until the epochs it will reuse are empty, so several pairs can drain at once.
   The bucket mask and epochs of each issued command are kept by context in a 1R1W RAM and
-  read back on its FTL completion. The mask of a command is built as it enters the issue
-  stage. A take waits until the epochs it will reuse are empty, since a Compare aborted
-  while it drains leaves them unfinished. The Write then leaves the issue stage for a one-entry
-  hold, where it waits for the Compare's completion request without blocking the stage.
-  Overlap of a command against the lock entries is compared in two stages, partial 32-bit
-  compares as it enters the issue stage and the combination there. The issue stage and the
-  FTL command register are each loaded only when empty. A command then needs two cycles a
+  read back on its FTL completion. Parked commands whose condition has cleared go to the FTL
+  command register ahead of the head, lowest entry first. The issue stage and the FTL
+  command register are each loaded only when empty. A command then needs two cycles a
   stage, far above the command rate, and neither the FTL's ready signal nor the lock and
   abort checks reach the decode stages' backpressure.
 
@@ -302,12 +344,17 @@ unv_cmd
   while the intake pauses. SQEs of that SQ taken from the intake count against that number
   and carry a candidate bit per slot down to the issue stage, and the commands already past
   the intake get the bit when the slot arms. A candidate whose CID matches at the intake or
-  at the issue stage is completed with 0/07h. A slot finishes when it has matched, or when
-  its count is used up and no candidate bit is left in flight.
+  at the issue stage, or while parked in the wait list, is completed with 0/07h. A slot
+  finishes when it has matched, when its count is used up and no candidate bit is left in
+  flight, or 65,536 cycles after its Abort was taken while SQEs before its tail are still
+  unfetched, unless a parked match is waiting for its answer.
 
   Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
   parameter error location of each command are written by context in a 1R1W RAM at delivery
-  and read back when the gate releases a completion with a non-zero status.
+  and read back when the gate releases a completion with a non-zero status. A PI or read
+  packet error carries the failing block's index in the command from unv_pi through the
+  chunk table and the gate's data status RAM. The error log adds it to the low 16 bits of
+  the SLBA and carries into the upper bits a cycle later.
 
 unv_xlat
   Every request first waits in a list of four parked requests, where its offset sums are
@@ -325,16 +372,49 @@ unv_xlat
   reaches a read grant, and no read starts while the controller drains for a reset.
   Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
   a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
-  into a queue of eight decoded descriptors, at most seven descriptors a read, never past
-  the segment's end or a 4 KiB boundary, and follows a Segment or Last Segment descriptor
-  as soon as it is decoded. Descriptors are assembled from qwords across beats and reads,
-  since segments need only qword alignment. Every rule of the specification's SGL error
-  table is checked at decode, and a failing descriptor, a read error or the end of the SGL
-  is queued as a mark at its place in the walk, so it fails a request only when the
-  transfer reaches it. An engine offers a request to the segment generator only once its
-  queue holds all of the request's bytes, or a mark, or is full. A request that needs more
-  than about seven descriptors can then tie the generator to that walk's next segment
-  read.
+  into a queue of decoded descriptors, sixteen for the data walk and eight for the metadata
+  walk, at most one descriptor fewer than the queue a read, never past the segment's end or
+  a 4 KiB boundary, and follows a Segment or Last Segment descriptor as soon as it is
+  decoded. Descriptors are assembled from qwords across beats and reads, since segments need
+  only qword alignment. Every rule of the specification's SGL error table is checked at
+  decode, and a failing descriptor, a read error or the end of the SGL is queued as a mark
+  at its place in the walk, so it fails a request only when the transfer reaches it. A walk
+  counts the Segment and Last Segment descriptors it follows after the last descriptor that
+  stands for bytes, and the 17th is queued as a mark with 0/0Dh instead of being followed,
+  so a chain that loops without data ends its command. An engine offers a request to the
+  segment generator only once its queue holds all of the request's bytes, or a mark, or is
+  full. The data queue has sixteen entries because with eight the walks waited on their
+  segment reads and ``tests/throughput_sgl_pi_extended`` moved 10.6 GB/s and 11.4 GB/s
+  against 13.5.
+
+  A request that needs more descriptors than the queue holds is cut in pieces. When a
+  generator step uses up the last queued descriptor of a walk that the request still needs,
+  that segment goes out with ``last`` and ``more``, and the generator hands its place in the
+  request (phase, bytes left of the block or PI piece, buffer offsets, PI address) back to
+  the engine and takes the next job. The engine parks the rest and offers it again, as a
+  continuation, under the same rule as a new request, so every piece starts with a full
+  queue or with all the descriptors the rest needs. Later requests of the same direction go
+  ahead meanwhile. The cut comes on the step that pops the descriptor, from the queue's
+  count, so a descriptor that is decoded in that same cycle does not prevent it.
+
+  When unv_dma reports a failed data read of a context, the SGL engine bound to that
+  context takes a sticky error (0/04h). A request of it that waits for descriptors, parked
+  or not yet offered, is then offered at once as a failed request, without waiting for the
+  segment read. This lets a failed command complete while its read-ahead is still out, and
+  the generation of the read makes its late return harmless. Firmware transfers are not
+  told, since the firmware decides what follows a failed one.
+
+  Firmware transfers come through the same request port with the command's SGL flag (an
+  I/O command with PSDT 01b or 10b), so they use the same engines and rules as hardware
+  commands.
+
+  A new command restarts its walker at once, even while a list or segment read of the old
+  command is out. Every list tag keeps a one-bit generation of the walk that owns it and
+  the generation its read in flight was issued with. A restart for a new command flips the
+  tag's generation, the beats of a read with the old one are dropped before the walker, and
+  the tag takes its next read only after that read's last beat, since a list ARID is never
+  reused while outstanding. A second restart waits until the stale read has returned, so
+  two generations are enough. Engines with a stale read out are neither free nor evictable.
 
   The walker position of every context is kept in a 1R1W RAM indexed by context, one for
   PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor
@@ -344,13 +424,15 @@ unv_xlat
   place. A request that does not start where the walk stands restarts the walk from SGL1
   and skips forward.
 
-  The segment generator emits one segment a cycle. For an SGL request it copies the head
+  Each direction has a segment generator of its own, which emits one segment a cycle, and
+  the two take turns at the port a segment at a time, holding a segment on the port until it
+  is taken. A generator never waits on a segment read, since it cuts the request instead.
+  For an SGL request a generator copies the head
   descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
   used up, and writes the rest of a partly used descriptor back to the walk at the end of
   the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
-  with one error segment after the segments made before it. The generator takes a request
-  only while unv_dma's segment queue for its direction has room for a whole unit, so a
-  direction whose segments are waiting never holds the generator against the other one.
+  with one error segment after the segments made before it. A generator takes a request
+  only while unv_dma's segment queue for its direction has room for a whole unit.
 
 unv_dma
   Segments arrive in one 32-entry queue for each direction. Each queue tells unv_xlat
@@ -361,12 +443,20 @@ unv_dma
   A read being joined stays open while the splitter waits for a free tag, so a short tag
   pool does not cut reads short. Its 16 request slots are taken in ring order, and each
   reports once all of its tags have landed, so a read waiting on a slow host delays only its
-  own report. A fetch or list read held for
+  own report. Each piece of a request takes a slot of its own. A slot of a piece with
+  ``more`` is freed without a report once its tags have landed, and it counts as a piece
+  still out of its chunk until then. The last piece reports only when its chunk has no
+  piece out, with the data transfer error of any earlier piece that failed, kept by chunk.
+  A chunk belongs to one request until its report, and firmware makes one transfer at a
+  time, so the chunk names the request. The first failed tag of a hardware request is told
+  to unv_xlat at once (``fail_valid``). A fetch or list read held for
   the AR channel does not count as busy for the reset drain, and the clear drops it. The
+  oldest read beat waits in a head register with its piece, beat number and the piece's
+  link already looked up, one cycle after the 8-beat landing FIFO. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h. Up to 63 writes
   may await their B response. The read address channel and the client responses are in
-  ``unv_dma_ar``, the W beats in ``unv_dma_wbeat`` and the write responses in
-  ``unv_dma_bresp``.
+  ``unv_dma_ar``, the read splitter's piece lengths in ``unv_dma_rd_piece``, the W beats in
+  ``unv_dma_wbeat`` and the write responses in ``unv_dma_bresp``.
 
   The splitter joins host-contiguous pieces of one read unit into one write. A write may run
   from its first byte to the end of the beat the max payload size further on, and never past
@@ -387,7 +477,10 @@ unv_dma
   segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
-  pieces, which is what lets the gate open before the pieces reach the AW queue.
+  pieces, which is what lets the gate open before the pieces reach the AW queue. A segment
+  with ``more`` ends a piece of the unit, and it closes its write and gives neither the issue
+  report nor the done report. Both come with the last segment of the last piece, and only
+  that piece's segments count towards ``issued_drained``.
 
   The store marks each segment that is host-contiguous with the one stored before it in the
   same unit. The splitter may leave a part's last piece open only when what follows is known
@@ -414,35 +507,54 @@ unv_buf
   firmware window, and a PI store read and write port of each FTL stream. The PI ports
   reach only the PI store, so the tuples never take a cycle from a stream's data port.
   Consecutive words sit in consecutive banks. Partial words are read, merged and written
-  back, which holds the target for one extra cycle, and every access to that word waits
-  for the write-back. The chunk allocator offers one chunk a direction at a time.
+  back, which holds the target for one extra cycle. The chunk allocator offers one chunk a
+  direction at a time.
 
-  Every port but the landing port is arbitrated per target round robin in the cycle of its
-  request. A stream of consecutive words then settles into a rotation with the other
-  streams and sees no conflicts. The landing words do not form such a stream, because the
-  host interleaves read data between read IDs and each read lands in its own place, so
-  they hit the banks in random order. They go instead into a four-word queue per target,
-  and the landing port waits only when the queue of its word's target is full. A queue's
-  head takes its target in a cycle that no other port asks for. It goes ahead of the other
-  ports when the queue is full, or in the cycle after another port asked for a word that
-  the queue holds. Such a request, and every write to that word, waits until the queued
-  word has been written, so a write accepted on the landing port is still seen by every
-  later request. Queued words are still written while ``ctrl.clear`` is high, because they
-  were accepted before it.
+  Every port ends in a request queue inside the unit (``unv_buf_reqq``), and the bank
+  arbitration, the ordering check and the RAM address and enables are computed from the
+  queue heads, so no path runs from a requester through the arbitration into another unit
+  or a RAM pin. Six ports have a two-entry queue. Its ready flop is high when the queue
+  holds at most one request in the cycle, so a push never depends on the pop of the same
+  cycle and a stream alone still moves one word a cycle. The landing words do not form a
+  stream, because the host interleaves read data between read IDs and each read lands in
+  its own place, so they hit the banks in random order. The landing port therefore has a
+  four-word queue per target, and its ready flop is high when every one of them has a free
+  slot.
+
+  The queue heads are arbitrated per target round robin. A stream of consecutive words then
+  settles into a rotation with the other streams and sees no conflicts. A landing queue's
+  head takes its target in a cycle that no other head asks for. It goes ahead of the other
+  heads when the queue is full, or in the cycle after another head waited for a word that
+  the queue holds. Queued requests are still served while ``ctrl.clear`` is high, because
+  they were accepted before it.
+
+  Acceptance is the ordering point. ``unv_buf_order`` keeps, for each of the 32 queue slots,
+  one bit for every other slot that holds an older request to the same word, where at least
+  one of the two is a write. The bits are set from the request and the queued keys when the
+  request is accepted, and cleared in the cycle after those slots pop, so the arbiter sees
+  only an OR of flops and the pop does not reach them. A partial write stays in view after its pop, through the bank's merge stages, until
+  its write-back is in the RAM. The check therefore covers every write not yet in the RAM on
+  every writing port (landing, FTL ingress, PI ingress, window) and every read-merge-write
+  between its read and its write. Two requests accepted in the same cycle are ordered with
+  the read first and then the writes in port order, landing last.
+
+  Each queue holds its head request in a register of its own, loaded at the pop from the next
+  slot or, when the queue runs dry, from the port's request of that cycle, so the arbiter
+  and the bank address start at flops. A head's match against merge stages 1 and 2 is found
+  a cycle early from stages 0 and 1, for both of the head's next values, and registered.
+  Stage 0 needs no match of its own, because the ordering bits of a popped slot stay set for
+  the cycle after its pop. The checker asserts that no grant meets a word in any merge stage.
+
+  A granted write's data reach the RAM a cycle later from the popped queue slot, which is
+  not loaded again before the end of that cycle, so the write data path also starts at
+  flops. A read answers four cycles after its pop.
 
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
   interleaved 16-word runs against the three other streams, all four busy every cycle. It
-  measures 0.997 words a cycle on the landing port and 0.979 on each of the others. A single
-  round robin over all seven ports gave the landing port 0.43 there.
-
-  The round robin comes late in the cycle because of the hazard checks, so the write data
-  does not wait for it. Each target's write source is chosen from the requests alone: the
-  queue head when it goes, else the FTL ingress port, else the one other writer that can
-  reach the target (the window on a data bank, the ingress PI port on the PI store). When
-  both writers ask, a flag that turns every cycle picks one, and the other may not write in
-  that cycle. The source is registered, and the data reach the RAM from flops in the next
-  cycle, which is the cycle the RAM is written in anyway. The read latency stays at four
-  cycles.
+  measures 0.959 words a cycle on the landing port and 0.982 to 0.984 on the others. The
+  landing port now waits when any landing queue is full, where it used to wait only for the
+  queue of its own word. ``buf/buf_stream_alone`` measures each stream alone at 1.000 words
+  a cycle, and ``buf/buf_random`` measures all four consecutive streams at 1.000 each.
 
 unv_pi
   Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR
@@ -471,12 +583,21 @@ unv_pi
   1 writes the data word and the block's tuple on separate ports, and the block report
   follows only when both are taken.
 
+  The reference-tag RAM also keeps the blocks of the command received so far. Two cycles
+  after a packet opens, its last word is known from that count, the command's block count
+  and the block size, all held in the settings RAM. A ``tlast`` at another word, or none
+  at that word, marks the packet's last block as failed, and the beats of a long packet
+  after that word are taken and dropped until ``tlast``. A one-beat packet can reach stage
+  1 in the cycle its settings are read, so its settings are not queued.
+
 unv_cpl
   An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base FIFOs
   and the CQE write, each queue a ``unv_fifo``. The outcome and base FIFOs, the CQE register and
   the interrupt event FIFO are in ``unv_cpl_write``, the wait lists in ``unv_cpl_wait`` and the
   CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ through AND-OR
-  lookups that read zero past the last CQ. A completion that finds the input FIFO empty goes
+  lookups that read zero past the last CQ, each a ``unv_cpl_select``. The SQ busy counts take
+  grants and CQE writes one cycle late, from registered one-hot selects, and the CQ credits
+  take the grant's CQ as fetch names it. A completion that finds the input FIFO empty goes
   straight to the CQ read stage, and a slot decision whose base is known goes straight to the
   CQE register, so the CQE is requested three cycles after the completion. The base of the CQ
   last read is kept and used without a read. A hint from the gate reads the base of its CQ when
@@ -495,8 +616,11 @@ unv_irq
   global 100 us tick, and a pending scan across groups of sixteen vectors.
 
 unv_fw
-  The AXI4-Lite slave serves one access at a time. The mailbox is a 64-entry FIFO in a
-  one-port RAM, the event FIFO holds 16 events fed round robin, and a small sequencer loads
+  The AXI4-Lite slave serves one access at a time. A chunk window request is held in its own
+  flag, which alone waits on the window's ready, and the access moves on a cycle later. A
+  rejected stale handle is counted and raised as an event a cycle after its register write. The mailbox is a 64-entry FIFO in a
+  one-port RAM, the event FIFO holds 16 events fed round robin from a register for each source, whose
+  ready is that register being empty, and through one more register, and a small sequencer loads
   the admin queue pair through the queue configuration port. Queue commands and the admin
   load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
   asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the

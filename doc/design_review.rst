@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show, each
-with its failing case. A second review of the plan later added six cases. This note keeps
-the result. A test name is ``<folder>/<name>`` as ``make test`` runs it. A proof is a line of
+with its failing case. A second review of the plan later added six cases, and a review of
+later plan changes six more. This note keeps the result. A test name is ``<folder>/<name>`` as ``make test`` runs it. A proof is a line of
 ``dv/formal/proofs.txt`` run by ``make formal``, and a protocol model runs under
 ``make model``.
 
@@ -151,10 +151,10 @@ Second review
    * - R2-3
      - Two overlapping fused Compare and Write pairs both succeed or deadlock.
      - high
-     - A pair waits at the issue stage, before it takes a lock entry or issues its Compare,
-       until no held entry overlaps its range, and then waits for every write issued before
-       it in its lock buckets (write epochs by LBA region). Its own Write bypasses the lock
-       through the fused hold.
+     - A pair waits in the issue stage's wait list, before it takes a lock entry or issues
+       its Compare, until no held entry overlaps its range, and then waits for every write
+       issued before it in its lock buckets (write epochs by LBA region). Its own Write
+       waits for the Compare in the wait list and is never held by its own entry.
      - unit test ``cmd/lock_random``; ``tests/fused_lock_full`` (four pairs hold the
        table); ``tests/fused_smoke`` (pairs against plain writes
        before and after them); ``tests/fused_overlap`` (two pairs on one range from two SQs,
@@ -186,3 +186,111 @@ Second review
      - ``tests/shutdown_with_aer``; ``tests/shutdown_full_cq`` reaches SHST 10b with a full CQ,
        but the fetch credit of R2-4 keeps any completion from waiting for its slot, so the
        waiting case itself is not produced
+
+Review of the later plan changes
+--------------------------------
+
+One reviewer later read the requirements and the changed plan sections: parked commands,
+the buffer's request queues, the bounded Abort and the bounded SGL segments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 8 28 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-13
+     - With parking, C1 takes its lock and issues, FW1 parks behind it, and C2 on the same
+       range finds no earlier write and issues, so both Compares read the old data. Holding
+       C2 behind FW1's lock entry instead deadlocks once FW2 parks behind FW1.
+     - critical
+     - A pair counts as a writer of its range. Its Compare parks while a held entry or an
+       older parked command overlaps it and takes its entry from the wait list only then.
+       A command that overlaps a parked Compare inherits the Compare's entry when it is
+       taken, so it stays behind the pair after the Compare leaves the list.
+     - ``cmd/park_cases`` (two pairs and a plain write on one range from three SQs behind a
+       write held by the FTL, with reads and writes elsewhere issued while they wait);
+       ``tests/park_two_pairs`` (the same at the top level, exactly one Compare matching the
+       held write's data); ``tests/park_hol`` (reads and writes on other SQs at 1,660 CQEs
+       against 1,656 without the pair, in 20,000 held cycles, seed 1);
+       ``tests/fused_three_sq`` (two pairs and a plain write on one range from three SQs,
+       the FTL holding completions, each Compare checked against the data it must see).
+   * - DR-14
+     - C1 takes its lock entry, writes over it fill the wait list, one more stalls the head
+       of the issue stage, and C1's Write behind it can never issue.
+     - critical
+     - A pair takes its entry only with both halves at the issue stage, and its Compare
+       leaves the head only when two list entries are free, the second kept for its Write.
+     - ``cmd/park_cases`` (a full list of writes on a held range, one more at the head and a
+       second pair behind it; a Compare waiting at the head with one entry free); the
+       assertions of ``unv_cmd_issue_chk``; ``tests/park_full_list`` (the same at
+       arbitration burst 1, the pair's Write fetched after the writes);
+       ``tests/fused_wait_full`` (a first half, nine writes on its range from nine SQs and
+       its second half last, at arbitration burst 1, once freely and once behind a pair
+       that holds the range).
+   * - DR-15
+     - A one-entry request register halves every buffer stream. With the landing stream
+       alone, ready is low in the cycle after each accept, so it moves 0.5 words a cycle.
+     - high
+     - Every port has a two-entry request queue, and its ready flop means that the queue
+       holds at most one request in the cycle.
+     - ``buf/buf_stream_alone`` (each stream alone, at least 0.99 words a cycle, measured
+       1.000); ``buf/buf_landing_mix`` and ``buf/buf_landing_mix_seed3`` (all four busy, at
+       least 0.75 each); ``tests/throughput_nopi``, ``tests/throughput_pi_separate``,
+       ``tests/throughput_pi_extended``. On a copy whose ready falls in the cycle after each
+       accept (a deliberate test bug), the first two measure 0.500 and fail. The design
+       before the queues passes them, because its ready was combinational.
+   * - DR-16
+     - Two partial words of one buffer word come from two host read tags. The second
+       read-merge-write reads the word while the first is between its read and its write,
+       and writes back stale bytes. Likewise a source read that wins the bank ahead of a
+       queued FTL ingress write returns old data.
+     - critical
+     - The ordering check covers every write not yet in the RAM: the queued words of every
+       writing port and every read-merge-write from its read to its write-back. Requests to
+       one word leave their queues in the order they were accepted.
+     - ``buf/buf_race`` and ``buf/buf_race_seed5`` put every port on one data word and one
+       PI word with only partial writes and no idle cycles, check every read against the
+       acceptance order, and fail unless merges to one word meet back to back and source
+       reads wait on queued ingress writes (about 1,600 and 4,000 times in 8,000 cycles).
+       On copies with the ordering bits or the merge check removed (deliberate test bugs)
+       both fail with stale words. The design before the queues passes them, because it
+       wrote every port but the landing port in the cycle of acceptance. The extended-LBA
+       data tests (``tests/pi_*`` and ``tests/throughput_pi_extended``) run the top-level
+       case.
+   * - DR-17
+     - An SGL Write's data read fails while its next-segment read-ahead is outstanding. The
+       command completes, its context is reused by an SGL Read, and the old segment read
+       returns and is walked as the new command's descriptors.
+     - high
+     - Every list and segment read carries the generation of the walk it was issued for.
+       A new command restarts its walker at once and turns the old read stale, and the beats
+       of a stale read are dropped before they reach the walker. The tag takes its next read
+       only after the stale one's last beat.
+     - unit test ``xlat/xlat_sgl_seed1`` to ``xlat/xlat_sgl_seed3`` (scenario
+       ``stale_read``: a new command on the context while its old segment read takes 600
+       cycles, once needing no read and once needing a read on the same tag), with the
+       ``a_stale_dropped`` and ``a_one_stale`` assertions of the translation checker in every
+       run. ``tests/sgl_stale_segment`` fails a data read with a segment read held by the
+       host model, reuses the context and checks the new command against the model. The
+       failed command completes 329 cycles after the held read went out (seed 1), because
+       unv_dma tells unv_xlat of the failed read and the requests waiting on the segment
+       read end at once.
+   * - DR-18
+     - A Write parks on a lock entry and then an Abort names it. The slots were compared only
+       at delivery, FTL issue and completion, so the Abort timed out as not aborted and the
+       Write ran later.
+     - low
+     - Parked commands carry the slots' candidate bits like the rest of the issue stage. A
+       parked match leaves with 0/07h, the Compare's Write then gets 0/09h and its lock
+       entry is released with that completion, and a match waiting for its answer holds the
+       slot's time-out.
+     - ``cmd/park_cases`` (aborts of a parked Write, of a parked Compare before its entry and
+       of one draining with its entry); ``cmd/abort_timeout`` (a held match wins over the
+       time-out); ``tests/park_abort`` (an Abort of a parked Write and of a draining
+       Compare); ``tests/park_abort_timeout``; ``tests/abort_waiting`` (an Abort of a parked
+       write and of a Compare draining with its entry); ``tests/fused_lock_shared`` (an
+       Abort of a Compare draining while its bucket holds a write).

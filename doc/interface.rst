@@ -50,6 +50,11 @@ Builds: the full build uses the defaults. The reduced place-and-route build has 
 pairs, 64 contexts and 16 KiB of buffer. The formal build has 4 queue pairs, 8 contexts,
 4 read tags and SGL, PI and WRR left out.
 
+Signals between units come from flops, so that no path runs from one unit's logic into
+another's. The one exception we know of is the ready of each staging-buffer port, which is a
+flop gated by the controller's clear (itself a flop), so that a port takes nothing in the
+first cycle of a clear.
+
 Ports
 -----
 
@@ -383,8 +388,11 @@ top-level simulation, and the ``drain_bound`` proof assumes the unv_dma and unv_
      - Offers no new read or write address after its second cycle. ``dma_busy`` falls within
        ``8 + R + W`` cycles and stays low until the clear ends.
    * - unv_pi
-     - Starts no FTL write packet after the first cycle of quiesce. ``pi_busy`` falls within
-       ``8 + P`` cycles and stays low until the clear ends.
+     - Offers no first beat of an FTL write packet after the first cycle of quiesce. A first
+       beat offered before then stays offered, unchanged, until the FTL takes it (AXI4-Stream
+       does not let TVALID fall before the handshake), and its packet finishes. ``pi_busy`` is
+       high while a beat is offered or a packet is unfinished, falls within ``8 + P`` cycles
+       (``P`` counted from the first beat's offer) and stays low until the clear ends.
    * - unv_fetch, unv_xlat, unv_cpl, unv_irq
      - None of their own. A request they hand to unv_dma after quiesce has begun is never
        offered on AXI, does not count in ``dma_busy`` and is dropped by the clear.
@@ -400,7 +408,8 @@ CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new f
 controller treats the two alike. No fetch is granted from the third cycle after the BAR0 data
 beat that sets CC.SHN. A fetch granted before that still reads its SQEs. Its read address is
 offered by the 20th cycle after the beat while ARREADY stays high, and later by one cycle for
-every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to their CQE. When every
+every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to
+their CQE, fused pairs among them (see Fused Compare and Write). When every
 command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
@@ -598,6 +607,15 @@ Metadata is either inline after each block (extended LBA) or a contiguous buffer
 (8 bytes a block). With PRACT set on an 8-byte metadata format the PI is inserted or
 stripped by the controller and does not cross the host link.
 
+Every PRP list read and SGL segment read carries the generation of the command it was
+issued for. A command can end while one of these reads is still outstanding (after a data
+read error, for example), and its context can then be given to a new command. Such a read is
+stale. When it returns, its beats are dropped and none of its entries or descriptors is used
+for the new command or any other. The new command's own list and segment reads are made as
+usual. They use the same ARID as the stale read and therefore return after it. An SGL command
+whose data read fails does not wait for its own outstanding segment reads before it
+completes.
+
 Scatter gather lists
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -661,6 +679,22 @@ end of a segment and never crosses a 4 KiB boundary. A command's descriptors are
 unit by unit, and the first error reached sets the status. When the data SGL and the
 metadata SGL both fail within one unit, either of the two statuses may be returned.
 
+A walk may follow at most 16 Segment or Last Segment descriptors in a row without reaching a
+descriptor that stands for bytes of the stream (a Data Block of non-zero length, or a Bit
+Bucket of non-zero length on a read). SGL1 counts as one of the 16 when it is a Segment or
+Last Segment descriptor, and the count starts again after every descriptor that stands for
+bytes. The 17th such descriptor is an error, which is reached and reported like the other
+rows of the table below. Its segment is not read, so a chain of segments that loops without
+data ends the command instead of holding a walker. The data SGL and the metadata SGL are
+counted on their own.
+
+We report this error as Invalid SGL Segment Descriptor (0/0Dh). The base specification
+gives that status to a Segment or Last Segment descriptor that the controller cannot follow,
+while Invalid Number of SGL Descriptors (0/0Eh) is for a segment descriptor that is not the
+last of its segment and SGL Descriptor Type Invalid (0/11h) is for a type or subtype that is
+not supported. The descriptor past the bound is well placed and of a supported type, so only
+0/0Dh describes it.
+
 .. list-table:: SGL errors
    :header-rows: 1
    :widths: 62 18 20
@@ -680,6 +714,10 @@ metadata SGL both fail within one unit, either of the two statuses may be return
      - Invalid Number of SGL Descriptors
    * - a Segment or Last Segment descriptor whose length is 0 or not a multiple of 16, or
        whose address is not qword aligned, and MPTR not qword aligned with PSDT 10b
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - the 17th Segment or Last Segment descriptor in a row without a descriptor that
+       stands for bytes
      - 0/0Dh
      - Invalid SGL Segment Descriptor
    * - the data SGL ends before the transfer does
@@ -821,8 +859,9 @@ failing one. Its CQE carries the PI status and follows every host write of the c
    * - reference tag
      - 2/84h
 
-A PI error is recorded in the error log like any other error the
-hardware finds (see Error log), with the command's SLBA and parameter error location FFFFh.
+A PI error is recorded in the error log like any other error the hardware finds (see Error
+log), with parameter error location FFFFh and the LBA of the failing block (SLBA plus i)
+whose check set the command's status.
 
 Writes
 ^^^^^^
@@ -913,9 +952,15 @@ byte strobes. The CQE address
 leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
 writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
 of its last data are still being sent, and the one write ID keeps the CQE's data beat behind
-them. Nothing waits for a write response. A write
-error response is logged for firmware (``EVT_HWRITE_ERR``). A read error response on a
-fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
+them. Nothing waits for a write response. A read error response on a fetch sets CSTS.CFS
+and raises ``EVT_FETCH_ERR``.
+
+A write error response (SLVERR or DECERR) is counted in ERR_COUNT bits 31:16, its address
+is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with that address as the event's data.
+unv_dma holds up to four such events for the event FIFO. While four are waiting it holds
+BREADY low, so no error response is lost before it reaches the event FIFO. BREADY is low
+only briefly, because the event FIFO takes events from its sources in turn whether or not it
+has room (see Events).
 
 Completions and interrupts
 --------------------------
@@ -974,6 +1019,26 @@ of one tag go in LBA order.
    * - 65
      - abandon: the controller gives the command up. It comes with ``tlast``. The FTL takes
        nothing more of that tag and completes it.
+
+Read packet length
+^^^^^^^^^^^^^^^^^^
+
+unv_pi checks the length of every read packet against its unit. A 512 B block is 16 beats
+and a 4 KiB block 128 beats, and a packet holds eight 512 B blocks, one 4 KiB block, or the
+blocks left in the command if fewer. A packet is short when ``tlast`` comes before its last
+beat, and long when its last beat has no ``tlast``. A packet for a command whose blocks have
+all arrived is long too, and its length is taken as one block. For a wrong packet:
+
+- A short packet ends at its ``tlast`` beat. A long packet is ended at its last beat, and
+  its further beats, up to and including ``tlast``, are taken and dropped.
+- The beats taken up to the end land, and the blocks before the end are checked as usual.
+  The block that holds the end is reported as failed.
+- The command ends with Internal Error (0/06h), unless an earlier error of the command has
+  already set its status. Its later packets are taken and dropped. As for a failed check
+  (see Checks), the failing block's landed bytes may have been written to the host, but no
+  byte of a block that lands after it.
+- The error log entry carries the LBA of the wrong packet's first block.
+- The next packet, of any tag, starts with the beat after ``tlast`` and is handled as usual.
 
 TUSER[63:0] is zero on beats that are not a block's last beat. The tuple's fields are
 big-endian in host memory, so TUSER[63:0] is the 8 PI bytes of the host layout in reverse
@@ -1073,7 +1138,8 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
        aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
    * - 0E0h
      - EVT_STATUS
-     - 15:0 events waiting, 31 overflow
+     - 15:0 events waiting, 30:16 events dropped since bit 31 was cleared (held at 7FFFh),
+       31 overflow (write 1 to clear bits 31:16)
    * - 0E4h
      - EVT_POP
      - write 1: latch the next event
@@ -1124,7 +1190,7 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 14:0 status field, 31:16 parameter error location
    * - 160h, 164h
      - ERRLOG_LBA_LO, ERRLOG_LBA_HI
-     - the command's SLBA
+     - the entry's LBA (see Error log)
    * - 168h
      - ERRLOG_NSID
      - the command's NSID
@@ -1158,8 +1224,17 @@ Events
 ``EVT_DB_SQ_TAIL`` 1, ``EVT_DB_CQ_HEAD`` 2, ``EVT_DB_NO_QUEUE`` 3, ``EVT_FETCH_ERR`` 4,
 ``EVT_HWRITE_ERR`` 5, ``EVT_STALE`` 6, ``EVT_CC_ENABLE`` 7, ``EVT_CC_DISABLE`` 8,
 ``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11. Kind 12 is reserved for PRP list read errors,
-which are reported in the command's status (0/04h) and raise no event. The event FIFO holds
-16 events. When it is full, new events are counted in the overflow bit and dropped.
+which are reported in the command's status (0/04h) and raise no event.
+
+A function-level reset raises ``EVT_FLR`` and an NSSR raises ``EVT_NSSR`` when its clear
+begins, also when it restarts a clear in progress. A clear that both asked for raises
+``EVT_NSSR``. CSTS.NSSRO left set by an earlier NSSR does not change the kind, and ``rst_n``
+raises no event.
+
+The event FIFO holds 16 events. When it is full, a new event is dropped, EVT_STATUS bit 31
+is set and bits 30:16 count the dropped events, holding at 7FFFh. Firmware writes 1 to bit 31
+to clear the bit and the count. A source is never held back by a full FIFO. Host write
+errors are also counted in ERR_COUNT whether or not their event was kept.
 
 Features
 ^^^^^^^^
@@ -1206,7 +1281,10 @@ Error log
 Every CQE with a non-zero status that the hardware completes itself is recorded in a
 16-entry error log, in the order the completions are released. Completions posted by
 firmware are not recorded. An entry holds the SQ ID, CID, status field, parameter error
-location, and the NSID and SLBA of the command (both zero for an Abort). Firmware pops
+location, the NSID of the command and an LBA (both zero for an Abort). The LBA is that of the
+block whose failure set the status for a PI check error (2/82h, 2/83h, 2/84h) and the first
+block of the wrong packet for a read packet of the wrong length (0/06h, see Read packet
+length). For every other status it is the command's SLBA. Firmware pops
 entries through ERRLOG_POP, with the same latch timing as MBOX_POP, and builds the Error
 Information log page from them. When the log is full a new error is dropped, sets the
 overflow bit and is still counted in ERRLOG_TOTAL.
@@ -1291,6 +1369,24 @@ every transfer of that command has finished. XFER_TOTAL must hold the byte count
 command's whole data before XFER_CTRL is written. A handle whose generation is not the current
 one is rejected, counted and raised as ``EVT_STALE``.
 
+A firmware transfer walks the command's data pointer as the hardware would for its own
+commands, with the command's data offset from XFER_OFFSET:
+
+- Admin commands always use PRP, whatever their PSDT.
+- I/O commands with PSDT 00b use PRP, with XFER_TOTAL deciding whether PRP2 is a data
+  pointer or a list.
+- I/O commands with PSDT 01b or 10b, where ``SGL_EN`` is set, use the data SGL that starts at
+  DPTR. The rules and errors of "Scatter gather lists" apply, with the stream being the
+  command's data bytes alone. A firmware transfer moves no metadata, so MPTR is never read
+  and PSDT 10b is walked exactly as 01b.
+- I/O commands with PSDT 11b, or with PSDT 01b or 10b where ``SGL_EN`` is clear, are walked
+  as PRP. Firmware must complete them with Invalid Field in Command (0/02h) and make no
+  transfer.
+
+An SGL error or a read error reached by the transfer ends it with that status in
+XFER_STATUS bits 30:16. On a transfer to the host, bytes of the transfer that come before
+the failing descriptor may already have been written, and no later byte is written.
+
 Fused commands and abort
 ------------------------
 
@@ -1305,9 +1401,10 @@ We hold the pair's LBA range in a lock table of 4 entries from before the Compar
 issued to the FTL until the Write's completion is released. The pair runs as follows:
 
 - The first half waits in one of 4 pairing entries until the next SQE of its SQ arrives.
-- Both halves pass the decode checks. The Compare then waits at the FTL issue stage until
-  no held entry of the same namespace overlaps its range and an entry is free, and takes
-  the entry.
+- Both halves pass the decode checks and reach the FTL issue stage back to back, the Write
+  right behind its Compare.
+- The Compare takes a free entry once no held entry and no older parked command of the same
+  namespace overlaps its range.
 - It then waits until every Write and Write Zeroes that was issued to the FTL before it and
   shares a lock bucket with it has been completed by the FTL, and is issued.
 - The Write waits for the Compare's completion. When the Compare completes with success,
@@ -1315,10 +1412,49 @@ issued to the FTL until the Write's completion is released. The pair runs as fol
 - The entry is released when the Write's completion is released to the CQ.
 
 While an entry is held, a Write or Write Zeroes of the same namespace whose range overlaps
-it waits at the issue stage until the entry is released. Reads, Compares and Flushes are
-never held. The issue stage is in order, so every hardware command behind a waiting command
-waits with it. Only one pair at a time can have its Compare issued and its Write not yet
-issued, and a second pair waits at the issue stage meanwhile.
+it waits until the entry is released. Reads, Flushes and Compares that are not fused never
+wait for an entry.
+
+Wait list
+^^^^^^^^^
+
+A command that must wait does so in a wait list of 8 entries beside the issue stage, so the
+commands behind it go on to the FTL. Only a parked command and the later writes to its
+range wait. A command reaching the head of the issue stage parks as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - command
+     - parks when
+   * - Write or Write Zeroes
+     - its range overlaps a held lock entry or a parked command of the same namespace
+   * - Compare of a pair
+     - a held lock entry or a parked command of the same namespace overlaps its range, no
+       lock entry is free, or it must wait for earlier writes in its buckets
+   * - Write of a pair
+     - always, until its Compare's completion is released
+   * - any other command
+     - never
+
+A parked Compare takes its lock entry from the list once nothing older overlaps it and an
+entry is free, and then waits there for the earlier writes. A pair therefore counts as a
+writer of its range: a Write or pair that reaches the issue stage after it waits behind it
+in the list, and one that reached it before goes first.
+
+A pair takes its lock entry only when both of its halves have reached the issue stage, and
+a Compare leaves the head of the issue stage only when 2 list entries are free, one for
+itself and one kept for its Write. Any other command parks when 1 entry is free. A full list
+therefore never holds back the Write of a pair that holds a lock entry. The head of the
+issue stage waits only for conditions that clear by themselves: a free list entry, the FTL
+command port, the write unit queue, and for a Compare its Write, which follows it through
+decode. A parked command is issued as soon as its condition
+clears, ahead of the command at the head of the issue stage. Overlapping writes reach the
+FTL in the order they reached the issue stage.
+
+Lock buckets
+^^^^^^^^^^^^
 
 A pair waits for earlier writes by lock bucket. The blocks of a namespace are grouped in
 regions of 32 blocks (LBA / 32), and region r belongs to bucket r mod 16. A range belongs
@@ -1333,12 +1469,13 @@ therefore also waits for some writes that do not overlap it:
 - every write over 16 regions or more (a large Write Zeroes, for example), and every
   earlier write when the pair's own range covers 16 regions or more
 
-Writes in other buckets never hold a Compare back. Pairs on their own ranges in different
-buckets can therefore hold all 4 entries at once while the FTL still owes the completions
-of their Writes. A fifth pair then waits at the issue stage, and every command behind it
-waits with it, until a Write's completion is released and its entry is freed. A wait lasts at most as long as the FTL takes to complete
-the writes in the pair's buckets issued before it, or to complete the Write of a pair
-whose entry it needs, plus its own Compare and Write.
+Only the pair waits for these writes, and they never wait for the pair. Writes in other
+buckets never hold a Compare back. Up to 4 pairs can hold entries at once, each between
+its Compare's issue and its Write's completion. A fifth pair parks until a Write's
+completion is released and its entry is freed, and the commands behind it go on. A wait
+lasts at most as long as the FTL takes to complete the writes in the pair's buckets issued
+before it, or to complete the Write of a pair whose entry it needs, plus its own Compare and
+Write.
 
 .. list-table:: Fused outcomes
    :header-rows: 1
@@ -1374,12 +1511,20 @@ whose entry it needs, plus its own Compare and Write.
    * - the SQ is deleted while the first half waits for its second half
      - 0/08h
      -
-   * - CC.SHN is set while the first half waits for its second half
+   * - CC.SHN is set while the first half waits, and no SQE fetched before the shutdown is
+       left to deliver
      - 0/0Ah
      -
 
-A pair that is waiting when a reset starts is cleared with every other command and gets no
-CQE, and the lock table and pairing entries are empty after the reset.
+A pair, or a parked command, that is waiting when a reset starts is cleared with every other
+command and gets no CQE, and the lock table, the wait list and the pairing entries are empty
+after the reset.
+
+When CC.SHN is set, a first half that waits for its second half still pairs with the next
+SQE of its SQ if that SQE was fetched before the shutdown, and the pair then completes with
+the outcomes above (both halves run when both pass). A first half is completed alone with
+0/0Ah only when no SQE fetched before the shutdown is left to deliver, and not before the
+64th cycle after the BAR0 data beat that sets CC.SHN.
 
 Abort
 ^^^^^
@@ -1392,17 +1537,22 @@ command was aborted and 1 when none was. The other DW0 bits are zero.
 
 The Abort takes one of 4 abort slots. Arming a slot records the tail of the named SQ at
 that moment. Only commands before that tail can match. A command of that SQ with that CID
-is matched in two places, when it is delivered from the SQ and when it reaches the FTL
-issue stage. A slot stays armed until one of these happens:
+is matched when it is delivered from the SQ, when it reaches the head of the FTL issue
+stage, and while it is parked in the wait list, including every command already parked when
+the slot arms. A parked command that matches leaves the list with 0/07h and is never
+issued. A slot stays armed until one of these happens:
 
 - a command matches, which is aborted, and the Abort reports 0;
 - every command before the recorded tail has been delivered and has then been issued to the
   FTL, handed to firmware or completed, and the Abort reports 1;
-- the SQ is deleted, and the Abort reports 1.
+- the SQ is deleted, and the Abort reports 1;
+- 65,536 cycles have passed since the Abort was taken from the intake while some command
+  before the recorded tail has not been delivered (the host left it unfetched, behind a
+  full CQ for example), and the Abort reports 1.
 
-A command that reuses the CID after the recorded tail is never matched. An Abort can
-therefore wait for the commands ahead of it in its SQ to be fetched, and it never completes
-while the host leaves them unfetched (a full CQ, for example).
+A match wins over the time-out in the same cycle. A slot that times out is freed, its
+Abort's CQE follows, and a command that it named runs normally when it is delivered later.
+A command that reuses the CID after the recorded tail is never matched.
 
 .. list-table:: Abort outcomes
    :header-rows: 1
@@ -1410,19 +1560,24 @@ while the host leaves them unfetched (a full CQ, for example).
 
    * - case
      - Abort CQE
-   * - command still in the SQ, or delivered and waiting for FTL issue
+   * - command still in the SQ and delivered within the time-out, or delivered and waiting
+       for FTL issue, parked or not
      - success, DW0 0; the command gets 0/07h
    * - command already issued to the FTL, handed to firmware, or completed
      - success, DW0 1 once the slot disarms
+   * - commands before the recorded tail still unfetched after 65,536 cycles
+     - success, DW0 1 at the time-out
    * - SQ ID 0, or an SQ that is not created
      - success, DW0 1 at once
    * - all 4 slots busy
      - Abort Command Limit Exceeded (1/03h) at once
 
-The Write of a fused pair is matched only when it is delivered. A Compare aborted at the
-issue stage makes its Write complete with 0/09h. Firmware reports an Abort Command Limit of
-3 (0's based) in Identify Controller. A reset empties the slots, and the Aborts in them are
-cleared with every other command and get no CQE.
+The Write of a fused pair is matched only when it is delivered. A Compare aborted before
+FTL issue (at the head of the issue stage or parked, with or without its lock entry) makes
+its Write complete with 0/09h, and its lock entry is released with that completion.
+Firmware reports an Abort Command Limit of 3 (0's based) in Identify Controller. A reset
+empties the slots, and the Aborts in them are cleared with every other command and get no
+CQE.
 
 Where requests meet
 -------------------
@@ -1457,11 +1612,20 @@ Where requests meet
    * - two fused pairs with overlapping ranges, on any SQs
      - The pair that reaches the FTL issue stage first runs. The other's Compare is issued
        only after the first pair's Write completion has been released, so it compares
-       against the data the first Write left.
+       against the data the first Write left, and no two pairs compare against the same
+       data.
    * - fused pair and an overlapping Write
-     - A Write that reaches the issue stage before the pair's Compare runs first, and the
-       Compare waits for its FTL completion. One that arrives while the entry is held waits
-       until the pair's Write completion is released.
+     - A Write that reaches the issue stage before the pair's Compare is issued first, and
+       the Compare waits for its FTL completion. One that reaches it after the Compare,
+       whether the Compare is parked or holds its entry, waits until the pair's Write
+       completion is released.
+   * - two overlapping Writes, the first parked
+     - The second parks behind the first and is issued after it.
+   * - Abort arming and a parked command it names
+     - The command leaves the list with 0/07h and the Abort reports 0, even when the
+       slot's time-out falls in the same cycle.
+   * - a parked command's condition clears and the head of the issue stage can issue
+     - The parked command goes to the FTL first.
    * - Abort arming and FTL issue of the named command in one cycle
      - The order is free. Either the command gets 0/07h and the Abort reports 0, or the
        command runs and the Abort reports 1.
@@ -1469,9 +1633,10 @@ Where requests meet
      - The CQE address is issued after the last data address of the command.
    * - interrupt and its CQE
      - The interrupt address is issued after the CQE's address, and its data beat after the
-       CQE's data beat, on the one write ID. The interrupt address may leave before the
-       CQE's data beat when the W channel is stalled, since AXI keeps the writes of one ID
-       in address order.
+       CQE's data beat, on the one write ID. The MSI-X (or MSI) write address may leave before
+       the CQE's last data beat has been accepted when WREADY is low, since AXI keeps the
+       writes of one ID in address order. No interrupt address leaves before its CQE's
+       address.
 
 Targets
 -------

@@ -9,108 +9,243 @@ fail its target.
 Failing tests and proofs
 ------------------------
 
-No test in ``make test`` is a known failure in the simulator or in Verilator. The proofs
-below are listed in ``dv/formal/known_failures.txt``. Every proof now also runs its covers
-after it passes, and an unreached cover fails it.
+- ``tests/sgl_stale_segment`` fails in Verilator and passes in the simulator. In Verilator
+  (seed 1, in a run of ``.ci/run``) the failed SGL Write completed 150,483 cycles after the
+  read of its held third segment went out, as every run did before unv_dma told the
+  translation unit of a failed data read at once, while in the simulator it completes 329,
+  437 and 324 cycles after with seeds 1, 2 and 3. The test lets the host model answer reads
+  of different IDs out of order, and the random latencies differ between the simulators, so
+  the Verilator run may hold the failing data read behind the segment read, or the design
+  may behave differently there (Verilator starts every register from a random value). Which
+  of the two was not found. It is listed in ``dv/tests/known_failures.txt`` for Verilator.
+- ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
+  the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
+  21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
+  same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
+  after the held read went out, against 128 reads and 141 writes in the same window before
+  the held command (simulator, seed 1, with SGL requests cut in pieces).
+- ``tests/sgl_segment_hold_read_few``, ``_write_few`` and ``_cross`` fail in the same way,
+  0 CQEs against 115, 144 and 114. In the first two each unit needs about 8 descriptors,
+  and in ``_cross`` a write's segment read is held beside background reads.
+- What holds the background commands, from the buffer allocator's chunk counts sampled every
+  2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross``:
 
-- Proof ``cpl_order`` is undecided: smtbmc with bitwuzla timed out at 1,803 s at depth 20,
-  abc bmc3 reached step 12 in 43 s with each step about four times the last, and abc pdr
-  reached frame 9 in 63 s. It timed out since the completion unit was split into its credit,
-  wait-list, write and main parts.
-- Proof ``irq_after_beat`` checks the plan's stricter wording (an interrupt address only
-  after its CQE's data beat). The specification requires the write order of one AXI ID,
-  which proof ``irq_order`` shows, and the interrupt address may leave while the CQE's data
-  beat is stalled.
-- Proof ``drain_issue`` passes by induction, but its covers ``c_write_before`` and
-  ``c_window`` are unreached within 20 steps of reset, so the run does not show a DMA write
-  near the fall of CC.EN.
+  - Reads: the held Read's units that the FTL has already sent fill every chunk of the read
+    quota (16 of 16 for the whole hold), because they cannot leave for the host before the
+    held segment returns. The FTL's read packets then wait for a chunk, and every later
+    read packet waits behind them on the one FTL read stream. A cap on the chunks of one
+    command would not help while the FTL sends that command's packets first.
+  - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
+    FTL in unit order, so every later Write waits behind the held Write's unit (see
+    Weaknesses).
+  - ``_cross``: the request port from unv_cmd to unv_xlat, which carries both directions in
+    one order, accepted no request for the whole hold. Its head was the held Write's next
+    request. unv_xlat parks a request whose context's walk is waiting, and keeps its four
+    parking places for such requests (three for controller-to-host ones), so the held
+    Write's later units filled them and the port stopped. Every later request of every
+    context then waited, and the background reads' landed units kept the read quota full
+    (16 of 16) because their requests could not reach the walkers. The writes of
+    ``_write`` and ``_write_few`` meet the same port. Removing it needs unv_cmd to hold back
+    the units of a context that has a request parked, or a parking place for every context.
+- ``tests/sgl_small_descriptors_cross`` fails. Background reads beside two 128 KiB writes at
+  a time with Data Blocks of 160 to 224 bytes, none held, completed 89 CQEs against 114
+  alone (78 %, against 95 %).
 
 Missed targets
 --------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 20 25
+   :widths: 34 14 30 22
 
    * - target
      - bound
      - best figure
      - measured by
+   * - whole-design slack against the bare 1,667 ps clock, every unit
+     - 0 ps
+     - unv_fetch -40 ps in the last run, on the RTL as it stands; every other unit met it
+     - ``make synth``
    * - 10 % of the clock period left as margin on every unit's worst path after synthesis
      - 0 ps with the margin held back
-     - unv_regs and unv_irq meet it; the other ten units miss on the whole-design figure by
-       71 to 393 ps, and unv_dma by 188 ps on its own estimate (table in the README)
+     - unv_regs, unv_arb, unv_irq and unv_fw meet it; the other eight miss by 10 to 207 ps
+       on the whole-design figure in the last run (table in the README)
      - ``make synth``
-   * - CI within about ten minutes
-     - 10 minutes
-     - about an hour on 8 cores
+   * - CI within about half an hour on 8 cores
+     - 30 minutes
+     - 39 minutes (2,351 s) in the CI run of an earlier landing attempt, 47 minutes
+       (2,833 s) in the last run here on a machine that a synthesis run shared; set by the
+       Verilator coverage runs
      - ``.ci/run``
+   * - worst setup and hold slack at WC and at BC, each unit laid out
+     - 0 ps
+     - unv_pi: hold -8.9 ps at BC. unv_fw (third layout): hold -0.5 ps at BC, the other
+       three met. unv_cmd (one layout): setup -51.7 ps at WC, hold -4.1 ps at BC. The seven
+       other units laid out meet all four (table in the README)
+     - ``make pnr UNIT=unv_pi`` (and ``unv_fw``, ``unv_cmd``)
 
-- Timing, after three rounds of cuts. The worst whole-design paths start at unv_dma's buffer
-  read request (``u_dma/u_wr.src_rd.req_addr``) and pass through unv_buf's port arbitration
-  to its RAM address (-317 ps) and, by the combinational ready of each buffer port, into the
-  PI egress tag queue (-317 ps), the firmware bus state (-88 ps) and the DMA's own read queue
-  (-393 ps). Registering the buffer's requests costs a cycle of read latency, and the idle
-  4 KiB read on the 512 B PI format is at its 12-cycle bound today. unv_dma's own estimate
-  is -188 ps, from its landing FIFO's read pointer to the per-tag beat index. The others:
-  unv_arb -169 ps (weight credits from the last group), unv_xlat -160 ps (a walker's response
-  lane to its error page), unv_fetch -141 ps (the tag free flags to the landing count),
-  unv_cmd -138 ps (a fused half's SQ ID to the injection choice), unv_cpl -133 ps (the fetch
-  grant's fan-out to the 129 SQ busy counters), unv_doorbell -71 ps (the queue ID to the SQ
-  tail flops). The synthesis tool does not resize gates after synthesis, so these figures
-  read lower than a repaired layout would.
-- CI takes about an hour on 8 cores, against the aim of ten minutes, after two attempts (the
-  runner starts the longest runs first and cuts flooded logs, and an ``-O1`` build of the
-  top-level testbench was abandoned after one compile job ran for 16 CPU minutes). The
-  top-level Verilator build takes about 25 minutes, because every test task is inlined into
-  one coroutine of 69 MB of C++, and Verilator refuses non-inlined tasks that reach the
-  testbench's objects.
-- ``tests/urgent_bound_0``, ``_1`` and ``_3`` and the builds without a feature
-  (``sgl_off``, ``pi_off``, ``wrr_disabled``) run in the simulator only. ``urgent_bound_0``
-  passed in Verilator in 1,509 s (303,987 cycles, seed 1, on a loaded machine), close to the
-  runner's 30-minute limit, and ``_1`` and ``_3`` run longer. Each build without a feature is
-  one more top-level Verilator build of about 25 minutes and 3.5 GB, and four such compiles
-  at once ran out of memory. ``tests/urgent_bound``, which measures the same bound with 32
-  SQs, runs in both.
+- Timing, after eight rounds of cuts. The last two rounds folded fetch's queue limits into
+  its stage 2 and found a burst that reaches the queue's end by an equal compare, wrote the
+  command gate's sent flags a cycle late, worked out the DMA read splitter's values after a
+  piece for each of its four length sources before the pick (``unv_dma_rd_piece``), stepped
+  the write splitter's new-burst room in a register, counted a PRP walker's pages left with
+  one subtraction and summed a descriptor pair's lengths on 29 bits. The last ``make synth``
+  ran on the RTL of commit c349bc0, the RTL as it stands, and gives these worst whole-design
+  paths with the margin held back (add 167 ps for the bare clock):
+
+  - unv_fetch -207 ps, the context credit count to itself (``ctx_credit``). The runs of the
+    two rounds before put its worst path at -172 ps (the landing count through the commit
+    stage's burst count to the tag table) and -179 ps (stage 2's fetch head to stage 3's
+    available count), each on RTL that differed from this one in other units only, so the
+    unit's paths sit within some 40 ps of each other and move with the rest of the design.
+    Writing the fetch head a cycle late, with the delivery's done a cycle later too, is the
+    next cut.
+  - unv_xlat -152 ps, a PRP walker's entry count (``u_walk.count``) to its error page.
+  - unv_dma -147 ps, the read splitter's host address (``u_rd.cur_haddr``) to the open read's
+    cut budget (``u_rd.acc_cut``). A new read's cut budget equals its budget, so the
+    difference could come from two registers; that cut is not made.
+  - unv_cpl -141 ps, fetch's granted CQ (``u_fetch/qstate.grant_cqid``) to the credit unit's
+    pending count (``u_credit.pending``).
+  - unv_pi -74 ps, a block's reference tag increment in the egress stage.
+  - unv_buf -72 ps, the chunk allocator's free map to its read-direction count.
+  - unv_doorbell -20 ps, the controller's clear (``u_regs/u_ctrl.ctrl.clear``) to the CQ
+    head flops.
+  - unv_cmd -10 ps, the write order's head context (``u_data.head_ctx``) to its PI flags.
+
+  In a synthesis of unv_dma and unv_xlat alone (the other units as black boxes, on earlier
+  RTL), unv_dma's next paths were the landing head's piece to its link (-155 ps) and the
+  write splitter's segment end from unv_dma_rel's store read pointer (-146 ps), and
+  unv_xlat's an SGL walk's skip position and gap (-234 ps, as one chain of adder cells) and
+  a segment generator's high address (-215 ps). These figures do not compare with the
+  whole-design ones.
+
+  The synthesis tool does not resize gates after synthesis, so these figures read lower than
+  a repaired layout would. A second run on the same RTL gave the same figures, so they move
+  with the RTL alone, but a change in one unit can move another by far more than tens of
+  picoseconds: a run whose RTL differed from another only in unv_fetch gave unv_fw -70 ps
+  instead of 27 ps and unv_doorbell 53 ps instead of -4 ps. Synthesis sizes each unit against
+  its own estimate and spends what that leaves on area, while on most units the whole-design
+  figure reads far below that estimate, so a cut on one path can be given back on others.
+- Layout of the register files. With the platform's views, whose M4 pins are 24 nm squares
+  with the supply rails and the M4 blockage close behind them, unv_fetch kept router
+  violations at the pins of its eight fakeregfile_128x64 macros in two attempts: 908 after
+  9 iterations with each macro moved onto the M4 and M5 track grid, and 8,028 after 12 with
+  the free strip before the blockage also blocked. The third attempt draws each pin 0.5 um
+  into the macro, with the rails and blockage 0.1 um behind it, and unv_fetch, unv_cpl and
+  unv_pi route with no violation. The platform's register files have no layout, so this view is
+  an assumption about the macro: the register file that is finally used must offer pins that
+  deep or another way in.
+- Timing of unv_pi, in two layouts. The worst hold path at BC runs from the input
+  ``ctrl.clear`` through the gate of ``egr_pi_rd.req_valid`` to that output, -8.9 ps. Hold
+  repair after the clock tree stopped at its buffer limit (9,427 buffers) and left paths it
+  could not mend without taking setup slack. The first layout, with a third of the period on
+  every input, also missed setup at WC by 156 ps from ``ctrl.ftl_discard`` to
+  ``ftl_rd_tready``, which the sequencer's and the top's budgets since resolved.
+- Timing of unv_cmd, in its one layout (174,298 cells, 0 router violations). The worst setup
+  path at WC runs from the input ``xdone.issued_drained`` to the read register of the command
+  gate's identity RAM, -51.7 ps. The worst hold path at BC runs from the input
+  ``sqe.entry[95]`` to the decode stage's SQE FIFO, -4.1 ps. No second attempt was made.
+- Timing of unv_fw, in three layouts. In the first two the worst setup path ran from the
+  input ``dma_evt.valid`` through the event queue's round robin to the output
+  ``fetch_evt.ready`` (best -327.6 ps at WC), a path through the unit that the unit budgets
+  give no time. Each event source now hands its event to a register of its own. The second
+  layout of that RTL showed the next such path, from the input ``ctrl.asq`` to the output
+  ``qcfg.base`` (-211.4 ps), and the admin queue registers are now copied at the load pulse.
+  The third layout, on commit 7e536fc, meets setup at both corners (21.9 ps at WC) and hold
+  at WC, and misses hold at BC by 0.5 ps, where hold repair stopped at its buffer limit.
+- CI on a clean clone with an empty HOME took 2,833 s on the 8-core machine, which a
+  synthesis run (two threads, for the first 30 minutes) and a few short test runs shared:
+  lint 49 s and elab 4 s, then the Verilator coverage builds and runs (2,613 s, six at once)
+  beside the simulator's runs (two at once, 2,548 s), with the proofs (three at once) beside
+  both, then the mutants (158 s). The coverage runs set the time: 27 builds (11 of them
+  top-level groups at two compile jobs each, 205 s to 373 s a group) and 200 runs at ``-O0``
+  with coverage, 10,745 s of runs in all, of which ``cc_disable_traffic``,
+  ``cc_disable_1000``, ``sgl_128k``, the urgent bound and throughput tests take several
+  minutes each. The CI run of an earlier landing attempt, on the design before this round,
+  took 2,351 s. Two attempts at the half hour were made (the test groups in separate
+  Verilator builds, then the testbench's Verilator hot spots), and the 200 Verilator runs
+  with coverage at ``-O0`` still set the time.
+- ``make coverage`` in that CI run gave 98.3 % of lines and 98.0 % of branches for the design,
+  every unit at 90 % or more (unv_regs lines exactly 90.0 %, unv_arb branches 93.9 %), and
+  hit all of the cover points, over 200 runs of the unit and top-level tests.
+- The cover points are observed at the top's ports, so a test plan area that shows only
+  inside the design (a full CQ, a full fused lock table) has no cover point of its own and
+  rests on its test's checks.
+- Line and branch points are merged over instances and testbenches, so a point hit in one
+  instance counts for every instance of its module.
+- Any change to a test group's list of names, or to code at module level in a group file,
+  rebuilds every group in Verilator, because every build holds every group's
+  ``is_<group>_test`` and module-level code.
+- Verilator compiles the C++ at ``-O0``. An ``-O1`` coverage build of a top-level group had
+  spent over 40 CPU seconds on each file it had started after ten minutes, where the whole
+  ``-O0`` build of the testbench without tests took 108 CPU seconds for 127 files, and it
+  was stopped. The long top-level runs therefore stay slow in Verilator.
 
 Features not built
 ------------------
 
-- Firmware transfers (``XFER_CTRL``) walk the command's pointers as PRP. An I/O command with
-  PSDT 01b or 10b handed to firmware would move its data to the wrong addresses.
-- Coverage measurement and the full mutant run (``make mutants``) have not been run.
-- ``make pnr`` has run only on a scratch design, where 960 router DRC violations stayed at the
-  pins of the 1R1W register-file macros. Its checks do not yet look for unrouted nets or give
-  the slack of each corner separately.
+- The whole reduced build (640,057 cells) has not been laid out. Ten of its twelve units
+  have been through ``make pnr`` (figures in the README). unv_dma and unv_xlat (132,663 and
+  187,922 cells after synthesis) have not been laid out.
+- unv_pi and unv_dma count a buffer word as landed when unv_buf accepts it, not once its RAM
+  write is done, as the plan's buffer rules ask. The buffer orders every later request to the
+  word behind the queued write, so no read returns stale data, but the requesters get no
+  report of the RAM write. The data write addresses do not leave on the last block's PI
+  pass either: the buffer's added cycle did not reach the read completion path, which stays
+  at 12 cycles on the 512 B PI format.
 
 Weaknesses
 ----------
 
 Performance:
 
-- The issue stage of unv_cmd is in order. A fused Compare waiting for earlier writes, or a
-  Write waiting on a held lock entry, holds every later hardware command for up to one FTL
-  write latency. With large transfers and held FTL completions the reset tests saw about one
-  command completed per 1,000 cycles.
+- The credit counters take each CQ head a cycle late, so slots freed by a CQ head doorbell
+  reach the fetch unit's credit one cycle later than before. Not measured.
+- unv_cmd's wait list has 8 entries. When it is full, a command that must park waits at the
+  head of the issue stage and every hardware command behind it waits with it, for up to one
+  FTL write latency. A fused Compare also waits at the head while fewer than two entries are
+  free. The top-level tests have not measured how often the list fills.
 - The issue stage and the FTL command register take a command every other cycle.
 - A fused Compare waits for every Write and Write Zeroes issued before it that shares one of
   16 lock buckets with it (32-block LBA regions, region number mod 16). It therefore also
   waits for writes that do not overlap it but lie in the same regions, in regions a multiple
   of 512 blocks away, in another namespace, or span 16 regions or more. At 512 B blocks a
-  128 KiB write touches up to 9 buckets. Only one pair at a time can be between its Compare's
-  issue and its Write's issue.
+  128 KiB write touches up to 9 buckets.
 - The arbiter grants at most once every four cycles, and weighted traffic uses at most 64 of
   the 128 SQE landing places, since 64 are the admin and urgent reserve.
-- A request that needs more than about seven SGL descriptors is offered with a full
-  descriptor queue, and the segment generator then waits on that context's segment reads,
-  so every other context's segments wait too.
+- An SGL request is cut in pieces whenever its walk's descriptor queue runs dry, even when
+  the next descriptor is decoded a cycle later. Each cut closes a joined host read or write
+  and takes a read slot of its own. No throughput test makes pieces, since their descriptors
+  fit the queue, so the cost of pieces under load is not measured. ``tests/sgl_pieces``,
+  ``xlat/xlat_sgl_seed1`` to ``_seed3`` (scenario ``no_stall``) and ``dma/dma_pieces1`` and
+  ``_2`` run them.
+- A parked SGL request keeps its engine. With four contexts waiting on segment reads no SGL
+  engine is left, and later SGL requests of other contexts wait for one (PRP requests go
+  on). Not measured.
+- unv_cmd hands write units to the FTL in unit order, so a Write waiting on a segment read
+  still holds the completion of every later Write, although their host reads go on. In
+  ``tests/sgl_pieces`` the one-block Writes read their data within 358 cycles of the held
+  read going out, and complete only after the long Write.
 - With more contexts interleaving requests than the four PRP walkers and four SGL engines
-  hold, each request may reload its position and wait a full host latency for a list read.
-  Not measured.
+  hold, a request may reload its position and wait a full host latency for a list read.
+  The throughput tests with 24 SGL commands and with 32 PRP commands in flight meet their
+  targets, but a load with many more contexts, or with SGL descriptors much smaller than a
+  unit, is not measured.
+- A walker that a new command restarts while a list or segment read of the old command is
+  out makes its own next read on that tag only after the stale read's last beat, so the new
+  command can wait up to one host read latency for it.
 - A request reaches its xlat walker a cycle after the choice, because the dispatch is
   registered.
 - unv_dma's segment store releases in arrival order, so a unit whose segments arrive ahead
   of an earlier-opened unit's waits behind it.
+- The piece and failed-read logic was synthesized once more on its own branch with
+  ``make synth``. With the margin held back, unv_dma's worst path was the write splitter's
+  host address to its buffer offset (-210 ps) and unv_xlat's the metadata walk's descriptor
+  to its byte count (-129 ps). The last round cut both, and the worst paths of both units
+  in the last run lie elsewhere. The run before reached -200 ps
+  on unv_dma from a read slot's chunk through the chunk flags to the report status, which
+  the per-slot copies of the flags removed. The report gives only each unit's worst path,
+  so the slack of the new paths is known only to be above those figures.
 - Controller-to-host joins need the next segment to be in unv_dma's store when a segment's
   last piece is taken, so under the throughput load extended LBA takes 1.13 writes a 512 B
   block against 1.00 idle. The write side reads the buffer word shared by two pieces twice,
@@ -131,27 +266,46 @@ Performance:
 
 Function:
 
-- An SGL whose segments chain in a loop with no data is read for ever. The command never
-  completes and holds one SGL engine until a reset.
-- An Abort waits as long as the host leaves commands ahead of it in the SQ unfetched (behind
-  a full CQ, for example), because the slot must see every command before the recorded tail.
-- When a shutdown starts, a waiting fused first half completes with 0/0Ah even when its
-  second half was already fetched but not yet delivered.
-- The error log and PI errors record the command's SLBA, not the first failing LBA, because
-  the failing block's index does not reach unv_cmd.
-- A first FTL write beat already offered when ``quiesce`` rises is held until the FTL takes
-  it, as AXI4-Stream requires, and the top-level check ``a_drain_pi_no_new_packet`` would
-  flag that case.
-- The read stream's settings pipeline in unv_pi assumes packets of at least one 512 B block.
-  ``a_rd_packet_length`` asserts it, and the hardware does not guard it.
-- unv_dma keeps at most 4 unread write-error events and drops later ones.
+- After a read packet of the wrong length, unv_pi's reference tag and block count for that
+  context no longer match the command, so its later packets, which unv_cmd drops, may report
+  check or length errors of their own. They do not change the status, since the first error
+  wins. A one-beat packet also writes back its context's tag and count from the packet
+  before it, because the write-back falls in the cycle its own values are loaded.
+- A read packet that follows its command's last block is ended after one block and reported
+  as failed against a context whose command may already have completed. No test sends one.
+- A fused first half waiting at shutdown is dropped only when no SQ has fetched SQEs left to
+  deliver. After an SQE read error the failed burst is never delivered, so such a first half
+  is never dropped and the shutdown does not finish (CSTS.CFS is set, and the controller
+  needs a reset anyway). The wait over every SQ, rather than the first half's own, also
+  delays the drop while other SQs still deliver.
+- Parked commands leave the wait list lowest entry first, not oldest first. Order is kept
+  only between commands whose ranges overlap.
+- A failed data read is told only to an SGL engine bound to its context. A request whose
+  context's walk position was evicted to the position RAM, a PRP request waiting on its list
+  read, a firmware transfer, and an engine skipping to its request's start still wait for
+  their list or segment read after the command has failed, so DR-17's early completion
+  covers the SGL request that waits in its bound engine, as in ``tests/sgl_stale_segment``.
+- A firmware transfer that is the first of its command and does not start at offset 0
+  reloads a walker position that the context never saved, left by an earlier command on that
+  context. Firmware in the testbench starts every command's data at offset 0.
 - A host write closed because the piece it waited for was dropped after a failed check can
   end with a beat that has no byte strobes (legal AXI, not run at the top level).
 - After an SQE read error, the lost commands stay counted in their CQ's and SQ's busy counts
   until the next reset (CSTS.CFS is set and the controller needs a reset anyway).
-- unv_buf's ready signals, except the landing port's, are combinational from the requests,
-  an exception to the rule that interface outputs come from flops. At the top they set the
-  worst timing paths (see Missed targets).
+- unv_cmd_wait and unv_cmd_lock each carry the same two-stage range overlap compare (the
+  split 64-bit compares of a query against their entries). One shared module would serve
+  both; they were left as they are.
+- The landing port's ready falls when any of the five landing queues is full, not only the
+  queue of the offered word. ``buf/buf_landing_mix`` measures 0.959 words a cycle on it,
+  against 0.997 before the request queues.
+- Partial writes to one word are done one after another, about five cycles each, so a read
+  queued behind every port's partial writes to its word can wait some 60 cycles.
+  ``buf/buf_race`` allows 200 cycles for its reads to drain when its traffic stops.
+- A landing queue that stays full keeps its target ahead of every other port, and no bound
+  on how long a queued read then waits is stated or checked. The checker's
+  ``a_head_moves`` allows a free queue head 32 cycles.
+- The ordering view of unv_buf keeps 32 bits for each of its 32 queue slots, most of which
+  can never be set (slots of one queue, landing queues of different targets).
 - With the host AW channel stopped, the controller stops taking FTL completions. The wait
   bound of a fused pair in the interface specification does not cover a stalled completion
   path.
@@ -160,28 +314,96 @@ Function:
 
 Verification:
 
-- The one-CQE checks (proof ``cmd_cqe`` and the assertion ``a_cqe_for_fetched``) catch a
-  second CQE and a CQE without a command, but not a CQE that never comes. ``a_cqe_in_time``
-  allows 1,000,000 cycles, longer than every test's watchdog, so it cannot fire in the suite.
-  On a copy with a deliberate dropped CQE, only the testbench and ``a_cqe_next_slot`` caught
-  it.
-- Proof ``cmd_cqe`` (real arbiter, fetch, command and completion units) runs against a prompt
-  host and FTL, with zero SQE payload past dword 1 and a fixed arbitration burst, at 2 I/O
-  queues and 4 contexts, and checks CQEs in cycles 34 to 39 only. Proof ``cmd_once`` (depth
-  30) reaches no FTL command and no CQE.
-- The proofs ``fetch_tail``, ``cpl_order``, ``irq_order``, ``cmd_once``, ``cmd_once_cqe``,
-  ``cmd_cqe`` and ``drain_bound`` are bounded only. ``cpl_order`` runs at 2 queues and 4
-  contexts, below the formal size.
+- The one-CQE checks (proofs ``fetch_deliver``, ``cmd_request`` and ``cpl_cqe``, and the
+  assertion ``a_cqe_for_fetched``) catch a second CQE and a CQE without a command, but not a
+  CQE that never comes. The specification bounds no command's wait for its CQE, because that
+  wait rests on the FTL and the host, so no assertion checks it, and a missing CQE is left to
+  the testbench's end-of-test check (see the deliberate test bugs in the test plan).
+- unv_dma holds BREADY low only when four write-error events wait for the event FIFO. The
+  top-level test ``tests/event_overflow`` (256 errors) never filled those four places, since
+  the event FIFO takes an event every cycle while the other sources are quiet. Only
+  ``dma/dma_evt_slow``, whose testbench takes an event one cycle in 64, holds B back.
+- The one-CQE property is proved as bounded per-unit proofs (``fetch_deliver`` 24 cycles,
+  ``cmd_request`` 22, ``cpl_cqe`` 13 and ``cpl_cqe_wait`` 20), each from a reset in which its
+  environment starts work at once. Bounded proofs compose only over their shortest depth from
+  reset, in which the whole controller fetches no command, so the chain is not a proof for the
+  whole controller at any depth that holds a command. No proof runs the four units together. The
+  promises the split rests on are asserted in every top-level simulation
+  (``rtl/chk/unv_handoff_chk.sv``), except that the delivered SQE is the one at the delivered
+  head, which only ``fetch_deliver`` checks.
+- When ``fetch_deliver`` fails under abc bmc3, sby's conversion of the counterexample to a
+  witness stops with an assertion error in ``yosys-witness``, so the run ends in ERROR without
+  a trace. This was seen with a deliberately broken copy of the fetch unit, whose failure abc
+  found in frame 20. The run still fails, and smtbmc gives the trace.
+- ``cpl_cqe`` reaches a request parked on a full CQ within its 13 cycles, but not that
+  request's CQE after the wait list hands it back, in cycle 17. Only ``cpl_cqe_wait`` runs
+  that far, with every request on one CQ and the base and interrupt ports never stalled, so
+  wait lists of several CQs at once and a resumed request behind a stalled base read are
+  checked by no proof.
+- ``cmd_request`` runs only commands without data (Flush, Write Zeroes and firmware opcodes)
+  with SGL and PI off, no fused commands and no shutdown, and its host uses the CID {SQ, slot}.
+  Read, Write and Compare, and their completions through the data path, are not in any
+  one-CQE proof.
+- The proofs ``fetch_tail``, ``cpl_order``, ``irq_order_cpl``, ``fetch_deliver``,
+  ``cmd_request``, ``cpl_cqe``, ``cpl_cqe_wait`` and ``drain_bound`` are bounded only.
+  ``drain_issue``, ``irq_order_irq`` and ``irq_order_dma`` are unbounded. ``cpl_order`` holds for 14 cycles from reset, one past its CQ wrap cover, and its
+  run time depends strongly on the machine's load: 273 s at a load average near 30, and step 12
+  in 300 s near 70.
+- Of the interrupt order proofs, ``irq_order_irq`` and ``irq_order_dma`` are unbounded and
+  ``irq_order_cpl`` holds for 14 cycles from reset, so the chain that gives "no MSI-X write
+  before its CQE" holds for 14 cycles. All three hold the controller clear low. The host DMA
+  part has no data or read traffic, so a message behind a CQE behind data writes is not in
+  it. The interrupt part fixes the aggregation time at one tick and the MSI-X mode, and each
+  MSI-X entry keeps one address, so a host that moves an entry's address is not modelled. The two inductions rest on invariants that read 12
+  internal signals of unv_dma and 25 of unv_irq, so a change to those units' internals can
+  break the proofs without a change in behaviour.
+- The simulation assertion ``a_message_after_cqe`` compares the counts of messages and CQEs
+  addressed over all vectors together, so a message that passes the CQE of its own vector
+  while CQEs of other vectors are ahead is not caught in simulation. The formal split counts
+  per vector.
+- The cover runs of ``fetch_tail``, ``drain_issue`` and ``cmd_request`` narrow the environment
+  (``cover_param=``). Their traces are traces of the proof's environment too, but they show
+  only that the behaviour is reachable, not that it is reached under every stall the proof
+  allows.
+- The forwards of a CQ head in the doorbell unit's write stage cannot be reached from BAR0:
+  the register unit takes the next write beat only once the doorbell of the last one has left,
+  so CQ head doorbells of one CQ reach the doorbell unit three or more cycles apart. The
+  doorbell model checks the forwards with doorbells one and two cycles apart, and
+  ``tests/formal_cq_head_forward`` checks a rejected head right behind an accepted one at the
+  shortest spacing BAR0 allows, but no simulation exercises the forwards.
 - ``tests/fused_lock_full`` fills the four lock entries only with pairs in different lock
-  buckets, and does not test a full table with pairs that share buckets. No test aborts a
-  fused Compare while it drains, the case that makes the lock take wait until the epochs it
-  reuses are empty; only the lock checker's assertion covers it.
-- ``tests/fused_overlap`` does not catch a missing write wait, because the FTL model applies
-  writes in arrival order. The lock unit test ``cmd/lock_random`` does.
+  buckets. ``tests/fused_lock_shared`` fills them with two pairs that share a bucket 512
+  blocks apart, and aborts a Compare that holds its entry while its bucket drains, then
+  checks that a pair on the same range still waits for that write. It sees the entries only
+  through FTL issue order, so a table that is full but never needed by the fifth pair would
+  pass.
+- The FTL model applies a write to its media when it completes the write, and
+  ``tests/fused_write_wait_data`` compares a pair against a plain write that the FTL holds.
+  ``tests/fused_overlap`` still cannot catch a missing write wait, because its overlapping
+  pairs are kept apart by their lock entries, which are released only after the earlier
+  Write completes.
+- ``tests/park_rate`` takes "the same rate" as at least 90 % of the background commands
+  completed without a waiting command, and ``tests/park_hol`` as 95 %. The runs measured
+  97 % to 104 %. The tolerance is our reading of the requirement.
+- ``park_hol`` compares counts of CQEs in two 20,000-cycle windows, so window edges move the
+  figure by a few commands. ``park_two_pairs`` always makes the second pair lose, so it does
+  not show the later write staying behind a winning second pair; only ``cmd/park_cases``
+  does.
 - One probe run of ``tests/cc_disable_traffic`` with a smaller load once hit the RAM
   checker's unknown address and control assertions in the command unit's context RAMs. It
   did not come back in 200 later runs in the simulator (``+per_queue`` from 1 to 48, seeds 1
   to 6, 11 to 15 and 21 to 24), and its cause is not known.
+- A later hunt for it started every register of unv_top from a random two-state value (the
+  simulator's random start, seeded from the run's seed) and ran 26 runs, all passed with no
+  assertion firing: seeds 101 and 102 (simulator, random start and ``+seed`` alike), each of
+  ``tests/cc_disable_traffic`` at ``+per_queue`` 63, 8 and 24, ``cc_disable_1000``,
+  ``reset_load_cc``, ``reset_load_shn_normal``, ``reset_load_shn_abrupt``,
+  ``reset_load_nssr``, ``reset_load_flr``, ``reset_load_rst``, ``reset_rst_in_cc``,
+  ``reset_flr_in_nssr`` and ``reset_cc_reenable``, with their usual ``+max_cycles`` of
+  1,500,000, one run at a time through ``scripts/run_tests.py --no-verilator --seed N`` and a
+  test list whose lines carry ``random_start=unv_top``. Verilator's random initial values
+  were not tried, since that needs the top-level Verilator build. The cause is still not
+  known.
 - ``tests/reset_cc_reenable`` cannot see RDY low for a single cycle, since it polls CSTS.
   The reset tests' drain figures include a few cycles of polling latency, and their
   first-cycle BAR0 and firmware reads are exact only for ``rst_n`` and FLR.
@@ -194,11 +416,98 @@ Verification:
 - The urgent bound of ``tests/urgent_bound_3`` varied between 37 and 107 cycles across
   design versions, against a bound of 2,731, with 16 trials a test.
 - The Murphi message model was cut to 2 contexts and a 2-deep write channel, and the pipeline
-  model no longer lets the host stop reading a CQ for good. The doorbell path is now four
-  cycles with a forward of a CQ head still in its write stage, which the pipeline model does
-  not hold, and the models were not run again after that change (see
-  ``doc/protocol_models.rst``).
+  model no longer lets the host stop reading a CQ for good. The pipeline model keeps a
+  one-cycle doorbell path, and the four-cycle path with its forward is checked in the doorbell
+  model on its own (see ``doc/protocol_models.rst``).
+- A reading of the test plan against the specification's sections on BAR0, enabling,
+  resets, shutdown, queues, arbitration, commands, scatter gather lists, the host memory
+  master, completions and interrupts, the FTL ports, the firmware registers, events,
+  features, the error log, asynchronous events and where requests meet (not the sections on
+  protection information, firmware commands, fused commands, the wait list, lock buckets and
+  Abort) found these rules with no test or check, searching ``dv/tests`` and ``dv/unit`` by
+  name. Doorbell byte strobes, the controller state events, CSTS.CFS after an SQE read error,
+  the queue configuration errors, round robin over priorities, the reads of unmapped space
+  and the largest queue sizes now have tests (``tests/doorbell_strobes``,
+  ``fw_state_events``, ``qcfg_errors``, ``rr_priorities``, ``unmapped_space``,
+  ``largest_queues``). These have none, or only part of one:
+
+  - a weight written while the class credits are partly used applies from the next reload
+  - an SQ that empties, is deleted or waits for CQ room is passed over without moving its
+    class's position or credit (only the shares of backlogged classes are measured)
+  - queues of the largest sizes wrapping (``tests/largest_queues`` runs 40 commands on a
+    65,536-entry pair, and the next largest queue in a test has 128 entries)
+  - MSI and INTx at the top level (listed under Planned in the test plan)
+
+  The specification asks for a QCFG_STATUS error "at a create" while CC.IOSQES is not 6 or
+  CC.IOCQES is not 4. A CQ create while CC.IOSQES is 5 is taken without an error, and
+  ``tests/qcfg_errors`` checks each entry size only at the create of its own queue, as the
+  base specification does.
+- The translation unit testbenches' data checks passed a design in which a generator
+  running a PRP job took the descriptor pops of an SGL engine that the other generator was
+  running. ``tests/data_random_seed1`` found it through the media model. The assertion
+  ``a_one_owner`` of the translation checker now fails at once on that fault in the unit
+  tests, but the unit checks alone would not have shown it.
+- The proof environments of ``drain_issue`` and ``irq_order_dma`` drive ``more`` low on the
+  segment port, so no proof covers requests in pieces.
+- ``tests/sgl_stale_segment`` lets the host model answer reads of different IDs out of
+  order. With the model's default, in order, the held segment read held every later read,
+  its failing data read included, so no design could complete the Write while it was out.
 - Verilator 5.052 gives a ``join_none`` process its own copy of a task local that the
   process only reads, so a testbench flag read by a forked loop must live in the module.
-- The three throughput tests and ``tests/fused_lock_full`` left the known failures on
-  simulator runs. Their Verilator runs are first made by ``make test`` in CI.
+- Under Verilator 5.052 the BAR0 model's WVALID stayed low when its task dropped it after a
+  beat and raised it for the next beat in the same cycle. The assignment that stands later
+  in the code won, not the one that ran last, while the simulator kept the raise. The model
+  also judged a beat taken by WREADY alone, so in ``tests/formal_cq_head_forward`` it counted
+  the second beat of its FIXED burst, which the controller never saw, and waited for a write
+  response until the cycle watchdog. The BAR0 and firmware models now judge every handshake
+  from valid and ready sampled together at the clock edge, and the BAR0 model drops WVALID
+  only where no beat follows. The tests' own
+  tasks were not searched for two assignments to one signal in a cycle. Some of them
+  (``tests/rst_pulse_fetch``, ``wrr_weights``, ``wrr_pairs`` and ``sgl_loop`` among them)
+  also count host handshakes from a task after its wait on the edge rather than from a
+  sample at the edge. That count is right only if the task runs before the flops update at
+  that edge, which was not checked under Verilator.
+
+Layout and gate-level checks:
+
+- A unit's port delays are given against the clock pin of one of its own flip-flops, which
+  takes the neighbouring unit's register to see the same insertion delay at each corner. That
+  holds only if the top's clock tree is balanced across the units, which no layout has shown,
+  since the whole build has not been laid out. The reference pin also gets no credit for the
+  clock path it shares with the capturing register, so early and late arrival at the same pin
+  differ by about 10 ps at BC, and that difference counts against every port path.
+- The unit budgets assume that signals between units leave from flops, giving each input a
+  third of the period behind it and each output a third to leave in. Not every output does:
+  unv_fetch's ``sqe.entry`` comes through its output FIFO's read multiplexer (about 520 ps of
+  logic at WC in the first layout). unv_buf, unv_doorbell, unv_irq and unv_pi gate readies and
+  valids with the controller's clear or FTL discard, which is why the reset sequencer's state
+  has its own budget of a fifth, so unv_irq's ``msix.req_ready`` and ``irqev.ready`` pass
+  straight from the input ``ctrl.clear``, and unv_pi's ``chunk.alloc_valid`` from
+  ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. The
+  specification names only the staging buffer's readies as
+  an exception. The unit budgets are not checked against the whole build.
+- Hold is repaired with the 50 ps clock uncertainty of setup. Every unit input that reaches a
+  flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after
+  the clock tree stopped at its buffer limit (a fifth of the cells, 2,007 buffers). The repair
+  after global routing finished the rest. Repair to 20 ps instead of 5 ps left unv_irq 1.3 ps
+  short of hold at BC.
+- The netlist that was laid out was synthesized on commit f3ba139. The constraint and layout
+  changes after it touch only the unit port budgets, which synthesis of the top does not
+  read, so it was kept rather than synthesized again. OpenSTA writes the same top-level
+  constraints from the old and the new file, and synthesis times a small stand-in top with
+  the same port groups alike under both. ``make pnr`` remakes it whenever the
+  constraints change, so a later run synthesizes anew.
+- ``make gates`` last ran on the netlist of the RTL of commit 9b51e0b, which was synthesized
+  while every port still had a third of the period on either side, before the budgets were
+  split by group.
+- ``make gates`` runs three tests with the cells untimed. The unknown-value check covers 24
+  handshake, interrupt and reset outputs, not data, IDs, ``last`` or responses.
+- The unit equivalence check holds the other eleven units as black boxes, so it proves the
+  routed unit and the top's own glue, compared at the boxes' pins, and nothing inside the
+  other units. It runs in mode ``replace`` with registers free and the reference powering up
+  in whatever state serves.
+- The equivalence check of unv_irq lets an x of the RTL take any value (``golden_x:
+  dont_care``, set for that unit in ``tools/tools.mk``). Its two RAMs of 9 entries are read
+  with a 4-bit index, which gives x past the end. With the x held free the check had to agree
+  with every value there, and ended with no answer. The RAMs' values past the ninth entry are
+  therefore unchecked.

@@ -1,9 +1,10 @@
 Queue protocol models
 =====================
 
-We checked the NVMe queue protocol of the controller with two Murphi models before the queue RTL was written.
+We checked the NVMe queue protocol of the controller with two Murphi models before the queue RTL was written, and with a third, of the doorbell path, after that path grew to four cycles.
 The message model covers what the host and the controller exchange.
 The pipeline model covers the queue-context pipeline of ``unv_doorbell``, ``unv_fetch`` and ``unv_cpl`` cycle by cycle.
+The doorbell model covers the CQ head doorbell path of ``unv_doorbell`` and its forward of a head still in its write stage.
 Both sit in ``dv/model`` and run with ``make model``, which calls ``dv/model/run.sh``.
 The script generates each verifier with rumur, compiles it with ``-O2 -mcx16`` and runs it.
 It then runs every negative variant and expects each one to fail with its own message.
@@ -39,7 +40,7 @@ Pipeline model
 The rule takes the inputs of that cycle (a host doorbell, one environment event and the arbiter's choice among eligible SQs) and updates every register at once.
 It contains the tables and only the stalls and bypasses of the design:
 
-- doorbell capture into flop arrays with one writer each (DR-3), the SQ tail and CQ head written one cycle after capture,
+- doorbell capture into flop arrays with one writer each (DR-3), the SQ tail and CQ head written one cycle after capture (the doorbell model has the four-cycle path),
 - a registered non-empty bit per SQ, computed from the SQ tail and the fetch head,
 - the arbiter, which advances the fetch head at grant and masks the SQ until the non-empty bit is computed from the new head (DR-2),
 - a per-CQ count of fetched commands without a CQ slot, and a grant only while the CQ has more free slots than that count,
@@ -83,15 +84,33 @@ The stage counts of the design were cut to the fewest that still show each hazar
      - 2
      - 2
 
-The doorbell path was two cycles when the models were run. It is now four (capture, lookup,
-check and write), and a CQ head write still in its write stage is forwarded to a later
-doorbell of the same CQ, so that the later one is checked against the newest head. That
-forward is not in the pipeline model, and the models were not run again after the change.
+Doorbell model
+--------------
+
+``unv_queue_db.m`` has the doorbell path as the RTL builds it, one rule per clock cycle: capture, lookup, check and write.
+A CQ head doorbell reads the CQ head and tail in the lookup cycle, is checked against them in the next, and writes the head in the cycle after that.
+Two forwards give a doorbell that follows another one to the same CQ the head of the earlier one while that head is in its write stage:
+
+- into the lookup, when the later doorbell is captured two cycles after the earlier one,
+- into the check, when it is captured one cycle after it.
+
+A forward is taken only from a doorbell that passed its check.
+The model has two CQs of three entries.
+The host rings any head value, valid or not, in any cycle, and the controller takes the next slot of a CQ whenever the written head leaves one free.
+The checks:
+
+- every CQ head doorbell is checked against the head of the newest doorbell of its CQ that passed its check,
+- the newest accepted head lies between the written head and the tail, so no accepted doorbell releases a slot that has not been taken (an invariant).
+
+We first put the four stages and both forwards into the pipeline model, on a machine shared with other jobs.
+With every doorbell on the four stages it had explored 4.1 million states after 740 s without finishing, against 0.97 million states for the whole model before.
+With only CQ heads on the four stages it explored 1.85 million states in 560 s, and its liveness proof then settled about a hundred constraints a second with 1.83 million left.
+Both runs were stopped, so the pipeline model keeps its one-cycle capture, and the path and its forward are checked here on their own.
 
 Sizes and results
 -----------------
 
-Both models run at the smallest size at which requests collide.
+Each model runs at the smallest size at which requests collide.
 
 .. list-table::
    :header-rows: 1
@@ -100,22 +119,34 @@ Both models run at the smallest size at which requests collide.
      - size
      - states
      - rules fired
-     - time
+     - time, earlier run
+     - time, latest run
    * - ``unv_queue_msgs.m``
      - 2 SQs of 3 entries, 1 CQ of 2 entries, 2 CIDs per SQ, 2 contexts, write channel 2 deep, doorbell channel 2 deep
      - 5,130,648
      - 18,856,836
      - 138 s
+     - 457 s
    * - ``unv_queue_pipe.m``
      - 2 SQs of 3 entries, CQ 0 of 2 entries for SQ 0, CQ 1 of 3 entries for SQ 1, 2 contexts
      - 966,240
      - 4,742,280
      - 138 s
+     - 307 s
+   * - ``unv_queue_db.m``
+     - 2 CQs of 3 entries
+     - 30,051
+     - 451,143
+     -
+     - 3 s
 
 The figures come from ``dv/model/run.sh``, which ``make model`` calls, with two verifier threads on a machine shared with other jobs.
-Each time includes the liveness proof, and the whole script, variants included, took about six minutes.
-Neither model found an error in the design.
-Every cover point was hit: both SQs waiting on the full CQ, one SQ with a command running while the next is read, back-to-back completions to one CQ, and a tail doorbell captured in the cycle of a grant to that SQ.
+Each time includes the liveness proof.
+In the earlier run the whole script, variants included, took about six minutes.
+The latest run, after the doorbell model was added, ran while the load average on the 8-core machine stood near 70, and took 992 s with ``MODEL_TIME_LIMIT=2400``.
+A run before it with the script's default limit of 600 s stopped the message model at that limit, during its liveness proof.
+No model found an error in the design, and every variant was caught.
+Every cover point was hit: both SQs waiting on the full CQ, one SQ with a command running while the next is read, back-to-back completions to one CQ, a tail doorbell captured in the cycle of a grant to that SQ, a CQ head forwarded into the lookup and into the check, and a doorbell rejected right behind an accepted one.
 
 What the models leave out
 -------------------------
@@ -124,9 +155,11 @@ What the models leave out
 - PRP and SGL, data splitting (one data write per command), protection information and errors.
 - Resets, queue create and delete, the admin queue and firmware-posted completions.
 - Interrupt coalescing and masking, and the MSI-X table.
-- Doorbell value checks beyond those that the host never violates.
+- Doorbell value checks beyond those that the host never violates, in the message and pipeline models. The doorbell model lets the host ring invalid CQ heads.
 - In the message model, the host rings the SQ tail after every SQE and the CQ head after every CQE, to keep the state space small, and the message model has no fetch credit.
 - In the pipeline model, at most one of an SQE read return, an FTL completion and a CQE write happens per cycle.
+- The pipeline model writes the SQ tail and CQ head one cycle after capture, where the design takes four cycles, so a head reaches the slot stage three cycles earlier than in the design. A later head only frees slots later, so the model's full check is the less strict one.
+- The doorbell model has no SQ tail doorbells (checked against the queue size only, with no forward), no fetch or completion pipeline (a slot is taken as a free event), no queue create or delete, and no doorbell event to firmware. It does not model two doorbells in one 64-bit write.
 - An earlier message model with 3 contexts, a 3-deep write channel and separate steps for the host's doorbells had explored 40 million states after ten minutes without finishing. It was cut down to the size above.
 - An earlier pipeline model let the host stop draining CQ 0 for good and required that SQ 1 still drains. It took 341 s, so the choice was removed. The invariant that no completion waits for a CQ slot covers the same case, because only a waiting completion holds a context on a full CQ.
 
@@ -172,6 +205,18 @@ These are deliberate test bugs, applied to copies only.
      - 4
      - no per-CQ count of fetched commands in the grant
      - invariant "no completion waits for a CQ slot"
+   * - doorbell
+     - 1
+     - no CQ head forward from the write stage
+     - CQ head doorbell checked against an old head
+   * - doorbell
+     - 2
+     - the forward into the check only
+     - CQ head doorbell checked against an old head
+   * - doorbell
+     - 3
+     - the forward into the lookup only
+     - CQ head doorbell checked against an old head
 
 The counterexamples, in words:
 
@@ -182,6 +227,8 @@ The counterexamples, in words:
 - Pipeline 2. One SQE on an idle SQ. It is granted, and in the next cycle the non-empty bit still comes from the old fetch head, so the SQ is granted again and slot 1, which the host never published, is fetched.
 - Pipeline 3. The host rings SQ 0 with tail 1, and rings again with tail 2 in the cycle that SQ 0 is granted. The second doorbell read the row with fetch head 0 and writes it back a cycle later. Once slot 0 is delivered, the fetch head is behind the delivered head, so slot 0 would be fetched a second time.
 - Pipeline 4. SQ 0 is bound to a 2-entry CQ with one free slot. Two SQEs are granted back to back, the first completion takes the slot and the second waits on the CQ 0 list. We did not run the consequence, which follows by reasoning: if the host then stops reading CQ 0, the waiting commands hold their contexts, and once they hold every context no other SQ is granted.
+- Doorbell 1 and 3. The controller takes slot 0 of CQ 0 while the host rings head 1, and the host rings head 0 in the next cycle. The second doorbell looked up head 0 while the first was in its check, and without the forward into the check it is checked against head 0, so a doorbell that moves the head back passes.
+- Doorbell 2. As doorbell 1, with one idle cycle between the two doorbells. The second looks up the CQ head while the first is in its write stage, so without the forward into the lookup it reads head 0.
 
 Rules for the interface specification
 -------------------------------------
@@ -229,3 +276,6 @@ Each counterexample becomes a test for the top-level testbench:
    * - pipeline 4
      - SQ 1 on a 2-entry CQ with the host not reading that CQ, eight SQEs on SQ 1, then traffic on SQ 2 bound to another CQ
      - at most one command of SQ 1 is fetched, and every command of SQ 2 completes
+   * - doorbell 1 to 3
+     - eight completed reads held in CQ 1, then four FIXED BAR0 bursts to the CQ 1 head doorbell, each a head that releases one CQE, 0 to 3 beats without strobes, and the old head (``tests/formal_cq_head_forward``)
+     - every second doorbell is rejected with a CQ head event, and later traffic completes. BAR0 takes a beat only once the previous doorbell has left, so the two doorbells reach the doorbell unit at least three cycles apart and the forwards themselves are not reached

@@ -2,9 +2,16 @@ Test plan
 =========
 
 Every test runs under ``make test`` in the simulator and in Verilator, with its bound
-checkers on. Unit testbenches check their unit against a model of their own, and the
+checkers on, and ``make coverage`` runs them all again in Verilator with line and user
+coverage. Unit testbenches check their unit against a model of their own, and the
 top-level tests check every CQE, the host memory image and the FTL media against the
-transaction-level model in ``dv/tb``. The list of tests is in each folder's ``tests.txt``.
+transaction-level model in ``dv/tb``. The FTL model applies a write to its media when it
+completes it, so a command issued before that completion reads the old data. The list of
+tests is in each folder's ``tests.txt``.
+In every top-level test the testbench also fails on an unknown value on any handshake,
+interrupt or reset output of the top after ``rst_n`` rises. ``make gates`` runs
+``reset_idle``, ``init_sequence`` and ``prp_4k`` on the synthesized reduced build, whose
+registers start unknown.
 
 Top level
 ---------
@@ -17,7 +24,8 @@ Top level
      - tests
    * - bring-up
      - ``init_sequence`` (the initialization sequence of "Understanding NVMe over PCIe",
-       section 6.4), ``init_with_reads`` (no admin CQE before its data), ``enable_early``
+       section 6.4), ``init_with_reads`` (no admin CQE before its data), ``enable_early``,
+       ``reset_idle`` (3,000 idle cycles after reset)
    * - PRP
      - ``prp_4k``, ``prp_128k`` (PRP1 only, PRP1 and PRP2, lists, a list ending at a page
        end, chained list pages)
@@ -28,7 +36,15 @@ Top level
      - ``cq_full_2``, ``cq_full_16``, ``cq_burst_2``, ``cq_burst_16``,
        ``full_cq_isolation``
    * - errors
-     - ``read_errors``, ``write_fail_reuse``, ``compare_mismatch``, ``io_opcodes``
+     - ``read_errors``, ``write_fail_reuse``, ``compare_mismatch``, ``io_opcodes``,
+       ``event_overflow`` (four 16 KiB reads into host buffers that answer every write with
+       SLVERR while firmware reads no events: ERR_COUNT counts every error, EVT_STATUS holds
+       16 events and counts the rest as dropped, each kept event names a failing buffer, and
+       writing bit 31 clears the record), ``ftl_short_packet`` and ``ftl_long_packet`` (the
+       FTL model sends the second of three read packets 37 beats short or 21 beats long: the
+       read ends with Internal Error, its error log entry holds the packet's first LBA, and
+       the read of another tag behind it and the traffic after it complete against the
+       model)
    * - firmware
      - ``firmware_paths``, ``delete_busy_sq``, ``fw_stale_handle``, ``fw_irq_clears``,
        ``fw_reset_values``
@@ -43,7 +59,9 @@ Top level
        simulator (Verilator starts every test from random values)
    * - protocol model cases
      - ``pm_msg1``, ``pm_msg2``, ``pm_msg3``, ``pm_pipe1_2``, ``pm_pipe1_3``,
-       ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``
+       ``pm_pipe1_16``, ``pm_pipe2``, ``pm_pipe3``, ``pm_pipe4``, and
+       ``formal_cq_head_forward`` from the doorbell model's deliberate-bug traces (a CQ head
+       doorbell that moves the head back, right behind an accepted one, is rejected)
    * - SGL
      - ``sgl_13k`` (the 13 KB read of "Understanding NVMe over PCIe", section 4.3: regions of
        3, 4 and 4 KiB over three segments, with the remaining 2 KiB taken as a Bit Bucket
@@ -54,14 +72,26 @@ Top level
        longer than the transfer ending in a descriptor that is never reached),
        ``sgl_segment_order`` (segment reads returning after later data reads),
        ``sgl_errors`` (every row of the SGL error table on a read and a write, a segment
-       read error, PSDT 11b)
+       read error, PSDT 11b), ``sgl_stale_segment`` (an SGL write whose data read fails
+       while the host holds the read of its next segment for 150,000 cycles, then one-block
+       SGL reads with a single descriptor until one gets the write's context at the FTL,
+       checked while the old segment read returns, with the host answering reads of different IDs
+out of order so that the held read holds no other), ``sgl_pieces`` (an 8 KiB write and a
+read of it with 60 descriptors over three segments while the host holds the second segment's
+read for 6,000 cycles, and eight one-block SGL commands of the same direction behind each,
+whose host data reads (writes) or completions (reads) must come before the held read
+returns), ``sgl_loop`` (two
+       segments that point at one another end a read and a write with 0/0Dh after at most
+       16 segment reads)
    * - protection information
      - ``pi_type1``, ``pi_type2``, ``pi_type3`` (each type on 512 B and 4 KiB formats, in
        extended-LBA and separate layout, PRACT off and on, writes read back and reads of
        preloaded blocks under an application tag mask), ``pi_errors`` (a guard, an
        application tag and a reference tag error in a write and in a read in both layouts,
        no host byte of a later block, the escape values, type 3
-       reference tags never checked), ``pi_error_log`` (the error log entries of PI errors)
+       reference tags never checked), ``pi_error_log`` (the error log entries of PI errors,
+       each holding the failing block's LBA, for failures in the first and second units and
+       in the middle block of a 25-block read and of a 9-block write on 4 KiB blocks)
    * - builds without a feature
      - ``sgl_off`` (SGL_EN=0: PSDT 01b ends with Invalid Field and BUILD bit 0 is clear),
        ``pi_off`` (PI_EN=0: PRINFO and metadata formats end with Invalid Field and BUILD bit
@@ -95,6 +125,46 @@ Top level
        separate metadata), so it needs at least nine requests, 1.125 a block, and a little
        more where a cut misses a 512 B boundary. A PI piece moved as a request of its own
        brings the ratio near two.
+   * - throughput with walker load
+     - ``throughput_sgl_pi_separate``, ``throughput_sgl_pi_extended``: the load above on PI
+       type 1, each command described by an SGL of 4 KiB Data Block descriptors on
+       page-aligned buffers, eight to a segment (32 descriptors in four segments with
+       separate metadata at a contiguous MPTR, and a fifth segment for the last 2 KiB in
+       extended LBA). ``throughput_prp_many``: the load without PI on PRP lists, one read and
+       one write on each of 16 SQs, each replaced on its SQ as it completes, so 32 commands
+       are in flight against four PRP walkers. Same window, targets and request ratio as
+       above, and each fails when a direction has run out of commands by the end of the
+       window. They sit in ``dv/tests/unv_tb_xlat_tests.svh``.
+   * - held segment reads
+     - ``sgl_segment_hold_read`` and ``sgl_segment_hold_write``: a 128 KiB command on SQ 1
+       described by Data Blocks of 160 to 224 bytes (about 21 to a 4 KiB unit), 32 to a
+       segment, whose middle segment's first read the host holds for 30,000 cycles, with
+       4 KiB commands of the same direction on SQs 2 and 3 (PRP and SGL in turn, 16 in
+       flight, reads of other IDs passing the held one). The background CQEs are counted over
+       20,000 cycles before the held command and over 20,000 cycles from 1,000 cycles after
+       the held read went out, and the second count must reach 95 % of the first. The test
+       also fails when the held command completes before its read returns.
+       ``sgl_segment_hold_read_few`` and ``sgl_segment_hold_write_few`` do the same with
+       Data Blocks of 400 to 600 bytes (about 8 to a unit), and ``sgl_segment_hold_cross``
+       holds a write's segment read beside background reads. ``sgl_small_descriptors_cross``
+       runs two such 128 KiB writes at a time, none held, beside the background reads, and
+       compares the same two windows. Every command's data is checked against the model.
+       They sit in ``dv/tests/unv_tb_sglhold_tests.svh``, in the group ``rules``.
+   * - rules without a test of their own
+     - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
+       EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets
+       CSTS.CFS until the end of the next reset), ``doorbell_strobes`` (an SQ tail doorbell
+       written with byte 0 alone and with byte 1 alone is not taken, and with both it is),
+       ``qcfg_errors`` (QCFG_STATUS reports an error for queue ID 0, for SQ and CQ bases not
+       4 KiB aligned, for an SQ create while CC.IOSQES is 5 and a CQ create while CC.IOCQES
+       is 3, and queues made afterwards carry traffic), ``rr_priorities`` (under round robin,
+       three backlogged SQs of priorities 1, 2 and 3 share 48 fetch reads of one SQE 16 each,
+       with weights 3, 1 and 0 written), ``unmapped_space`` (every firmware offset missing
+       from the register table below 2000h and one in 64 above, and BAR0 offsets outside the
+       registers, doorbells, MSI-X table and PBA, read zero after a write of all ones, no
+       register changes and no event is raised), ``largest_queues`` (admin queues of 4,096
+       entries, an I/O pair of 65,536 and one of 2 carry commands, none of them wrapping).
+       They sit in ``dv/tests/unv_tb_rules_tests.svh``.
    * - joined host writes
      - ``join_reads`` (idle 4 KiB reads on PI type 1, 512 B blocks, in extended LBA and with
        separate metadata, at 128 B, 256 B and 512 B payloads and at buffer offsets 000h, 040h
@@ -102,7 +172,12 @@ Top level
        buffer allows, cutting each host range at 4 KiB pages and at the payload size, and
        the scoreboard checks every buffer byte at the CQE.
    * - arbitration
-     - ``wrr_class_shares`` (high, medium and low backlogged with Flush commands while slow SQE
+     - ``wrr_weights`` (49 grants of one SQE split 28, 14 and 7 for the weights 3, 1 and 0,
+       one SQ a class), ``wrr_pairs`` (two SQs a class, bursts of four: over 400 fetch reads
+       the classes split 240, 120 and 40 for the weights 5, 2 and 0, and the two SQs of a
+       class take turns), ``rst_pulse_fetch`` (one cycle of ``rst_n`` at a different offset
+       into the delivery of 32 fetched SQEs each time, then a clean bring-up and traffic),
+       ``wrr_class_shares`` (high, medium and low backlogged with Flush commands while slow SQE
        reads pace the controller; over 40 rounds each class gets its weight in fetch reads
        within one grant), ``urgent_bound_0``, ``urgent_bound_1`` and ``urgent_bound_3`` (all
        128 I/O SQs 64 deep, weighted commands held at the FTL so that contexts and landing
@@ -132,20 +207,70 @@ Top level
        over held and free ranges behind them; it counts the pairs whose Compare reached the
        FTL while the fifth waits and fails unless the table was full, and checks that each
        Compare waits for the Writes issued before it in its lock buckets, and the fifth for
-       a free entry, and no longer), ``fused_lock_order`` (the same case, with the count
-       printed but not checked), ``fused_reset``
+       a free entry, and no longer, and that the writes on free ranges go past the parked
+       fifth pair and the parked overlapping write), ``fused_lock_order`` (the same case,
+       with the count printed but not checked), ``fused_smoke`` (a matching pair, a failed
+       Compare ending its Write with 0/09h, halves naming different ranges, a first half
+       followed by a plain Read and a lone second half, plain writes around a pair on the same
+       range, a first half left waiting when its SQ is deleted), ``fused_reset``
        (CC.EN cleared with pairs waiting, then the same ranges again)
+   * - wait list
+     - ``park_hol`` (4 KiB reads and writes on two other SQs while a pair waits 20,000
+       cycles on a write held by the FTL; fails below 95 % of the CQEs of the same window
+       without the pair), ``park_two_pairs`` (two pairs and a plain write on one range from
+       three SQs behind a held write), ``park_full_list`` (a full wait list of writes on a
+       held range at arbitration burst 1, a pair's Write fetched after them),
+       ``park_abort`` (an Abort of a parked Write and of a draining Compare),
+       ``park_shutdown_fused`` (CC.SHN set while a first half waits and its second half's
+       fetch is outstanding: the pair runs, a lone first half gets 0/0Ah)
    * - abort
-     - ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already
+     - ``abort_smoke`` (Aborts that find nothing: a finished command, an unknown CID, SQ 0
+       and a missing SQ, and the reused CID then runs normally), ``abort_in_sq`` (an Abort of a
+       command held in its SQ by a full CQ, aborted where it is delivered),
+       ``abort_cases`` (a command still in its SQ, one waiting for FTL issue, one already
        issued, a completed CID reused, SQ 0 and a missing SQ), ``abort_slots`` (four Aborts
-       waiting and a fifth refused)
+       waiting and a fifth refused), ``abort_unfetched`` (an Abort of a command behind a full
+       CQ gives up after 65,536 cycles with DW0 1, all four slots can be armed again, and the
+       command then runs), ``abort_waiting`` (an Abort of a write parked behind a held entry,
+       and of a Compare that holds its entry while it waits for an earlier write, whose Write
+       gets 0/09h, and a pair on the range runs afterwards), ``park_abort_timeout`` (an Abort
+       behind a full CQ completes with DW0 1 after its time-out)
+   * - wait list, more cases
+     - ``park_rate`` (background 4 KiB reads and writes on two SQs keep at least 90 % of
+       their rate alone while a pair's Compare waits 20,000 cycles for a held write, and
+       while a plain write waits for a held entry), ``fused_three_sq`` (two pairs and a
+       plain write on one range from three SQs, with both Compares carrying the old data:
+       the first matches, and the second must see the plain write delivered ahead of it),
+       ``fused_wait_full`` (at arbitration burst 1, a first half, nine writes in its range
+       from nine SQs, and its second half last, once freely and once behind a pair that
+       holds the range, so the writes fill the wait list), ``fused_lock_shared`` (a full lock
+       table with two pairs in one bucket, a fifth pair held for a free entry, then an Abort
+       of a Compare that holds its entry while its bucket drains, and a pair on the same
+       range that must still wait for that write), ``fused_write_wait_data`` (a pair compares
+       against a plain write that the FTL holds), ``fused_overlap_reorder``
+       (``fused_overlap`` with slow, reordered FTL completions), ``shutdown_fused_fetched``
+       (CC.SHN written while a first half waits and the read of its second half is out, and
+       the pair runs)
+   * - firmware transfers
+     - ``fw_sgl_transfer`` (Dataset Management ranges moved into the firmware chunk under
+       PSDT 01b and 10b, from one descriptor in the SQE up to three segments, and compared
+       with the host buffer)
    * - firmware registers
      - ``error_log`` (one error of each kind in the error log, the Error Information log page
        through the firmware model, and the overflow), ``aen_sources`` (each hardware event
        source in AEN_PENDING and AEN_DW0, and an AER completed with it), ``features``
        (Number of Queues, Arbitration, Interrupt Coalescing, Interrupt Vector Configuration
        and Asynchronous Event Configuration through Set and Get Features, and their reset
-       values), ``lba_formats`` (the LBA format table and 32 namespaces)
+       values), ``lba_formats`` (the LBA format table and 32 namespaces),
+       ``fw_register_reads`` (IRQ_ENABLE, CTRL, the CC and CSTS images and the completion
+       registers read back), ``fw_byte_writes`` (byte writes to FEAT_ARB and to the firmware
+       window each change only their own byte)
+   * - max read request size
+     - ``max_read_req`` (traffic at 4,096, 128, 1,024 and 2,048 bytes, every host read
+       within the size and the largest above half of it below 4,096 bytes)
+   * - force unit access
+     - ``fua`` (reads and writes with FUA set and clear, each checked at the FTL command
+       port)
 
 Units
 -----
@@ -154,11 +279,153 @@ Units
 and ``cmd``, ``regs`` and ``ram`` have smaller ones. ``regs`` drives unv_regs, unv_doorbell
 and unv_irq together.
 
+``pi`` also sends read packets cut short or run long at random, in the middle of a block
+or at a block end, and checks each block report's status and the failing block's position
+in the command on both streams. ``dma/dma_evt_slow`` takes a write-error event one cycle in
+64 with a write error one response in four, so BREADY is held low, and checks that every
+error is reported in order. ``dma/dma_pieces1`` and ``dma/dma_pieces2`` send about two in
+three requests in pieces, the rest of each going back behind the requests queued meanwhile,
+and check every landed byte, host byte and report as the other runs do. One host-to-controller
+request in eight fails a host read in its first page, so that an earlier piece's failure
+must reach the last piece's report, and every run checks that a failed host read is told on
+``fail_valid`` before its request reports.
+
+The scenario ``no_stall`` of ``xlat/xlat_sgl_seed1`` to ``_seed3`` gives a read request 41
+descriptors in two segments, the second held for 600 cycles. It fails when a later PRP
+request of either direction, sent after the walk has used up its queue, takes more than 100
+cycles to its first segment, or when the long request was not cut in pieces. The scenario
+``told_failed`` tells the translation unit of a failed data read of such a request while its
+walk waits for the held segment, and fails unless the rest of the request ends within 50
+cycles with 0/04h. Eight mixes of a read and a write on 512 B blocks with PI, in extended
+LBA and with separate metadata, from MPTR or through a metadata SGL, use descriptors of 1
+to 64 bytes, so that requests are cut inside a block's data, inside its PI and in the
+metadata walk. They fail below 20 cuts (each seed makes about 60), and every byte is checked
+against the reference walk as in the other scenarios.
+
 ``buf/buf_landing_mix`` and ``buf/buf_landing_mix_seed3`` give the buffer the access
 pattern of the top level: landing words from eight interleaved 16-word runs, each word from
 a run picked at random, while the source, egress and ingress streams ask for consecutive
 words every cycle. Each fails when any of the four streams takes fewer than 0.75 words a
 cycle, and every landed word is then read back and checked.
+
+``buf/buf_stream_alone`` runs each of the four streams alone for 4,000 cycles and fails below
+0.99 words a cycle. ``buf/buf_race`` and ``buf/buf_race_seed5`` put every port on one data
+word and one PI word, with every write partial and no idle cycles, and check each read
+against the order in which the requests were accepted. They also count merges that meet
+back to back on one word and source reads held by a queued ingress write, and fail when
+either is rare, so a change that stops the races also fails them.
+
+Deliberate test bugs
+--------------------
+
+These are deliberate test bugs, applied to a copy of the tree and never to the design. The
+mutant table in ``dv/mutants/table.rst`` holds only drawn one-line faults, so hand-planted
+bugs are listed here.
+
+No assertion bounds a command's wait for its CQE, because the specification gives no such
+bound, so a CQE that never comes must be caught by the testbench's end-of-test checks
+(``drain`` and ``check_quiet`` in ``dv/tb``). To show that they do, we ran a copy of the
+tree (``git archive HEAD | tar -x -C build/planted``) in which unv_cpl takes the completion
+request of every I/O command whose CID ends in 05h and drops it. The copy's
+``dv/tests/tests.txt`` gained two lines that run ``+test=prp_4k`` and ``+test=random
++seed=1`` with ``+max_cycles=2000000``, so that the drain's own 500,000-cycle limit comes
+before the cycle watchdog. Both ran in the simulator with
+
+.. code-block:: text
+
+   python3 scripts/run_tests.py --build build/planted_run -j 2 --no-verilator \
+       --sim "sim=<SIM_RUN of tools/tools.mk>" --filter 'tests/planted_(prp_4k|random)$'
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``prp_4k``
+     - failed: ``drain: 1 commands still outstanding after 500000 cycles`` and ``SQ 1 CID
+       105 (opcode 02) never completed``
+   * - ``random``, seed 1
+     - failed: ``drain: 4 commands still outstanding`` and one ``never completed`` line for
+       CID 105, 205, 305 and 405 of SQs 1 to 4
+
+No assertion fired in either run. The design itself passes ``tests/prp_4k`` and
+``tests/random_seed1``.
+
+Three more copies each took one new feature out again, and the tests written for it failed
+on them in the simulator:
+
+- the error log's block index forced to zero: ``tests/pi_error_log`` reported the SLBA in
+  all four entries against the failing block's LBA
+- the event FIFO's dropped count never incremented: ``tests/event_overflow`` read EVT_STATUS
+  80000010h against 16 events with 240 dropped
+- the read packet length check off: ``tests/ftl_long_packet`` saw the read complete with
+  success and no error log entry, and ``tests/ftl_short_packet`` saw no CQE for the cut
+  read and ended at the cycle watchdog
+
+A copy of the tree with the lock table's per-bucket epoch check forced ready
+(``ready[b] = 1'b1`` in the lock unit, so a fused Compare no longer waits for the earlier
+writes in its lock buckets) shows that the FTL model catches a missing write wait, now that
+it applies each write to its media only when it completes that write. It ran in the
+simulator, seed 1, with
+
+.. code-block:: text
+
+   python3 scripts/run_tests.py --no-verilator --sim "sim=<SIM_RUN of tools/tools.mk>" \
+       --filter 'tests/(fused_write_wait_data|fused_with_writes|fused_lock_shared|fused_overlap|fused_overlap_reorder)$'
+
+``tests/fused_write_wait_data`` failed on it (each Compare read the held write's old data and
+ended with 2/85h), and so did ``tests/fused_with_writes`` and ``tests/fused_lock_shared``.
+``tests/fused_overlap`` and ``tests/fused_overlap_reorder`` passed on it, because lock entries
+keep overlapping pairs apart. On the design before the wait list, the same fault written as
+the lock's drained output tied high gave the same failures and passes, apart from
+``fused_lock_shared``, which was not run there.
+
+Coverage
+--------
+
+``make coverage`` runs every unit and top-level test in Verilator built with
+``--coverage-line --coverage-user``, merges the points of all runs over every instance and
+testbench, and reports lines and branches for the whole design and for each unit (a folder
+of ``rtl/``). The target is 90 % of lines and 90 % of branches, for the design and for each
+unit.
+
+- A line is a source line inside a statement block that Verilator counts (``v_line``
+  points), hit when any block holding it ran.
+- A branch is a ``v_branch`` point: the taken and the not-taken arm of every ``if``
+  (with an implied ``else``) and both arms of every ``?:``. ``case`` items are counted as
+  lines. Expression coverage (``--coverage-expr``) is not part of the figure.
+- ``dv/coverage/exclusions.txt`` is the one list of what is left out, each with its reason:
+  the bound checkers, the SRAM macro models and the testbenches. A unit below the target
+  gets tests, not exclusions.
+
+The cover points below are SVA ``cover property`` statements in
+``dv/tb/unv_tb_covers.svh``, observed at the top's ports. The report lists each by name with
+its hit count over the top-level runs, and a point that no run hits fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - area
+     - cover points
+   * - bring-up and queues
+     - ``c_bar0_doorbell_write``, ``c_bar0_register_read``, ``c_sqe_fetch_single``,
+       ``c_sqe_fetch_burst`` (one read of several SQEs), ``c_cqe_write``, ``c_msix_write``
+   * - PRP and SGL
+     - ``c_list_read`` (a PRP list or SGL segment read), ``c_data_read_interleaved`` (read
+       data of two IDs interleaved)
+   * - errors and backpressure
+     - ``c_host_read_error``, ``c_host_aw_stalled``, ``c_host_ar_stalled``,
+       ``c_ftl_cmd_stalled``, ``c_ftl_error_completion``
+   * - FTL commands
+     - ``c_ftl_read``, ``c_ftl_write``, ``c_ftl_write_zeroes``, ``c_ftl_flush``,
+       ``c_ftl_compare``, ``c_ftl_fua``
+   * - protection information and data streams
+     - ``c_ftl_pi_command``, ``c_ftl_write_pi_tuple``, ``c_ftl_write_abandon``,
+       ``c_ftl_read_block_end`` (a block end inside a packet)
+   * - resets and firmware
+     - ``c_ftl_abort``, ``c_flr_done``, ``c_subsys_reset``, ``c_fw_irq``, ``c_fw_write``
 
 Planned
 -------
