@@ -116,6 +116,9 @@ partners:
      - cmd to xlat
      - One request a data unit, in data order within a context. A read unit asks when its
        packet takes its chunk, ahead of the data. ``first`` restarts the walker at PRP1.
+       ``ready`` is low only during a clear, in the cycle a held request goes back to the
+       parking places, while the parking places open to the request's direction are full, or
+       while xlat's held store is full, which the chunk count rules out in the full design.
    * - ``unv_seg_if``
      - xlat to dma
      - The request's segments, ``last`` on the final one. A request comes whole or in
@@ -357,15 +360,28 @@ unv_cmd
   the SLBA and carries into the upper bits a cycle later.
 
 unv_xlat
-  Every request first waits in a list of four parked requests, where its offset sums are
-  made. Each cycle the oldest parked request whose walker can take it is dispatched, so a
-  request whose walker waits on a 1 us list or segment read holds up only the later
-  requests of its own context. A request never passes an older one of its own context.
-  The choice is registered, and the walker starts and the position RAMs are read from that
-  register in the following cycle. The engine it names counts as busy for the next choice,
-  and a list or segment read that the engine makes ready in that cycle belongs to its
-  previous request, so it is not granted.
+  A request that its walker cannot take at once waits in a list of four parked requests,
+  where its offset sums are made. Each cycle the oldest parked request whose walker can
+  take it is dispatched, and a request at the port may go straight on. A request never
+  passes an older one of its own context. The choice is registered, and the walker starts
+  and the position RAMs are read from that register in the following cycle. The engine it
+  names counts as busy for the next choice, and a list or segment read that the engine
+  makes ready in that cycle belongs to its previous request, so it is not granted.
   The last parked place is kept for host-to-controller requests.
+
+  At most one request of a context is parked. A request whose context already has one
+  parked, or has requests held, goes to a held store instead, in which each context's
+  requests are linked in port order. The store has a place for every buffer chunk, and
+  every request in flight holds its own chunk, so it never fills in the full design and the
+  port stops only when the parking places are full. A context whose walk waits on a list or
+  segment read therefore takes one parking place, and its later units wait in the store
+  while the port goes on for every other context, in both directions. The head of a
+  context's list goes back once the context has nothing parked. It is read from the store
+  (a 1R1W RAM with its contexts and links in flops) into a register and enters as an
+  arrival ahead of the port, which stays closed for that cycle, so one arrival a cycle
+  reaches the parking places. The port's ready depends only on flops of the unit and on the
+  request's direction, so no compare of the request's context reaches unv_cmd, and unv_cmd
+  needs no report of waiting contexts. Firmware transfers take the same path.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
   Every list or segment read is sized a cycle before it is asked for, so no dispatch decision

@@ -1629,6 +1629,13 @@ Where requests meet
    * - Abort arming and FTL issue of the named command in one cycle
      - The order is free. Either the command gets 0/07h and the Abort reports 0, or the
        command runs and the Abort reports 1.
+   * - a command's segment walk waiting on a list or segment read, and data requests of other
+       commands
+     - The waiting command's later segment requests wait inside the translation unit, one of
+       them in a parking place and the rest in a store with room for one request per buffer
+       chunk. The segment request port keeps taking requests of other commands in both
+       directions while a parking place is free for their direction, and they never wait for
+       the held read. Requests of one command keep their order.
    * - CQE and its data
      - The CQE address is issued after the last data address of the command.
    * - interrupt and its CQE

@@ -294,6 +294,11 @@ The scenario ``no_stall`` of ``xlat/xlat_sgl_seed1`` to ``_seed3`` gives a read 
 descriptors in two segments, the second held for 600 cycles. It fails when a later PRP
 request of either direction, sent after the walk has used up its queue, takes more than 100
 cycles to its first segment, or when the long request was not cut in pieces. The scenario
+``held_context`` sends a read of six units whose first unit waits for such a held segment,
+then its five later requests at once, then a PRP request of each direction on two other
+contexts, and fails when either of those takes more than 200 cycles to its first segment.
+The five later requests are more than the parking places hold, so the scenario fails when
+they can stop the request port. The scenario
 ``told_failed`` tells the translation unit of a failed data read of such a request while its
 walk waits for the held segment, and fails unless the rest of the request ends within 50
 cycles with 0/04h. Eight mixes of a read and a write on 512 B blocks with PI, in extended

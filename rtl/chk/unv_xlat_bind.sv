@@ -1,7 +1,8 @@
 bind unv_xlat unv_xlat_chk #(
     .TAG_W (LTAG_W),
     .PARKED(NUM_PARKED),
-    .PICK_W($clog2(NUM_PARKED + 1))
+    .PICK_W($clog2(NUM_PARKED + 1)),
+    .HELD  (NUM_HELD)
 ) xlat_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -9,9 +10,15 @@ bind unv_xlat unv_xlat_chk #(
     .xreq_valid  (xreq.valid),
     .xreq_ready  (xreq.ready),
     .xreq_ctx    (xreq.ctx),
+    .xreq_chunk  (xreq.chunk),
+    .xreq_hold   (u_dispatch.port_hold),
+    .held_full   (u_dispatch.held_full),
+    .arrival     (u_dispatch.arrival_take),
+    .arrival_ctx (u_dispatch.arrival.ctx),
     .dispatch    (u_dispatch.dispatch),
     .pick        (u_dispatch.pick),
     .dispatch_ctx(u_dispatch.req.ctx),
+    .dispatch_chunk(u_dispatch.req.chunk),
     .seg_valid   (seg.valid),
     .seg_ready   (seg.ready),
     .seg_ctx     (seg.ctx),

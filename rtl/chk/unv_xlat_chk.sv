@@ -4,7 +4,8 @@ module unv_xlat_chk
 #(
     parameter int unsigned TAG_W = LTAG_W,
     parameter int unsigned PARKED = 4,
-    parameter int unsigned PICK_W = 2
+    parameter int unsigned PICK_W = 2,
+    parameter int unsigned HELD = 32
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -12,9 +13,15 @@ module unv_xlat_chk
     input logic               xreq_valid,
     input logic               xreq_ready,
     input logic [  CTX_W-1:0] xreq_ctx,
+    input logic [CHUNK_W-1:0] xreq_chunk,
+    input logic               xreq_hold,     // the port's request goes to the held store
+    input logic               held_full,
+    input logic               arrival,       // a request reaches the parking places
+    input logic [  CTX_W-1:0] arrival_ctx,
     input logic               dispatch,
     input logic [ PICK_W-1:0] pick,
     input logic [  CTX_W-1:0] dispatch_ctx,
+    input logic [CHUNK_W-1:0] dispatch_chunk,
     input logic               seg_valid,
     input logic               seg_ready,
     input logic [  CTX_W-1:0] seg_ctx,
@@ -182,21 +189,26 @@ module unv_xlat_chk
   else $error("bit bucket segment on host-to-controller data");
 
   // REQUEST ORDER
-  // A copy of the parked list, kept from the request port and the dispatch index. The
-  // dispatched request must be the one the copy holds there, or the one at the port, and no
-  // older request of its context may still wait.
+  // A copy of the parked list, kept from the arrivals and the dispatch index. The dispatched
+  // request must be the one the copy holds there, or the arrival, and no older request of its
+  // context may still wait.
   logic [CTX_W-1:0] shadow_ctx[PARKED];
   logic [PARKED-1:0] shadow_valid;
   logic dispatch_older_same;
+  logic arrival_parked_same;
   logic [$clog2(PARKED)-1:0] pick_parked;
 
   assign pick_parked = $clog2(PARKED)'(pick);
 
   always_comb begin
     dispatch_older_same = 1'b0;
+    arrival_parked_same = 1'b0;
     for (int j = 0; j < PARKED; j++) begin
       if (j < int'(pick) && shadow_valid[j] && shadow_ctx[j] == dispatch_ctx) begin
         dispatch_older_same = 1'b1;
+      end
+      if (shadow_valid[j] && shadow_ctx[j] == arrival_ctx) begin
+        arrival_parked_same = 1'b1;
       end
     end
   end
@@ -220,8 +232,8 @@ module unv_xlat_chk
           n++;
         end
       end
-      if (xreq_valid && xreq_ready && n < PARKED && !(dispatch && int'(pick) == PARKED)) begin
-        next_ctx[n] = xreq_ctx;
+      if (arrival && n < PARKED && !(dispatch && int'(pick) == PARKED)) begin
+        next_ctx[n] = arrival_ctx;
         next_valid[n] = 1'b1;
       end
       shadow_ctx <= next_ctx;
@@ -235,18 +247,90 @@ module unv_xlat_chk
       shadow_ctx[pick_parked] == dispatch_ctx)
   else $error("dispatched a request that is not parked at %0d", pick);
 
-  a_dispatch_port :
+  a_dispatch_arrival :
   assert property (@(posedge clk) disable iff (!active)
-      dispatch && int'(pick) == PARKED |-> xreq_valid && xreq_ready && xreq_ctx == dispatch_ctx)
-  else $error("dispatched from the port with no request there");
+      dispatch && int'(pick) == PARKED |-> arrival && arrival_ctx == dispatch_ctx)
+  else $error("dispatched an arrival with no request there");
 
   a_context_order :
   assert property (@(posedge clk) disable iff (!active) dispatch |-> !dispatch_older_same)
   else $error("request of ctx %0d passed an older one of its context", dispatch_ctx);
 
   a_park_room :
+  assert property (@(posedge clk) disable iff (!active) arrival |-> !(&shadow_valid) || dispatch)
+  else $error("request arrived with every parking place full");
+
+  // HELD REQUESTS
+  // At most one request of a context is parked, and the port stays open for other contexts
+  // while the held store has room.
+  a_park_one :
+  assert property (@(posedge clk) disable iff (!active) arrival |-> !arrival_parked_same)
+  else $error("second request of ctx %0d parked", arrival_ctx);
+
+  a_held_room :
   assert property (@(posedge clk) disable iff (!active)
-      xreq_valid && xreq_ready |-> !(&shadow_valid) || dispatch)
-  else $error("request taken with every parking place full");
+      xreq_valid && xreq_ready && xreq_hold |-> !held_full)
+  else $error("request held with the store full");
+
+  // Order from the port to the dispatch register, kept per context over the parking places and
+  // the held store. Each taken request is listed with its chunk, and a dispatch must name the
+  // chunk of its context's oldest listed request.
+  localparam int unsigned Listed = PARKED + HELD + 4;
+
+  logic [CTX_W-1:0] listed_ctx[Listed];
+  logic [CHUNK_W-1:0] listed_chunk[Listed];
+  logic [Listed-1:0] listed_valid;
+  logic [CTX_W-1:0] all_ctx[Listed+1];
+  logic [CHUNK_W-1:0] all_chunk[Listed+1];
+  logic [Listed:0] all_valid;
+  logic oldest_found;
+  int oldest;
+
+  always_comb begin
+    for (int j = 0; j < Listed; j++) begin
+      all_ctx[j] = listed_ctx[j];
+      all_chunk[j] = listed_chunk[j];
+      all_valid[j] = listed_valid[j];
+    end
+    all_ctx[Listed] = xreq_ctx;
+    all_chunk[Listed] = xreq_chunk;
+    all_valid[Listed] = xreq_valid && xreq_ready;
+    oldest_found = 1'b0;
+    oldest = 0;
+    for (int j = Listed; j >= 0; j--) begin
+      if (all_valid[j] && all_ctx[j] == dispatch_ctx) begin
+        oldest_found = 1'b1;
+        oldest = j;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      listed_valid <= '0;
+    end else begin
+      int n;
+      n = 0;
+      for (int j = 0; j <= Listed; j++) begin
+        if (all_valid[j] && !(dispatch && oldest_found && j == oldest) && n < Listed) begin
+          listed_ctx[n] <= all_ctx[j];
+          listed_chunk[n] <= all_chunk[j];
+          n++;
+        end
+      end
+      for (int j = 0; j < Listed; j++) begin
+        listed_valid[j] <= (j < n);
+      end
+    end
+  end
+
+  a_port_order :
+  assert property (@(posedge clk) disable iff (!active)
+      dispatch |-> oldest_found && all_chunk[oldest] == dispatch_chunk)
+  else $error("ctx %0d dispatched chunk %0d out of its port order", dispatch_ctx, dispatch_chunk);
+
+  a_listed_room :
+  assert property (@(posedge clk) disable iff (!active) !listed_valid[Listed-1])
+  else $error("more requests inside than the order check lists");
 
 endmodule

@@ -328,8 +328,9 @@ module unv_top
 
   // PRP AND SGL TRANSLATION
   unv_xlat #(
-      .NUM_CTX(NUM_CTX),
-      .SGL_EN (SGL_EN)
+      .NUM_CTX (NUM_CTX),
+      .SGL_EN  (SGL_EN),
+      .NUM_HELD(BUF_KIB * 1024 / CHUNK_BYTES)
   ) u_xlat (
       .clk  (clk),
       .rst_n(rst_n),

@@ -6,7 +6,8 @@ module unv_xlat
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned NUM_ENGINES = 4,  // PRP walkers
     parameter int unsigned NUM_SGL_ENGINES = 4,  // SGL walkers, each with two list tags
-    parameter int unsigned NUM_PARKED = 4  // requests waiting for their walker
+    parameter int unsigned NUM_PARKED = 4,  // requests waiting for their walker
+    parameter int unsigned NUM_HELD = 32  // later requests of a context with one parked
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -63,7 +64,8 @@ module unv_xlat
       .NUM_CTX    (NUM_CTX),
       .SGL_EN     (SGL_EN),
       .NUM_ENGINES(NumAll),
-      .NUM_PARKED (NUM_PARKED)
+      .NUM_PARKED (NUM_PARKED),
+      .NUM_HELD   (NUM_HELD)
   ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -6,6 +6,7 @@ module unv_xlat_dispatch
     parameter bit SGL_EN = 1'b1,
     parameter int unsigned NUM_ENGINES = 8,  // PRP walkers, then SGL walkers
     parameter int unsigned NUM_PARKED = 4,
+    parameter int unsigned NUM_HELD = 32,  // held requests, one for every buffer chunk
     localparam int unsigned EngineW = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
     localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
@@ -37,49 +38,212 @@ module unv_xlat_dispatch
   localparam int unsigned ParkW = $clog2(NUM_PARKED + 1);
   localparam int unsigned Cands = NUM_PARKED + 1;
   localparam int unsigned PickW = $clog2(Cands);
+  localparam int unsigned HeldW = (NUM_HELD > 1) ? $clog2(NUM_HELD) : 1;
+
+  // Request as it crosses the port
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic               first;
+    logic [CHUNK_W-1:0] chunk;
+    logic [31:0]        byte_off;
+    logic [XLEN_W-1:0]  nbytes;
+    logic [31:0]        total_bytes;
+    logic [HADDR_W-1:0] prp1;
+    logic [HADDR_W-1:0] prp2;
+    unv_layout_t        layout;
+  } port_word_t;
 
   // PARKED REQUESTS
   // A request whose walker cannot take it at once waits here, oldest first, so requests of
   // other contexts pass one whose walker is busy. A request never passes an older one of its
-  // own context. The offset sums of a request are made at the port and kept with it.
+  // own context. The offset sums of a request are made as it arrives and kept with it.
   unv_xlat_req_t parked[NUM_PARKED];
   logic [NUM_PARKED-1:0] parked_valid;
   logic [ParkW-1:0] parked_count;
-  unv_xlat_req_t port_request;
+
+  // HELD REQUESTS
+  // At most one request of a context is parked. The later ones of that context are held in a
+  // store with a place for every buffer chunk, so a walk that waits on a list or segment read
+  // keeps one parking place and the port goes on for every other context. A context's held
+  // requests form a list in port order, and its head goes back to the parking places once the
+  // context has no request parked.
+  logic [NUM_HELD-1:0] held_valid;
+  logic [NUM_HELD-1:0] held_head;
+  logic [NUM_HELD-1:0] held_linked;  // a later request of the context is held
+  logic [CTX_W-1:0] held_ctx[NUM_HELD];
+  logic [HeldW-1:0] held_next[NUM_HELD];
+  logic held_full;
+  logic [NUM_HELD-1:0] held_tail;  // the port's context ends its list here
+  logic held_any_tail;
+  logic [NUM_HELD-1:0] held_ready;
+  logic held_pick_found;
+  logic [HeldW-1:0] held_pick;
+  logic held_free_found;
+  logic [HeldW-1:0] held_free;
+  logic held_release;
+
+  // Held request on its way back, read from the store
+  logic release_valid;
+  logic [CTX_W-1:0] release_ctx;
+  port_word_t release_word;
+  logic release_take;
+
+  port_word_t port_word;
+  port_word_t arrival;
   logic port_take;
+  logic port_hold;
+  logic arrival_take;
+  unv_xlat_req_t arrival_request;
 
-  // The last parked place is kept for host reads, which controller-to-host requests would fill
-  assign xreq.ready = !clear && ((xreq.dir == DIR_H2C) ? (parked_count != ParkW'(NUM_PARKED)) :
-      (parked_count < ParkW'(NUM_PARKED - 1)));
+  assign port_word = '{
+          ctx: xreq.ctx,
+          dir: xreq.dir,
+          first: xreq.first,
+          chunk: xreq.chunk,
+          byte_off: xreq.byte_off,
+          nbytes: xreq.nbytes,
+          total_bytes: xreq.total_bytes,
+          prp1: xreq.prp1,
+          prp2: xreq.prp2,
+          layout: xreq.layout
+      };
+
+  // PORT
+  // The last parked place is kept for host reads, which controller-to-host requests would fill.
+  // A returning held request goes first, and the port waits for that cycle.
+  function automatic logic park_room(unv_dir_e dir, logic [ParkW-1:0] count);
+    return (dir == DIR_H2C) ? (count != ParkW'(NUM_PARKED)) : (count < ParkW'(NUM_PARKED - 1));
+  endfunction
+
+  assign xreq.ready = !clear && !release_valid && !held_full && park_room(xreq.dir, parked_count);
   assign port_take = xreq.valid && xreq.ready;
+  assign release_take = release_valid && !clear && park_room(release_word.dir, parked_count);
 
-  logic [4:0] port_shift;
-  logic port_ext_pi;
-  assign port_shift  = xreq.layout.lba4k ? 5'd12 : 5'd9;
-  assign port_ext_pi = xreq.layout.ms8 && xreq.layout.ext && xreq.layout.pi_xfer;
+  // The port's context is held when it has a request parked or held. The port is closed while
+  // a held request is on its way back.
+  always_comb begin
+    port_hold = 1'b0;
+    for (int c = 0; c < NUM_PARKED; c++) begin
+      if (parked_valid[c] && parked[c].ctx == xreq.ctx) begin
+        port_hold = 1'b1;
+      end
+    end
+    held_any_tail = 1'b0;
+    for (int h = 0; h < NUM_HELD; h++) begin
+      held_tail[h] = held_valid[h] && !held_linked[h] && (held_ctx[h] == xreq.ctx);
+      if (held_tail[h]) begin
+        port_hold = 1'b1;
+        held_any_tail = 1'b1;
+      end
+    end
+  end
+
+  assign arrival = release_valid ? release_word : port_word;
+  assign arrival_take = release_valid ? release_take : (port_take && !port_hold);
+
+  logic [4:0] arrival_shift;
+  logic arrival_ext_pi;
+  assign arrival_shift  = arrival.layout.lba4k ? 5'd12 : 5'd9;
+  assign arrival_ext_pi = arrival.layout.ms8 && arrival.layout.ext && arrival.layout.pi_xfer;
 
   always_comb begin
-    port_request.ctx = xreq.ctx;
-    port_request.dir = xreq.dir;
-    port_request.first = xreq.first;
-    port_request.chunk = xreq.chunk;
-    port_request.byte_off = xreq.byte_off[11:0];
-    port_request.nbytes = xreq.nbytes;
-    port_request.prp1 = xreq.prp1;
-    port_request.prp2 = xreq.prp2;
-    port_request.layout = xreq.layout;
-    port_request.blk_first = xreq.byte_off >> port_shift;
-    port_request.lin = {1'b0, xreq.byte_off} +
-        (port_ext_pi ? 33'(xreq.byte_off >> port_shift) << 3 : '0);
-    port_request.host_len = 13'(xreq.nbytes) +
-        (port_ext_pi ? 13'(xreq.nbytes >> port_shift) << 3 : '0);
-    port_request.total_host = {1'b0, xreq.total_bytes} +
-        (port_ext_pi ? 33'(xreq.total_bytes >> port_shift) << 3 : '0);
-    port_request.pi_low = {1'b0, xreq.layout.mptr[31:0]} +
-        {port_request.blk_first[28:0], 3'b000};
+    arrival_request.ctx = arrival.ctx;
+    arrival_request.dir = arrival.dir;
+    arrival_request.first = arrival.first;
+    arrival_request.chunk = arrival.chunk;
+    arrival_request.byte_off = arrival.byte_off[11:0];
+    arrival_request.nbytes = arrival.nbytes;
+    arrival_request.prp1 = arrival.prp1;
+    arrival_request.prp2 = arrival.prp2;
+    arrival_request.layout = arrival.layout;
+    arrival_request.blk_first = arrival.byte_off >> arrival_shift;
+    arrival_request.lin = {1'b0, arrival.byte_off} +
+        (arrival_ext_pi ? 33'(arrival.byte_off >> arrival_shift) << 3 : '0);
+    arrival_request.host_len = 13'(arrival.nbytes) +
+        (arrival_ext_pi ? 13'(arrival.nbytes >> arrival_shift) << 3 : '0);
+    arrival_request.total_host = {1'b0, arrival.total_bytes} +
+        (arrival_ext_pi ? 33'(arrival.total_bytes >> arrival_shift) << 3 : '0);
+    arrival_request.pi_low = {1'b0, arrival.layout.mptr[31:0]} +
+        {arrival_request.blk_first[28:0], 3'b000};
     if (!SGL_EN) begin
-      port_request.layout.sgl  = 1'b0;
-      port_request.layout.msgl = 1'b0;
+      arrival_request.layout.sgl  = 1'b0;
+      arrival_request.layout.msgl = 1'b0;
+    end
+  end
+
+  // HELD STORE
+  // A list head may go back once its context has nothing parked and nothing on its way back
+  always_comb begin
+    held_free_found = 1'b0;
+    held_free = '0;
+    held_pick_found = 1'b0;
+    held_pick = '0;
+    for (int h = NUM_HELD - 1; h >= 0; h--) begin
+      held_ready[h] = held_valid[h] && held_head[h] &&
+          !(release_valid && release_ctx == held_ctx[h]);
+      for (int c = 0; c < NUM_PARKED; c++) begin
+        if (parked_valid[c] && parked[c].ctx == held_ctx[h]) begin
+          held_ready[h] = 1'b0;
+        end
+      end
+      if (!held_valid[h]) begin
+        held_free_found = 1'b1;
+        held_free = HeldW'(h);
+      end
+      if (held_ready[h]) begin
+        held_pick_found = 1'b1;
+        held_pick = HeldW'(h);
+      end
+    end
+  end
+
+  assign held_full = !held_free_found;
+  assign held_release = held_pick_found && (!release_valid || release_take) && !clear;
+
+  unv_ram_1r1w #(
+      .DEPTH(NUM_HELD),
+      .WIDTH($bits(port_word_t))
+  ) u_held (
+      .clk  (clk),
+      .re   (held_release),
+      .raddr(held_pick),
+      .rdata(release_word),
+      .we   (port_take && port_hold),
+      .waddr(held_free),
+      .wdata(port_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      held_valid <= '0;
+      release_valid <= 1'b0;
+    end else begin
+      if (held_release) begin
+        held_valid[held_pick] <= 1'b0;
+        if (held_linked[held_pick]) begin
+          held_head[held_next[held_pick]] <= 1'b1;
+        end
+      end
+      if (port_take && port_hold) begin
+        held_valid[held_free] <= 1'b1;
+        held_linked[held_free] <= 1'b0;
+        held_ctx[held_free] <= xreq.ctx;
+        // The list's tail leaving in this cycle hands its head place straight on
+        held_head[held_free] <= !held_any_tail || (held_release && held_tail[held_pick]);
+        for (int h = 0; h < NUM_HELD; h++) begin
+          if (held_tail[h]) begin
+            held_linked[h] <= 1'b1;
+            held_next[h] <= held_free;
+          end
+        end
+      end
+      if (held_release) begin
+        release_valid <= 1'b1;
+        release_ctx <= held_ctx[held_pick];
+      end else if (release_take) begin
+        release_valid <= 1'b0;
+      end
     end
   end
 
@@ -120,7 +284,7 @@ module unv_xlat_dispatch
     end
   end
 
-  // CANDIDATES: the parked requests, oldest first, then the port
+  // CANDIDATES: the parked requests, oldest first, then the arrival
   unv_xlat_req_t cand[Cands];
   logic [Cands-1:0] cand_valid;
   logic [Cands-1:0] cand_hit;
@@ -132,8 +296,8 @@ module unv_xlat_dispatch
       cand[c] = parked[c];
       cand_valid[c] = parked_valid[c];
     end
-    cand[NUM_PARKED] = port_request;
-    cand_valid[NUM_PARKED] = port_take;
+    cand[NUM_PARKED] = arrival_request;
+    cand_valid[NUM_PARKED] = arrival_take;
   end
 
   always_comb begin
@@ -235,7 +399,7 @@ module unv_xlat_dispatch
     end
   end
 
-  // Parked list: the dispatched entry leaves, the rest close up, a waiting port request joins
+  // Parked list: the dispatched entry leaves, the rest close up, an arrival that waits joins
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       parked_valid <= '0;
@@ -255,8 +419,8 @@ module unv_xlat_dispatch
           end
         end
       end
-      if (port_take && !(dispatch && pick == PickW'(NUM_PARKED))) begin
-        parked[count[ParkW-2:0]] <= port_request;
+      if (arrival_take && !(dispatch && pick == PickW'(NUM_PARKED))) begin
+        parked[count[ParkW-2:0]] <= arrival_request;
         parked_valid[count[ParkW-2:0]] <= 1'b1;
         count = count + 1'b1;
       end

@@ -458,6 +458,65 @@
     slow_block.delete(seg_b >> 5);
   endtask
 
+  // A six-unit read whose first unit waits for a 600-cycle segment read, with its five later
+  // requests sent at once. They must not take the request port from other contexts, whose
+  // first segments must come within 200 cycles.
+  task automatic held_context();
+    command_t long_cmd;
+    command_t other;
+    command_t same;
+    longint unsigned seg_a;
+    longint unsigned seg_b;
+    longint unsigned sent;
+    long_cmd.ctx = 12;
+    long_cmd.dir = DIR_C2H;
+    long_cmd.layout = '0;
+    long_cmd.layout.sgl = 1'b1;
+    long_cmd.total = 6 * 4096;
+    long_cmd.unit = 4096;
+    long_cmd.meta.ext.delete();
+    long_cmd.meta.fail_pos = ~64'h0;
+    seg_a = alloc(16 * 21, 16);
+    seg_b = alloc(16, 32);
+    for (int k = 0; k < 20; k++) put_desc(seg_a + 16 * k, alloc(100, 1), 100, 0);
+    put_desc(seg_a + 16 * 20, seg_b, 16, 3);
+    put_desc(seg_b, alloc(6 * 4096 - 2000, 1), 6 * 4096 - 2000, 0);
+    slow_block[seg_b>>5] = 1'b1;
+    long_cmd.prp1 = seg_a;
+    long_cmd.prp2 = {4'h2, 4'h0, 24'h0, 32'(16 * 21)};
+    long_cmd.data = walk_sgl(long_cmd.prp1, long_cmd.prp2, 1'b1, 0, long_cmd.dir, 1'b0);
+
+    other = prp_command(15);
+    other.dir = DIR_H2C;
+    same = prp_command(11);
+    same.dir = DIR_C2H;
+
+    ctx_failed[11] = 1'b0;
+    ctx_failed[12] = 1'b0;
+    ctx_failed[15] = 1'b0;
+    first_segment[11] = 0;
+    first_segment[12] = 0;
+    first_segment[15] = 0;
+    send_request(long_cmd, 1'b1, 0, 4096);
+    while (first_segment[12] == 0) @(posedge clk);
+    repeat (150) @(posedge clk);
+    sent = cycle;
+    for (int unit = 1; unit < 6; unit++) send_request(long_cmd, 1'b0, 4096 * unit, 4096);
+    send_request(other, 1'b1, 0, other.total);
+    send_request(same, 1'b1, 0, same.total);
+    while ((first_segment[15] == 0 || first_segment[11] == 0) && cycle < sent + 2000) begin
+      @(posedge clk);
+    end
+    if (first_segment[15] == 0 || first_segment[15] > sent + 200 || first_segment[11] == 0 ||
+        first_segment[11] > sent + 200 || expected[12].size() == 0) begin
+      $error("ctx 15 and 11 sent behind five held requests of ctx 12 from %0d gave their first segments at %0d and %0d, ctx 12 still open %0d",
+             sent, first_segment[15], first_segment[11], expected[12].size());
+      errors++;
+    end
+    drain();
+    slow_block.delete(seg_b >> 5);
+  endtask
+
   // The same long read, told of a failed data read of its command while the walk waits for
   // the held segment. The rest of the request must end at once with 0/04h.
   task automatic told_failed();
@@ -521,6 +580,7 @@
     chain_bound();
     stale_read();
     no_stall();
+    held_context();
     told_failed();
 
     // Descriptors of 1 to 64 bytes, so that requests are cut in pieces in every layout, inside
