@@ -377,9 +377,9 @@ unv_xlat
   segment read therefore takes one parking place, and its later units wait in the store
   while the port goes on for every other context, in both directions. The head of a
   context's list goes back once the context has nothing parked. It is read from the store
-  (a 1R1W RAM with its contexts and links in flops) into a register and enters as an
-  arrival ahead of the port, which stays closed for that cycle, so one arrival a cycle
-  reaches the parking places. The port's ready depends only on flops of the unit and on the
+  (a 1R1W RAM, with the contexts and links in flops) and enters from the RAM's output
+  register as an arrival ahead of the port, which stays closed for that cycle, so one
+  arrival a cycle reaches the parking places. The port's ready depends only on flops of the unit and on the
   request's direction, so no compare of the request's context reaches unv_cmd, and unv_cmd
   needs no report of waiting contexts. Firmware transfers take the same path.
 

@@ -24,11 +24,10 @@ Failing tests and proofs
   same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
   after the held read went out, against 128 reads and 141 writes in the same window before
   the held command (simulator, seed 1, with SGL requests cut in pieces).
-- ``tests/sgl_segment_hold_read_few``, ``_write_few`` and ``_cross`` fail in the same way,
-  0 CQEs against 115, 144 and 114. In the first two each unit needs about 8 descriptors,
-  and in ``_cross`` a write's segment read is held beside background reads.
+- ``tests/sgl_segment_hold_read_few`` and ``_write_few`` fail in the same way, 0 CQEs
+  against 115 and 144. In them each unit needs about 8 descriptors.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
-  2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross``:
+  2,000 cycles in runs of ``_read_few`` and ``_write_few`` (the first two points):
 
   - Reads: the held Read's units that the FTL has already sent fill every chunk of the read
     quota (16 of 16 for the whole hold), because they cannot leave for the host before the
@@ -38,18 +37,35 @@ Failing tests and proofs
   - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
     FTL in unit order, so every later Write waits behind the held Write's unit (see
     Weaknesses).
-  - ``_cross``: the request port from unv_cmd to unv_xlat, which carries both directions in
-    one order, accepted no request for the whole hold. Its head was the held Write's next
-    request. unv_xlat parks a request whose context's walk is waiting, and keeps its four
-    parking places for such requests (three for controller-to-host ones), so the held
-    Write's later units filled them and the port stopped. Every later request of every
-    context then waited, and the background reads' landed units kept the read quota full
-    (16 of 16) because their requests could not reach the walkers. The writes of
-    ``_write`` and ``_write_few`` meet the same port. Removing it needs unv_cmd to hold back
-    the units of a context that has a request parked, or a parking place for every context.
+  - Writes, once the translation unit held a waiting context's later requests apart: the
+    request port no longer stops, and the held Write's later units all take write chunks.
+    In a probe run of ``_write_few`` (seed 1) the port refused no request over the hold,
+    one of the held Write's requests was parked and 12 on average waited in the held store,
+    so with the one in its walker the held Write kept some 14 of the 15 write chunks
+    (counted from its requests, not read from the allocator). Background Writes then wait
+    for a chunk as well as for the FTL write order, so a cap on the write chunks of one
+    command is needed besides an FTL write order that lets later Writes pass.
+
+  The chunk counts of the first two points were taken before the held store. Until then the
+  held Write's later units also filled the four parking places and stopped the segment
+  request port for every context, which is what failed ``tests/sgl_segment_hold_cross``.
+  That test now passes, with 128 and 131 background CQEs beside the held Write against 114
+  and 130 alone (simulator, seeds 1 and 2). The four tests above still complete 0
+  background CQEs in the window (simulator, seed 1).
 - ``tests/sgl_small_descriptors_cross`` fails. Background reads beside two 128 KiB writes at
-  a time with Data Blocks of 160 to 224 bytes, none held, completed 89 CQEs against 114
-  alone (78 %, against 95 %).
+  a time with Data Blocks of 160 to 224 bytes, none held, completed 99 and 100 CQEs against
+  114 alone (86 % and 87 %, against 95 %; simulator, seeds 1 and 2), up from 89 (78 %)
+  while the writes' later requests still filled the parking places. The segment request
+  port no longer stops: in a probe run of seed 1 it refused a request in one cycle of
+  20,000, and the parking places held one request (a write's) most of the time. What the
+  reads meet now is the staging buffer. In the same run, over 10,000 cycles inside the
+  window beside the writes, the buffer refused the FTL read stream's landing words in 891
+  cycles and unv_dma's buffer reads for host writes in 1,385 cycles, against 20 and 291
+  alone, while the writes landed 8,446 words from the host (2,420 of them partial, since the
+  Data Blocks do not end on 32-byte boundaries) and the FTL write stream read 7,137. The
+  host offered read data in 96 % of the cycles, but a segment read's latency rose only from
+  4 to 46 cycles. Whether the partial landing words or the banks' total load hold the reads
+  back was not separated.
 
 Missed targets
 --------------
@@ -236,6 +252,20 @@ Performance:
   command can wait up to one host read latency for it.
 - A request reaches its xlat walker a cycle after the choice, because the dispatch is
   registered.
+- At most one request of a context is parked in unv_xlat, and the later ones wait in the
+  held store. A held request goes back to the parking places two cycles after its context's
+  parked request leaves, and the request port is closed in the cycle it goes back. The
+  throughput tests still meet their targets (simulator, seed 1, every figure within 0.6
+  GB/s of the README's, the lowest 13.99 GB/s host to controller in
+  ``tests/throughput_sgl_pi_separate`` against 14.15), but the cost was not measured on its
+  own.
+- The heads of the held lists go back lowest store place first, not oldest first. Order is
+  kept only within a context.
+- The held store adds a 1R1W RAM of one 292-bit request per buffer chunk (32 in the full
+  build, 4 in the reduced one) to unv_xlat, and compares of every place's context with the
+  port's and with the parked requests' contexts. Neither synthesis nor layout has been run on
+  it, so the README's cell, macro and slack figures of unv_xlat are those of the design
+  before it.
 - unv_dma's segment store releases in arrival order, so a unit whose segments arrive ahead
   of an earlier-opened unit's waits behind it.
 - The piece and failed-read logic was synthesized once more on its own branch with
