@@ -386,6 +386,14 @@ keep overlapping pairs apart. On the design before the wait list, the same fault
 the lock's drained output tied high gave the same failures and passes, apart from
 ``fused_lock_shared``, which was not run there.
 
+Two more copies check the translation unit's held store. In one, every request entering the
+store was made the head of its context's list at once (``held_head[held_free] <= 1'b1``),
+so a context's held requests could leave out of order. All six ``xlat/`` runs failed on it
+in the simulator, seed 1, on the checker's ``a_port_order`` and on the testbenches' segment
+order checks. The other is the design before the store, with the scenario ``held_context``
+added: ``xlat/xlat_sgl_seed1`` failed there, the other contexts' first segments coming 589
+and 601 cycles after they were sent, behind the held segment read.
+
 Coverage
 --------
 
