@@ -294,6 +294,11 @@ The scenario ``no_stall`` of ``xlat/xlat_sgl_seed1`` to ``_seed3`` gives a read 
 descriptors in two segments, the second held for 600 cycles. It fails when a later PRP
 request of either direction, sent after the walk has used up its queue, takes more than 100
 cycles to its first segment, or when the long request was not cut in pieces. The scenario
+``held_context`` sends a read of six units whose first unit waits for such a held segment,
+then its five later requests at once, then a PRP request of each direction on two other
+contexts, and fails when either of those takes more than 200 cycles to its first segment.
+The five later requests are more than the parking places hold, so the scenario fails when
+they can stop the request port. The scenario
 ``told_failed`` tells the translation unit of a failed data read of such a request while its
 walk waits for the held segment, and fails unless the rest of the request ends within 50
 cycles with 0/04h. Eight mixes of a read and a write on 512 B blocks with PI, in extended
@@ -380,6 +385,14 @@ ended with 2/85h), and so did ``tests/fused_with_writes`` and ``tests/fused_lock
 keep overlapping pairs apart. On the design before the wait list, the same fault written as
 the lock's drained output tied high gave the same failures and passes, apart from
 ``fused_lock_shared``, which was not run there.
+
+Two more copies check the translation unit's held store. In one, every request entering the
+store was made the head of its context's list at once (``held_head[held_free] <= 1'b1``),
+so a context's held requests could leave out of order. All six ``xlat/`` runs failed on it
+in the simulator, seed 1, on the checker's ``a_port_order`` and on the testbenches' segment
+order checks. The other is the design before the store, with the scenario ``held_context``
+added: ``xlat/xlat_sgl_seed1`` failed there, the other contexts' first segments coming 589
+and 601 cycles after they were sent, behind the held segment read.
 
 Coverage
 --------
