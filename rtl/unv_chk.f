@@ -19,6 +19,7 @@ rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_fw_chk.sv
 rtl/chk/unv_handoff_chk.sv
 rtl/chk/unv_irq_chk.sv
+rtl/chk/unv_landed_chk.sv
 rtl/chk/unv_pi_chk.sv
 rtl/chk/unv_ram_chk.sv
 rtl/chk/unv_regs_chk.sv
@@ -39,6 +40,7 @@ rtl/chk/unv_fetch_land_bind.sv
 rtl/chk/unv_fw_bind.sv
 rtl/chk/unv_handoff_bind.sv
 rtl/chk/unv_irq_bind.sv
+rtl/chk/unv_landed_bind.sv
 rtl/chk/unv_pi_bind.sv
 rtl/chk/unv_regs_bind.sv
 rtl/chk/unv_top_props_bind.sv

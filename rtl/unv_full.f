@@ -84,9 +84,11 @@ rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv
 rtl/buf/unv_buf_order.sv
+rtl/buf/unv_buf_done.sv
 rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
+rtl/pi/unv_pi_land.sv
 rtl/pi/unv_pi_ing.sv
 rtl/cpl/unv_cpl_select.sv
 rtl/cpl/unv_cpl_credit.sv

@@ -64,6 +64,9 @@ module unv_drain_issue_props
   assign blkchk.blk_valid = 1'b0;
   assign blkchk.blk_ctx = '0;
   assign blkchk.blk_chunk = '0;
+  assign blkchk.taken_valid = 1'b0;
+  assign blkchk.taken_chunk = '0;
+  assign blkchk.taken_count = '0;
   assign blkchk.land_valid = 1'b0;
   assign blkchk.land_chunk = '0;
   assign blkchk.land_count = '0;
@@ -256,6 +259,7 @@ module unv_drain_issue_props
   assign irq_wr.data = '0;
   assign irq_wr.len = 5'd4;
   assign land_wr.ready = land_ready_in;
+  assign land_wr.done = '0;
   assign src_rd.req_ready = src_ready_in;
   assign src_rd.rsp_valid = src_rsp_in;
   assign src_rd.rsp_data = '0;

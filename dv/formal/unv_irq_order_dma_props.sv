@@ -134,11 +134,15 @@ module unv_irq_order_dma_props
   assign blkchk.blk_valid = 1'b0;
   assign blkchk.blk_ctx = '0;
   assign blkchk.blk_chunk = '0;
+  assign blkchk.taken_valid = 1'b0;
+  assign blkchk.taken_chunk = '0;
+  assign blkchk.taken_count = '0;
   assign blkchk.land_valid = 1'b0;
   assign blkchk.land_chunk = '0;
   assign blkchk.land_count = '0;
   assign blkchk.blk_ok = 1'b0;
   assign land_wr.ready = 1'b1;
+  assign land_wr.done = '0;
   assign src_rd.req_ready = 1'b1;
   assign src_rd.rsp_valid = 1'b0;
   assign src_rd.rsp_data = '0;

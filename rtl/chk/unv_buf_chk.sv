@@ -47,6 +47,10 @@ module unv_buf_chk
     input logic                   win_we,
     input logic [   CHUNK_W+11:0] win_addr,
     input logic                   win_rsp,
+    // write reports
+    input logic [ BUF_DONE_W-1:0] land_done,
+    input logic [ BUF_DONE_W-1:0] ing_done,
+    input logic [ BUF_DONE_W-1:0] ing_pi_done,
     // queues and arbitration
     input logic [  NUM_PORTS-1:0] accept,
     input logic [  NUM_PORTS-1:0] ready,
@@ -269,6 +273,43 @@ module unv_buf_chk
                                                          || head_hazard[port]))
     else $error("port %0d queue head waited 32 cycles with nothing holding it off", port);
   end
+
+  // WRITE REPORTS
+  // Each writing port reports no more writes than it has taken, and at most one landing word a
+  // cycle. The top-level checker of landed reads holds the requesters to the reports.
+  localparam int unsigned OutW = 8;
+
+  logic [OutW-1:0] land_out;
+  logic [OutW-1:0] ing_out;
+  logic [OutW-1:0] ing_pi_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land_out   <= '0;
+      ing_out    <= '0;
+      ing_pi_out <= '0;
+    end else begin
+      land_out   <= land_out + OutW'(land_valid && land_ready) - OutW'(land_done);
+      ing_out    <= ing_out + OutW'(ing_valid && ing_ready) - OutW'(ing_done);
+      ing_pi_out <= ing_pi_out + OutW'(ing_pi_valid && ing_pi_ready) - OutW'(ing_pi_done);
+    end
+  end
+
+  a_land_done_taken :
+  assert property (int'(land_done) <= int'(land_out))
+  else $error("landing port reported %0d writes with %0d taken", land_done, land_out);
+
+  a_land_done_one :
+  assert property (land_done <= BUF_DONE_W'(1))
+  else $error("landing port reported %0d writes in one cycle", land_done);
+
+  a_ing_done_taken :
+  assert property (int'(ing_done) <= int'(ing_out))
+  else $error("ing_wr reported %0d writes with %0d taken", ing_done, ing_out);
+
+  a_ing_pi_done_taken :
+  assert property (int'(ing_pi_done) <= int'(ing_pi_out))
+  else $error("ing_pi_wr reported %0d writes with %0d taken", ing_pi_done, ing_pi_out);
 
   // CHUNK ALLOCATION
   logic [NUM_CHUNKS-1:0] held;

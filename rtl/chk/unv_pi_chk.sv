@@ -89,11 +89,9 @@ module unv_pi_chk
   assert property (wr_valid |-> wr_be == '1)
   else $error("ingress data write is not a full word");
 
-  a_pi_wr_one_slot :
-  assert property (pi_wr_valid |-> pi_wr_be inside {
-      HSTRB_W'(8'hFF), HSTRB_W'(8'hFF) << 8, HSTRB_W'(8'hFF) << 16, HSTRB_W'(8'hFF) << 24
-  })
-  else $error("ingress tuple write does not cover exactly one PI slot");
+  a_pi_wr_whole :
+  assert property (pi_wr_valid |-> pi_wr_be == '1)
+  else $error("ingress tuple write is not a whole PI word");
 
   a_quiet_in_clear :
   assert property (disable iff (!rst_n) clear |-> !(rd_valid || wr_valid || pi_rd_valid ||

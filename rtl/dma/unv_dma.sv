@@ -204,6 +204,7 @@ module unv_dma
       .rready      (m_host_rready),
       .land_valid  (land_wr.valid),
       .land_ready  (land_wr.ready),
+      .land_done   (land_wr.done),
       .land_pi     (land_wr.pi),
       .land_addr   (land_wr.addr),
       .land_data   (land_wr.data),
@@ -237,6 +238,7 @@ module unv_dma
   logic rel_drop;
   logic rel_join;
   logic rel_mark;
+  logic [BLK_IN_UNIT_W:0] rel_need;
   unv_status_t rel_status;
 
   unv_dma_rel #(
@@ -274,6 +276,7 @@ module unv_dma
       .out_drop  (rel_drop),
       .out_join  (rel_join),
       .out_mark  (rel_mark),
+      .out_need  (rel_need),
       .out_status(rel_status)
   );
 
@@ -298,6 +301,12 @@ module unv_dma
       .seg_join      (rel_join),
       .seg_mark      (rel_mark),
       .seg_status    (rel_status),
+      .seg_need      (rel_need),
+      .open_valid    (blkchk.open_valid),
+      .open_chunk    (blkchk.open_chunk),
+      .land_valid    (blkchk.land_valid),
+      .land_chunk    (blkchk.land_chunk),
+      .land_count    (blkchk.land_count),
       .issued_valid  (xdone.issued_valid),
       .issued_ctx    (xdone.issued_ctx),
       .issued_chunk  (xdone.issued_chunk),

@@ -30,6 +30,7 @@ module unv_dma_land
     // BUFFER WRITES
     output logic                   land_valid,
     input  logic                   land_ready,
+    input  logic [ BUF_DONE_W-1:0] land_done,
     output logic                   land_pi,
     output logic [BUF_WADDR_W-1:0] land_addr,
     output logic [    HDATA_W-1:0] land_data,
@@ -230,12 +231,34 @@ module unv_dma_land
   );
 
   // BUFFER WRITE REGISTER
-  // A tag is reported only once the write holding its last byte is taken by the buffer.
-  // The last beat always carries a byte, so it always loads a word or a flush.
+  // A tag is reported only once the write holding its last byte is in the RAM. Every write
+  // taken by the buffer waits in the written queue until the buffer reports it, and the last
+  // write of a tag carries the report. The last beat always carries a byte, so it always loads
+  // a word or a flush.
+  localparam int unsigned WrittenDepth = 32;  // the buffer holds no more landing words
+
+  typedef struct packed {
+    logic              final_write;
+    logic [TagW-1:0]   tag;
+    logic [SLOT_W-1:0] slot;
+    logic              err;
+  } written_t;
+
   logic load_word;
   logic load_flush;
   logic load_final;
   logic out_final;
+  logic [TagW-1:0] out_tag;
+  logic [SLOT_W-1:0] out_slot;
+  logic out_err;
+  written_t written_new;
+  written_t written_head;
+  logic written_pop;
+  logic written_empty;
+  logic written_full_unused;
+  logic [$clog2(WrittenDepth + 1)-1:0] written_count_unused;
+  written_t written_entries_unused[WrittenDepth];
+  logic [WrittenDepth-1:0] written_entry_valid_unused;
 
   assign load_word  = b_valid && !b_step && need_word && out_free;
   assign load_flush = b_valid && b_step && out_free;
@@ -247,7 +270,7 @@ module unv_dma_land
       out_final  <= 1'b0;
       done_valid <= 1'b0;
     end else begin
-      done_valid <= land_valid && land_ready && out_final;
+      done_valid <= written_pop && written_head.final_write;
       if (out_free) begin
         land_valid <= load_word || load_flush;
         out_final  <= load_final;
@@ -255,22 +278,42 @@ module unv_dma_land
     end
   end
 
-  logic [TagW-1:0] out_tag;
-  logic [SLOT_W-1:0] out_slot;
-  logic out_err;
-
   always_ff @(posedge clk) begin
     if (load_final) begin
       out_tag  <= b_tag;
       out_slot <= desc.slot;
       out_err  <= tag_err[b_tag] || b_err;
     end
-    if (land_valid && land_ready) begin
-      done_tag  <= out_tag;
-      done_slot <= out_slot;
-      done_err  <= out_err;
+    if (written_pop) begin
+      done_tag  <= written_head.tag;
+      done_slot <= written_head.slot;
+      done_err  <= written_head.err;
     end
   end
+
+  assign written_new = '{final_write: out_final, tag: out_tag, slot: out_slot, err: out_err};
+
+  // The buffer reports one landing word a cycle at most, and what it finishes during a clear
+  // is dropped with the queue
+  assign written_pop = (land_done != '0) && !written_empty && !clear;
+
+  unv_fifo #(
+      .WIDTH($bits(written_t)),
+      .DEPTH(WrittenDepth)
+  ) u_written (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (land_valid && land_ready),
+      .push_data  (written_new),
+      .pop        (written_pop),
+      .head       (written_head),
+      .empty      (written_empty),
+      .full       (written_full_unused),
+      .count      (written_count_unused),
+      .entries    (written_entries_unused),
+      .entry_valid(written_entry_valid_unused)
+  );
 
   always_ff @(posedge clk) begin
     if (load_word || load_flush) begin
@@ -290,6 +333,6 @@ module unv_dma_land
     end
   end
 
-  assign busy = b_valid || land_valid;
+  assign busy = b_valid || land_valid || !written_empty;
 
 endmodule

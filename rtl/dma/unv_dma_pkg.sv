@@ -34,6 +34,7 @@ package unv_dma_pkg;
     logic [CTX_W-1:0]       ctx;
     logic [CHUNK_W-1:0]     chunk;
     unv_status_t            status;
+    logic [BLK_IN_UNIT_W:0] need;       // pieces of the chunk landed before the reads
   } unv_dma_r_t;
 
 endpackage

@@ -56,6 +56,7 @@ module unv_dma_rd
     // BUFFER WRITES
     output logic                   land_valid,
     input  logic                   land_ready,
+    input  logic [ BUF_DONE_W-1:0] land_done,
     output logic                   land_pi,
     output logic [BUF_WADDR_W-1:0] land_addr,
     output logic [    HDATA_W-1:0] land_data,
@@ -807,6 +808,7 @@ module unv_dma_rd
       .in_err    (head_err),
       .land_valid(land_valid),
       .land_ready(land_ready),
+      .land_done (land_done),
       .land_pi   (land_pi),
       .land_addr (land_addr),
       .land_data (land_data),

@@ -1,4 +1,4 @@
-// Controller-to-host segments held per read unit until the FTL read stream has landed their data.
+// Controller-to-host segments held per read unit until the buffer has taken their data.
 module unv_dma_rel
   import unv_pkg::*;
 #(
@@ -23,7 +23,7 @@ module unv_dma_rel
     input  logic                          in_err,
     input  unv_status_t                   in_status,
 
-    // Packets opened, pieces landed and blocks checked
+    // Packets opened, pieces taken and blocks checked
     unv_blkchk_if.dma blkchk,
 
     // A new command took the context
@@ -31,21 +31,22 @@ module unv_dma_rel
     input logic [CTX_W-1:0] open_ctx,
 
     // SEGMENTS OUT, RELEASED OR DROPPED
-    output logic                          out_valid,
-    input  logic                          out_ready,
-    output logic            [  CTX_W-1:0] out_ctx,
-    output logic            [HADDR_W-1:0] out_haddr,
-    output logic            [ XLEN_W-1:0] out_len,
-    output unv_seg_target_e               out_target,
-    output logic            [CHUNK_W-1:0] out_chunk,
-    output logic            [       11:0] out_boff,
-    output logic                          out_last,
-    output logic                          out_more,
-    output logic                          out_err,
-    output logic                          out_drop,
-    output logic                          out_join,    // the next piece of the unit follows on
-    output logic                          out_mark,    // the head follows on
-    output unv_status_t                   out_status
+    output logic                              out_valid,
+    input  logic                              out_ready,
+    output logic            [      CTX_W-1:0] out_ctx,
+    output logic            [    HADDR_W-1:0] out_haddr,
+    output logic            [     XLEN_W-1:0] out_len,
+    output unv_seg_target_e                   out_target,
+    output logic            [    CHUNK_W-1:0] out_chunk,
+    output logic            [           11:0] out_boff,
+    output logic                              out_last,
+    output logic                              out_more,
+    output logic                              out_err,
+    output logic                              out_drop,
+    output logic                              out_join,    // the next piece of the unit follows on
+    output logic                              out_mark,    // the head follows on
+    output logic            [BLK_IN_UNIT_W:0] out_need,    // pieces landed before its reads
+    output unv_status_t                       out_status
 );
 
   localparam int unsigned NumChunks = 1 << CHUNK_W;
@@ -66,13 +67,13 @@ module unv_dma_rel
     logic               err;
     unv_status_t        status;
     logic               free;    // firmware chunk, bit bucket or error: no block to wait for
-    logic [CountW-1:0]  need;    // PI: pieces of the chunk landed before release
+    logic [CountW-1:0]  need;    // PI: pieces of the chunk taken before release
     logic               bytes;   // host bytes to write: not an error, bit bucket or empty
   } held_t;
 
   // INTAKE
   // A PI slot k belongs to block k of a 512 B format or to the one block of a 4 KiB format,
-  // and its tuple has landed once k + 1 pieces of the chunk have.
+  // and its tuple is in the buffer once k + 1 pieces of the chunk are.
   held_t in_rec;
   held_t head;
   logic store_full;
@@ -172,7 +173,7 @@ module unv_dma_rel
   end
 
   // CHUNK STATE
-  logic [CountW-1:0] landed[NumChunks];  // 512 B pieces landed
+  logic [CountW-1:0] taken[NumChunks];  // 512 B pieces taken by the buffer
   logic [NumChunks-1:0] chunk_failed;
   logic [NUM_CTX-1:0] ctx_failed;  // a block or segment of the command failed
 
@@ -216,29 +217,30 @@ module unv_dma_rel
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChunks; c++) begin
       if (blkchk.open_valid && blkchk.open_chunk == CHUNK_W'(c)) begin
-        landed[c] <= '0;
-      end else if (blkchk.land_valid && blkchk.land_chunk == CHUNK_W'(c)) begin
-        landed[c] <= blkchk.land_count;
+        taken[c] <= '0;
+      end else if (blkchk.taken_valid && blkchk.taken_chunk == CHUNK_W'(c)) begin
+        taken[c] <= blkchk.taken_count;
       end
     end
   end
 
   // RELEASE
-  // A data segment leaves in parts as its 512 B pieces land, counting the strobe of the cycle,
-  // so the writes of a block's last piece go out while its check is still being made. A
-  // failed block stops what is left. Segments never cross a host page, so a part's address
-  // needs no carry past bit 11.
+  // A data segment leaves in parts as the buffer takes its 512 B pieces, counting the strobe of
+  // the cycle, so the write addresses of a block's last piece go out while the piece is still
+  // on its way into the RAM and its check is being made. The part's buffer reads wait for the
+  // pieces to land. A failed block stops what is left. Segments never cross a host page, so a
+  // part's address needs no carry past bit 11.
   logic [CountW-1:0] head_count;
   logic [11:0] head_sent;  // bytes of the head segment already out
   logic [11:0] part_boff;
-  logic [12:0] ready_end;  // chunk data offset up to which the pieces have landed
+  logic [12:0] ready_end;  // chunk data offset up to which the pieces are taken
   logic [12:0] head_end;
   logic [12:0] part_end;
   logic head_ready;
   logic part_final;
 
-  assign head_count = (blkchk.land_valid && blkchk.land_chunk == head.chunk) ?
-      blkchk.land_count : landed[head.chunk];
+  assign head_count = (blkchk.taken_valid && blkchk.taken_chunk == head.chunk) ?
+      blkchk.taken_count : taken[head.chunk];
   assign part_boff = head.boff + head_sent;
   assign ready_end = {head_count, 9'd0};
   assign head_end = 13'(head.boff) + 13'(head.len);
@@ -283,6 +285,12 @@ module unv_dma_rel
   assign out_more = head.more;
   assign out_err = head.err;
   assign out_status = head.status;
+
+  // A part's reads wait for every piece taken when it left. A 4 KiB block's tuple sits in
+  // slot 0 but arrives with the block's last piece. The unit's data segments ahead of it leave
+  // only once all eight pieces are taken, so the count at its release covers the tuple, where
+  // its slot alone would not.
+  assign out_need = head.free ? '0 : head_count;
 
   // The rest of a segment, or a stored next segment of the unit that follows on, lands with the
   // same packet or is in the firmware chunk, so the splitter may keep a burst open for it

@@ -13,21 +13,29 @@ module unv_dma_wr
     input logic [MPS_W-1:0] max_payload,
 
     // SEGMENTS, CONTROLLER TO HOST
-    input  logic                          seg_valid,
-    output logic                          seg_ready,
-    input  logic            [  CTX_W-1:0] seg_ctx,
-    input  logic            [HADDR_W-1:0] seg_haddr,
-    input  logic            [ XLEN_W-1:0] seg_len,
-    input  unv_seg_target_e               seg_target,
-    input  logic            [CHUNK_W-1:0] seg_chunk,
-    input  logic            [       11:0] seg_boff,
-    input  logic                          seg_last,
-    input  logic                          seg_more,
-    input  logic                          seg_err,
-    input  logic                          seg_drop,
-    input  logic                          seg_join,    // next piece of the unit follows on
-    input  logic                          seg_mark,    // the head follows on
-    input  unv_status_t                   seg_status,
+    input  logic                              seg_valid,
+    output logic                              seg_ready,
+    input  logic            [      CTX_W-1:0] seg_ctx,
+    input  logic            [    HADDR_W-1:0] seg_haddr,
+    input  logic            [     XLEN_W-1:0] seg_len,
+    input  unv_seg_target_e                   seg_target,
+    input  logic            [    CHUNK_W-1:0] seg_chunk,
+    input  logic            [           11:0] seg_boff,
+    input  logic                              seg_last,
+    input  logic                              seg_more,
+    input  logic                              seg_err,
+    input  logic                              seg_drop,
+    input  logic                              seg_join,    // next piece of the unit follows on
+    input  logic                              seg_mark,    // the head follows on
+    input  unv_status_t                       seg_status,
+    input  logic            [BLK_IN_UNIT_W:0] seg_need,    // pieces landed before its reads
+
+    // READ PIECES LANDED IN THE BUFFER
+    input logic                   open_valid,
+    input logic [    CHUNK_W-1:0] open_chunk,
+    input logic                   land_valid,
+    input logic [    CHUNK_W-1:0] land_chunk,
+    input logic [BLK_IN_UNIT_W:0] land_count,
 
     // READ UNIT ISSUED: every write address of the request is in the ordered queue
     output logic               issued_valid,
@@ -119,6 +127,7 @@ module unv_dma_wr
   logic cur_skip;  // failed, dropped or bit bucket: no host write
   logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
+  logic [BLK_IN_UNIT_W:0] cur_need;
   logic [7:0] mps_beats;
   logic burst_open;
   logic [7:0] open_limit_beat;
@@ -139,18 +148,19 @@ module unv_dma_wr
   end
   // A second segment waits in the next register, so a block's PI follows its data at once
   typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    logic [HADDR_W-1:0] haddr;
-    logic [XLEN_W-1:0]  len;
-    logic               pi;
-    logic [CHUNK_W-1:0] chunk;
-    logic [11:0]        boff;
-    logic               last;
-    logic               more;
-    logic               err;
-    logic               follow;
-    logic               skip;
-    unv_status_t        status;
+    logic [CTX_W-1:0]       ctx;
+    logic [HADDR_W-1:0]     haddr;
+    logic [XLEN_W-1:0]      len;
+    logic                   pi;
+    logic [CHUNK_W-1:0]     chunk;
+    logic [11:0]            boff;
+    logic                   last;
+    logic                   more;
+    logic                   err;
+    logic                   follow;
+    logic                   skip;
+    unv_status_t            status;
+    logic [BLK_IN_UNIT_W:0] need;
   } split_seg_t;
 
   split_seg_t seg_in;
@@ -174,7 +184,8 @@ module unv_dma_wr
           err: seg_err,
           follow: seg_join,
           skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
-          status: seg_status
+          status: seg_status,
+          need: seg_need
       };
   // The next register takes a segment in the cycle its own one moves on, so a unit's short
   // last segments reach the splitter one a cycle
@@ -248,6 +259,7 @@ module unv_dma_wr
       cur_join <= load_seg.follow;
       cur_skip <= load_seg.skip;
       cur_status <= load_seg.status;
+      cur_need <= load_seg.need;
     end else if (take_piece) begin
       // Only a piece cut at its room keeps the segment, so the next one starts at the limit.
       // The segment's stop and the buffer's skew from the host offset do not move along it.
@@ -412,6 +424,7 @@ module unv_dma_wr
     r_in.ctx = cur_ctx;
     r_in.chunk = cur_chunk;
     r_in.status = cur_err ? cur_status : STATUS_OK;
+    r_in.need = cur_need;
   end
 
   // ISSUED REPORT
@@ -548,9 +561,38 @@ module unv_dma_wr
   logic unused_done_full;
   logic [CTX_W+CHUNK_W+STATUS_W-1:0] done_head;
 
+  // LANDED PIECES
+  // A piece's write address may have left before its data is in the RAM, so its reads wait
+  // until the pieces it needs have landed, counting the strobe of the cycle
+  localparam int unsigned NumChunks = 1 << CHUNK_W;
+
+  logic [BLK_IN_UNIT_W:0] landed[NumChunks];
+  logic [BLK_IN_UNIT_W:0] head_landed;
+  logic head_in_ram;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumChunks; c++) landed[c] <= '0;
+    end else begin
+      for (int c = 0; c < NumChunks; c++) begin
+        if (open_valid && open_chunk == CHUNK_W'(c)) begin
+          landed[c] <= '0;
+        end else if (land_valid && land_chunk == CHUNK_W'(c)) begin
+          landed[c] <= land_count;
+        end
+      end
+    end
+  end
+
+  // Firmware, bit-bucket and error parts need nothing landed
+  assign head_landed = (land_valid && land_chunk == r_head.chunk) ? land_count :
+      landed[r_head.chunk];
+  assign head_in_ram = (r_head.need == '0) || (head_landed >= r_head.need);
+
   assign rq_busy = !r_empty;
   assign req_done_flag = r_head.done && (rq_word == r_head.last_word);
-  assign req_load = rq_busy && r_head.words && (!src_rd.req_valid || src_rd.req_ready) &&
+  assign req_load = rq_busy && r_head.words && head_in_ram &&
+      (!src_rd.req_valid || src_rd.req_ready) &&
       (credit_used < CountW'(DATA_DEPTH)) && !side_full && !clear &&
       (!req_done_flag || (done_pending < CountW'(4)));
 

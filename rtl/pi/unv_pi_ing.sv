@@ -394,7 +394,8 @@ module unv_pi_ing
 
   // STAGE 1: BUFFER WRITES
   // The data word and the block's tuple go out on their own ports, and the beat moves on
-  // only when both are taken, so the block report never precedes either write.
+  // only when both are taken, so no strobe or report precedes either write.
+  logic    track_full;
   logic    s1_valid;
   logic    s1_ready;
   logic    s1_advance;
@@ -417,7 +418,7 @@ module unv_pi_ing
   assign s1_pi_write = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
   assign s1_data_ok  = s1_hold || (ing_wr.valid && ing_wr.ready);
   assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || (ing_pi_wr.valid && ing_pi_wr.ready);
-  assign s1_done     = s1_data_ok && s1_pi_ok;
+  assign s1_done     = s1_data_ok && s1_pi_ok && !track_full;
   assign s1_advance  = s1_valid && s1_done && s2_ready;
 
   always_ff @(posedge clk) begin
@@ -462,8 +463,25 @@ module unv_pi_ing
   assign ing_pi_wr.valid = s1_valid && s1_pi_write && !s1_pi_hold && !clear;
   assign ing_pi_wr.pi = 1'b1;
   assign ing_pi_wr.addr = BUF_WADDR_W'({s1_beat.chunk, s1_beat.blk[BLK_IN_UNIT_W-1]});
-  assign ing_pi_wr.data = {(HDATA_W / PI_W) {host_tuple}};
-  assign ing_pi_wr.be = HSTRB_W'(8'hFF) << {s1_beat.blk[1:0], 3'b000};
+  assign ing_pi_wr.be = '1;
+
+  // The tuple goes out in a whole PI word, beside the tuples of the earlier blocks that share
+  // the word, so the buffer writes it without a read-merge-write and reports it a cycle after
+  // its pop. Slots of later blocks carry stale tuples until those blocks write the word again.
+  localparam int unsigned Slots = HDATA_W / PI_W;
+
+  logic [PI_W-1:0] word_tuples[Slots];
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      ing_pi_wr.data[slot*PI_W+:PI_W] = (s1_beat.blk[1:0] == 2'(slot)) ? host_tuple :
+          word_tuples[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_pi_wr.valid && ing_pi_wr.ready) word_tuples[s1_beat.blk[1:0]] <= host_tuple;
+  end
 
   // STAGE 2: BEAT CRC
   logic          s2_valid;
@@ -572,27 +590,29 @@ module unv_pi_ing
     if (s2_take) running <= block_crc;
   end
 
-  // Landed and checked strobes. The host write side releases a piece's writes once it has
-  // landed, and stops a read's later writes when a block fails.
-  logic s1_piece_end;
+  // Taken and checked strobes. The host write side lets a piece's write addresses go once the
+  // buffer has taken it, and stops a read's later writes when a block fails.
+  logic                   s1_piece_end;
+  logic [BLK_IN_UNIT_W:0] s1_piece_count;
 
   assign s1_piece_end = (s1_beat.word[WORD_OFF_W-BLK_IN_UNIT_W-1:0] == '1);
+  assign s1_piece_count = {1'b0, s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W]} +
+      (BLK_IN_UNIT_W + 1)'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      blkchk.land_valid <= 1'b0;
-      blkchk.blk_valid  <= 1'b0;
+      blkchk.taken_valid <= 1'b0;
+      blkchk.blk_valid   <= 1'b0;
     end else begin
-      blkchk.land_valid <= s1_advance && s1_piece_end;
-      blkchk.blk_valid  <= report_push;
+      blkchk.taken_valid <= s1_advance && s1_piece_end;
+      blkchk.blk_valid   <= report_push;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_advance && s1_piece_end) begin
-      blkchk.land_chunk <= s1_beat.chunk;
-      blkchk.land_count <= {1'b0, s1_beat.word[WORD_OFF_W-1-:BLK_IN_UNIT_W]} +
-          (BLK_IN_UNIT_W + 1)'(1);
+      blkchk.taken_chunk <= s1_beat.chunk;
+      blkchk.taken_count <= s1_piece_count;
     end
     if (report_push) begin
       blkchk.blk_ctx   <= s2_beat.ctx;
@@ -600,6 +620,31 @@ module unv_pi_ing
       blkchk.blk_ok    <= (report_new.status == STATUS_OK);
     end
   end
+
+  // LANDING
+  // A piece or block end waits here until the buffer has reported its writes in the RAM
+  logic blocks_landed;
+
+  unv_pi_land u_land (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .data_take    (ing_wr.valid && ing_wr.ready),
+      .data_done    (ing_wr.done),
+      .pi_take      (ing_pi_wr.valid && ing_pi_wr.ready),
+      .pi_done      (ing_pi_wr.done),
+      .push         (s1_advance && (s1_piece_end || s1_beat.blk_end)),
+      .push_chunk   (s1_beat.chunk),
+      .push_count   (s1_piece_count),
+      .push_piece   (s1_piece_end),
+      .push_block   (s1_beat.blk_end),
+      .full         (track_full),
+      .land_valid   (blkchk.land_valid),
+      .land_chunk   (blkchk.land_chunk),
+      .land_count   (blkchk.land_count),
+      .report_taken (ing.blk_valid && ing.blk_ready),
+      .blocks_landed(blocks_landed)
+  );
 
   // BLOCK REPORTS
   report_t report_head;
@@ -627,7 +672,8 @@ module unv_pi_ing
       .entry_valid(reports_entry_valid_unused)
   );
 
-  assign ing.blk_valid  = !report_empty;
+  // A block is reported once checked and landed
+  assign ing.blk_valid  = !report_empty && blocks_landed;
   assign ing.blk_ctx    = report_head.ctx;
   assign ing.blk_chunk  = report_head.chunk;
   assign ing.blk_idx    = report_head.blk;

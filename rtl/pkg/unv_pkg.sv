@@ -56,6 +56,7 @@ package unv_pkg;
   localparam int unsigned BUF_BANKS = 4;
   localparam int unsigned PI_SLOTS = 8;  // 8-byte PI slots a chunk
   localparam int unsigned PI_WADDR_W = CHUNK_W + 1;  // two PI words a chunk
+  localparam int unsigned BUF_DONE_W = 3;  // writes of one port that reach the RAM in a cycle
   localparam logic [CHUNK_W-1:0] FW_CHUNK = '0;  // held by firmware, outside both quotas
   localparam int unsigned BLK_IN_UNIT_W = 3;  // block index within a 4 KiB unit
   localparam int unsigned UNIT_W = 14;  // unit index within a command

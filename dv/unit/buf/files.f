@@ -12,12 +12,15 @@ rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
 rtl/if/unv_chunk_if.sv
+rtl/common/unv_fifo.sv
 rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv
 rtl/buf/unv_buf_order.sv
+rtl/buf/unv_buf_done.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf.sv
 rtl/chk/unv_ram_chk.sv
+rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_buf_chk.sv
 rtl/chk/unv_buf_reqq_chk.sv
 rtl/chk/unv_buf_bind.sv

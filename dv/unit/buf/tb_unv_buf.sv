@@ -337,6 +337,20 @@ module tb_unv_buf;
     end
   end
 
+  // WRITE REPORTS
+  // Every write taken on the landing and FTL ingress ports is reported once
+  longint unsigned land_done_count = 0;
+  longint unsigned ing_done_count = 0;
+  longint unsigned ing_pi_done_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      land_done_count += land_wr.done;
+      ing_done_count += ing_wr.done;
+      ing_pi_done_count += ing_pi_wr.done;
+    end
+  end
+
   // RESPONSE CHECKS
   always @(posedge clk) begin
     expect_t item;
@@ -477,6 +491,13 @@ module tb_unv_buf;
         egr_pi_expect.size() != 0) begin
       $error("reads left unanswered: %0d %0d %0d %0d", src_expect.size(), egr_expect.size(),
              win_expect.size(), egr_pi_expect.size());
+      errors++;
+    end
+    if (land_done_count != accepted[0] || ing_done_count != accepted[3] ||
+        ing_pi_done_count != accepted[6]) begin
+      $error("writes reported %0d %0d %0d of %0d %0d %0d taken (landing, ingress, ingress PI)",
+             land_done_count, ing_done_count, ing_pi_done_count, accepted[0], accepted[3],
+             accepted[6]);
       errors++;
     end
   endtask

@@ -495,6 +495,29 @@ module tb_unv_dma;
   // READ STREAM: packet opens and block-checked strobes, one packet at a time as the FTL
   // stream gives them. A failed piece is followed by the rest of the packet's strobes.
 
+  // Pieces taken by the buffer and not yet landed, and the pieces of each chunk landed
+  typedef struct {
+    int unsigned     chunk;
+    int unsigned     count;
+    longint unsigned due;
+  } land_t;
+
+  land_t land_queue[$];
+  int unsigned landed_pieces[NumChunks];
+
+  always @(negedge clk) begin
+    blkchk.land_valid = 1'b0;
+    if (blkchk.open_valid) landed_pieces[blkchk.open_chunk] = 0;
+    if (land_queue.size() != 0 && land_queue[0].due <= cycle) begin
+      land_t item;
+      item = land_queue.pop_front();
+      blkchk.land_valid = 1'b1;
+      blkchk.land_chunk = CHUNK_W'(item.chunk);
+      blkchk.land_count = (BLK_IN_UNIT_W + 1)'(item.count);
+      landed_pieces[item.chunk] = item.count;
+    end
+  end
+
   task automatic drive_opens();
     forever begin
       request_t r;
@@ -518,15 +541,23 @@ module tb_unv_dma;
       r = check_queue.pop_front();
       while (!opened.exists(r.id)) @(negedge clk);
       while (join_run && !segs_queued.exists(r.id)) @(negedge clk);
-      // Pieces land one by one. A 512 B block is checked the cycle after it lands, a 4 KiB
-      // block the cycle after its last piece.
+      // The buffer takes pieces one by one. A 512 B block is checked the cycle after it is
+      // taken, a 4 KiB block the cycle after its last piece. Each piece lands in the RAM a few
+      // cycles after it is taken, in order.
       for (int unsigned k = 1; k <= 8; k++) begin
+        land_t item;
         repeat (perf ? 3 : rnd(0, 24)) @(negedge clk);
-        blkchk.land_valid = 1'b1;
-        blkchk.land_chunk = CHUNK_W'(r.chunk);
-        blkchk.land_count = (BLK_IN_UNIT_W + 1)'(k);
+        blkchk.taken_valid = 1'b1;
+        blkchk.taken_chunk = CHUNK_W'(r.chunk);
+        blkchk.taken_count = (BLK_IN_UNIT_W + 1)'(k);
+        item.chunk = r.chunk;
+        item.count = k;
+        item.due = cycle + (perf ? 2 : rnd(1, 8));
+        if (land_queue.size() != 0 && land_queue[$].due >= item.due)
+          item.due = land_queue[$].due + 1;
+        land_queue.push_back(item);
         @(negedge clk);
-        blkchk.land_valid = 1'b0;
+        blkchk.taken_valid = 1'b0;
         if (!r.whole || k == 8) begin
           blkchk.blk_valid = 1'b1;
           blkchk.blk_ctx = CTX_W'(r.ctx);
@@ -536,6 +567,7 @@ module tb_unv_dma;
           blkchk.blk_valid = 1'b0;
         end
       end
+      while (landed_pieces[r.chunk] != 8) @(negedge clk);
       checks_done[r.id] = 1'b1;
       if (landing_wait.exists(r.id)) begin
         chunk_busy[landing_wait[r.id]] = 1'b0;
@@ -680,28 +712,54 @@ module tb_unv_dma;
   } word_t;
   word_t src_pending[$];
 
+  typedef struct {
+    longint unsigned        due;
+    logic                   pi;
+    logic [BUF_WADDR_W-1:0] addr;
+    logic [HDATA_W-1:0]     data;
+    logic [HSTRB_W-1:0]     be;
+  } written_t;
+  written_t written_queue[$];
+
   always @(posedge clk) begin
     land_wr.ready <= perf || ($urandom % 4) != 0;
     src_rd.req_ready <= perf || ($urandom % 4) != 0;
     src_rd.rsp_valid <= 1'b0;
     if (rst_n && land_wr.valid && land_wr.ready) begin
+      written_t item;
+      if (!land_wr.pi && land_wr.be != '1 &&
+          !cut_word[land_wr.addr[BUF_WADDR_W-1:WORD_OFF_W]][land_wr.addr[WORD_OFF_W-1:0]]) begin
+        fail($sformatf("partial write to chunk %0d word %0d away from a segment cut",
+                       land_wr.addr[BUF_WADDR_W-1:WORD_OFF_W], land_wr.addr[WORD_OFF_W-1:0]));
+      end
+      item.pi = land_wr.pi;
+      item.addr = land_wr.addr;
+      item.data = land_wr.data;
+      item.be = land_wr.be;
+      item.due = cycle + (perf ? 2 : rnd(1, 6));
+      if (written_queue.size() != 0 && written_queue[$].due > item.due)
+        item.due = written_queue[$].due;
+      written_queue.push_back(item);
+    end
+    // The buffer writes landing words into the RAM in order and reports one a cycle
+    land_wr.done <= '0;
+    if (written_queue.size() != 0 && written_queue[0].due <= cycle) begin
+      written_t item;
       int unsigned chunk;
       int unsigned word;
-      if (land_wr.pi) begin
-        chunk = land_wr.addr[PI_WADDR_W-1:1];
-        word  = land_wr.addr[0];
+      item = written_queue.pop_front();
+      land_wr.done <= BUF_DONE_W'(1);
+      if (item.pi) begin
+        chunk = item.addr[PI_WADDR_W-1:1];
+        word  = item.addr[0];
         for (int b = 0; b < 32; b++) begin
-          if (land_wr.be[b]) buf_pi[chunk*64+word*32+b] = land_wr.data[b*8+:8];
+          if (item.be[b]) buf_pi[chunk*64+word*32+b] = item.data[b*8+:8];
         end
       end else begin
-        chunk = land_wr.addr[BUF_WADDR_W-1:WORD_OFF_W];
-        word  = land_wr.addr[WORD_OFF_W-1:0];
-        if (land_wr.be != '1 && !cut_word[chunk][word]) begin
-          fail($sformatf("partial write to chunk %0d word %0d away from a segment cut", chunk, word
-               ));
-        end
+        chunk = item.addr[BUF_WADDR_W-1:WORD_OFF_W];
+        word  = item.addr[WORD_OFF_W-1:0];
         for (int b = 0; b < 32; b++) begin
-          if (land_wr.be[b]) buf_data[chunk*4096+word*32+b] = land_wr.data[b*8+:8];
+          if (item.be[b]) buf_data[chunk*4096+word*32+b] = item.data[b*8+:8];
         end
       end
     end
@@ -709,6 +767,15 @@ module tb_unv_dma;
       word_t w;
       int unsigned chunk;
       int unsigned word;
+      // A read chunk's word is read only once its piece has landed
+      chunk = src_rd.req_pi ? src_rd.req_addr[PI_WADDR_W-1:1] :
+          src_rd.req_addr[BUF_WADDR_W-1:WORD_OFF_W];
+      word = src_rd.req_pi ? 4 * src_rd.req_addr[0] : src_rd.req_addr[WORD_OFF_W-1:0] / 16;
+      if (chunk != FW_CHUNK && landed_pieces[chunk] <= word) begin
+        fail($sformatf("buffer read of chunk %0d %s word %0d with %0d pieces landed", chunk,
+                       src_rd.req_pi ? "PI" : "data", src_rd.req_addr[WORD_OFF_W-1:0],
+                       landed_pieces[chunk]));
+      end
       w.due = cycle + rnd(1, 4);
       if (src_pending.size() > 0 && src_pending[$].due > w.due) w.due = src_pending[$].due;
       if (src_rd.req_pi) begin
@@ -1190,7 +1257,9 @@ module tb_unv_dma;
     xdone.open_ctx = '0;
     blkchk.open_valid = 1'b0;
     blkchk.open_chunk = '0;
-    blkchk.land_valid = 1'b0;
+    blkchk.taken_valid = 1'b0;
+    blkchk.taken_chunk = '0;
+    blkchk.taken_count = '0;
     blkchk.land_chunk = '0;
     blkchk.land_count = '0;
     blkchk.blk_valid = 1'b0;

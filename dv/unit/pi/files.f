@@ -16,6 +16,7 @@ rtl/if/unv_chunk_if.sv
 rtl/common/unv_fifo.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
+rtl/pi/unv_pi_land.sv
 rtl/pi/unv_pi_ing.sv
 rtl/pi/unv_pi.sv
 rtl/chk/unv_ram_chk.sv

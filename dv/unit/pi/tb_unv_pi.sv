@@ -138,6 +138,65 @@ module tb_unv_pi;
     logic [HDATA_W-1:0] data;
   } read_rsp_t;
 
+  // Writes reach the model's RAM some cycles after they are taken, in order on each port, and
+  // each port reports them as the buffer does
+  typedef struct {
+    int                     due;
+    logic [BUF_WADDR_W-1:0] addr;
+    logic [HDATA_W-1:0]     data;
+  } pending_wr_t;
+
+  pending_wr_t data_pending[$];
+  pending_wr_t pi_pending[$];
+  int write_last_due = 0;
+  int pi_write_last_due = 0;
+  int write_latency_min = 1;
+  int write_latency_spread = 5;
+  localparam int unsigned MaxDone = 4;  // writes the buffer reports in one cycle at most
+
+  function automatic int write_due(int last);
+    int due;
+    due = cycle + write_latency_min + $urandom_range(write_latency_spread);
+    return (due < last) ? last : due;
+  endfunction
+
+  always @(negedge clk) begin
+    int count;
+    count = 0;
+    while (data_pending.size() != 0 && data_pending[0].due <= cycle && count < MaxDone) begin
+      pending_wr_t item;
+      item = data_pending.pop_front();
+      buf_data[item.addr[BUF_WADDR_W-1:WORD_OFF_W]][item.addr[WORD_OFF_W-1:0]] = item.data;
+      count++;
+    end
+    ing_wr.done = BUF_DONE_W'(count);
+    count = 0;
+    while (pi_pending.size() != 0 && pi_pending[0].due <= cycle && count < MaxDone) begin
+      pending_wr_t item;
+      item = pi_pending.pop_front();
+      for (int slot = 0; slot < 4; slot++) begin
+        buf_pi[item.addr[PI_WADDR_W-1:1]][item.addr[0]*4+slot] = item.data[slot*PI_W+:PI_W];
+      end
+      count++;
+    end
+    ing_pi_wr.done = BUF_DONE_W'(count);
+  end
+
+  // A landed piece is in the RAM: no write to it still waits
+  always @(posedge clk) begin
+    if (rst_n && blkchk.land_valid) begin
+      foreach (data_pending[index]) begin
+        if (data_pending[index].addr[BUF_WADDR_W-1:WORD_OFF_W] == blkchk.land_chunk &&
+            int'(data_pending[index].addr[WORD_OFF_W-1:0]) < 16 * int'(blkchk.land_count)) begin
+          $error("chunk %0d reported %0d pieces landed while word %0d still waits",
+                 blkchk.land_chunk, blkchk.land_count, data_pending[index].addr[WORD_OFF_W-1:0]);
+          errors++;
+          break;
+        end
+      end
+    end
+  end
+
   read_rsp_t read_queue      [$];
   read_rsp_t pi_queue        [$];
   int        last_due = 0;
@@ -192,36 +251,32 @@ module tb_unv_pi;
       pi_queue.push_back(item);
     end
     if (rst_n && ing_pi_wr.valid && ing_pi_wr.ready) begin
-      int unsigned addr;
-      int slots;
-      addr  = ing_pi_wr.addr;
-      slots = 0;
+      pending_wr_t item;
       if (!ing_pi_wr.pi) begin
         $error("data write on the PI port");
         errors++;
       end
-      for (int slot = 0; slot < 4; slot++) begin
-        if (ing_pi_wr.be[slot*8+:8] == 8'hFF) begin
-          buf_pi[addr[PI_WADDR_W-1:1]][addr[0]*4+slot] = ing_pi_wr.data[slot*PI_W+:PI_W];
-          slots++;
-        end else if (ing_pi_wr.be[slot*8+:8] != 8'h00) begin
-          $error("PI write covers part of slot %0d", slot);
-          errors++;
-        end
-      end
-      if (slots != 1) begin
-        $error("PI write covers %0d slots", slots);
+      if (ing_pi_wr.be != '1) begin
+        $error("PI write is not a whole PI word");
         errors++;
       end
+      item.addr = ing_pi_wr.addr;
+      item.data = ing_pi_wr.data;
+      item.due = write_due(pi_write_last_due);
+      pi_write_last_due = item.due;
+      pi_pending.push_back(item);
     end
     if (rst_n && ing_wr.valid && ing_wr.ready) begin
-      int unsigned addr;
-      addr = ing_wr.addr;
+      pending_wr_t item;
       if (ing_wr.pi || ing_wr.be != '1) begin
         $error("ingress data write is not a full data word");
         errors++;
       end
-      buf_data[addr[BUF_WADDR_W-1:WORD_OFF_W]][addr[WORD_OFF_W-1:0]] = ing_wr.data;
+      item.addr = ing_wr.addr;
+      item.data = ing_wr.data;
+      item.due = write_due(write_last_due);
+      write_last_due = item.due;
+      data_pending.push_back(item);
       ing_writes++;
     end
   end
