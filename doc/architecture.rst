@@ -46,6 +46,9 @@ partners:
   unv_regs. The gate keeps the rule that nothing is accepted during a clear without a
   cycle's delay.
 - While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
+- A staging-buffer word counts as landed only once the buffer has reported its write in the
+  RAM, never when the write is accepted. Host write addresses may leave on acceptance, but
+  buffer reads, block reports and chunk releases wait for the report.
 
 .. list-table:: Interfaces
    :header-rows: 1
@@ -147,7 +150,11 @@ partners:
        stream alone moves one word a cycle. A write accepted in cycle t is seen by every
        read accepted after t on any port, and by no read accepted in or before t. Of two
        writes to one word accepted in the same cycle, the FTL ingress port's lands first,
-       then the PI ingress port's, the window's and the landing port's.
+       then the PI ingress port's, the window's and the landing port's. ``done`` (a flop) on
+       the landing, FTL ingress and PI ingress ports counts the port's accepted writes that
+       the RAM takes in that cycle, in the order the port handed them over, one at most on
+       the landing port. A requester counts a word as landed only on that report, never on
+       acceptance.
    * - ``unv_chunk_if``
      - cmd, pi to buf
      - Chunk grants from the write quota (cmd) and the read quota (pi). Only cmd frees chunks.
@@ -161,14 +168,17 @@ partners:
    * - ``unv_ing_if``
      - pi to cmd
      - ``open_valid`` pulses when a read packet takes its chunk, before any of its blocks is
-       reported. Then one report a block, landed and checked. Cmd takes every report and
-       writes a context's check settings before its FTL read command leaves.
+       reported. Then one report a block, once it is checked and the buffer has reported
+       its data and tuple in the RAM. Cmd takes every report and writes a context's check
+       settings before its FTL read command leaves.
    * - ``unv_blkchk_if``
      - pi to dma
-     - The same packet opens, a landing strobe at the end of every 512 B piece with the
-       count of the chunk's pieces now in the buffer (at a block's end its PI tuple too),
-       and a strobe for every block checked, a cycle or more after its last piece landed,
-       saying whether it passed.
+     - The same packet opens, a taken strobe at the end of every 512 B piece with the
+       count of the chunk's pieces the buffer has accepted (at a block's end its PI tuple
+       too), a landing strobe with the same count once the buffer has reported those
+       writes in the RAM, and a strobe for every block checked, a cycle or more after its
+       last piece was taken, saying whether it passed. Write addresses may leave on the
+       taken count, and buffer reads wait for the landing count.
    * - ``unv_cplreq_if``
      - cmd to cpl
      - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
@@ -440,6 +450,8 @@ unv_dma
 
   The read side joins host-contiguous segments into one read of up to the max read request
   size and lands beats through per-tag leftover bytes, so whole buffer words are written.
+  Every landing write waits in a 32-entry queue until the buffer reports it in the RAM, and a
+  tag counts as landed when its last write leaves that queue.
   A read being joined stays open while the splitter waits for a free tag, so a short tag
   pool does not cut reads short. Its 16 request slots are taken in ring order, and each
   reports once all of its tags have landed, so a read waiting on a slow host delays only its
@@ -470,10 +482,14 @@ unv_dma
   refills in the cycle it empties. The AW queue holds eight.
 
   Controller-to-host segments wait in a 16-entry store (``unv_dma_rel``) in arrival order.
-  The head's data leaves in parts as the pieces of its chunk land, counting the strobe of
-  the same cycle, so a piece that closes its write has that write's address on AW two
-  cycles after its landing strobe, ahead of its block's check. A PI segment leaves once its
-  slot's tuple has landed. What is left of a chunk whose block failed, or of a context with a failed block or
+  The head's data leaves in parts as the buffer takes the pieces of its chunk, counting the
+  taken strobe of the same cycle, so a piece that closes its write has that write's address on
+  AW two cycles after its taken strobe, ahead of its block's check and of its landing. A PI
+  segment leaves once its slot's tuple is taken. Each part carries the taken count at which it
+  left, and the buffer-read queue makes a part's reads only once the landing count of its
+  chunk, counting the strobe of the cycle, has reached that number. The W beats therefore
+  follow the address by the landing time, and the CQE's data beat stays behind them on the one
+  write ID. What is left of a chunk whose block failed, or of a context with a failed block or
   segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
@@ -549,6 +565,19 @@ unv_buf
   not loaded again before the end of that cycle, so the write data path also starts at
   flops. A read answers four cycles after its pop.
 
+  A requester counts a word as landed only once its write is in the RAM, so the buffer
+  reports every write of the landing, FTL ingress and PI ingress ports on the port's
+  ``done``, in the cycle the RAM takes it and in the order the port handed the writes over.
+  A full write reaches the RAM in the cycle after its pop and a partial one four cycles
+  after, when the merged word is written back. Each queue keeps its counts due in a
+  four-stage shift register (``unv_buf_done``), and a full write popped behind a partial one
+  is counted together with it, so the counts never pass each other. A full write accepted
+  into an empty queue is reported two cycles after its acceptance. The landing words leave
+  the five target queues in no common order, so each target counts its own writes and a
+  32-entry queue of targets, in landing order, hands the counts back to the port one word a
+  cycle. The landing port's ready also falls while that queue is full. The firmware window's
+  writes are not reported, because firmware counts no landed words.
+
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
   interleaved 16-word runs against the three other streams, all four busy every cycle. It
   measures 0.959 words a cycle on the landing port and 0.982 to 0.984 on the others. The
@@ -580,8 +609,17 @@ unv_pi
   written by ingress after each packet with the tag of the block that follows it, and a flag
   per context, cleared by the settings write, says whether it holds a tag yet. The last
   write-back is forwarded to a packet of the same context that opens before it lands. Stage
-  1 writes the data word and the block's tuple on separate ports, and the block report
-  follows only when both are taken.
+  1 writes the data word and the block's tuple on separate ports, and a piece's taken strobe
+  goes to unv_dma once both are taken. The tuple is written as a whole PI word, with the
+  tuples of the earlier blocks that share the word kept in registers beside it, so the
+  buffer takes it without a read-merge-write and reports it as early as a data word. Slots of
+  later blocks hold stale tuples until their own blocks write the word again.
+
+  Each piece end and block end then waits in an eight-entry queue with the number of writes
+  each port had taken by then. It leaves once the buffer's reports on both ports reach those
+  numbers, and sends the landing strobe. A block report goes to unv_cmd only when its block is
+  both checked and landed, so the last block of an idle read is reported three cycles after
+  stage 1, one cycle after its check.
 
   The reference-tag RAM also keeps the blocks of the command received so far. Two cycles
   after a packet opens, its last word is known from that count, the command's block count

@@ -943,17 +943,18 @@ Host memory master
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte
 beats, never cross a 4 KiB boundary, and are never longer than the max read request size
-(reads) or the max payload size (writes). These limits are lengths, not aligned windows,
-and a length runs from the first byte to the end of the last beat. Controller-to-host bytes
-of one read unit that are host-contiguous are joined into writes up to these limits, so an
+(reads) or the max payload size (writes). These limits are lengths, not aligned windows, and
+a length runs from the first byte to the end of the last beat. Controller-to-host bytes of
+one read unit that are host-contiguous are joined into writes up to these limits, so an
 extended-LBA read writes a block's data, its PI and the next block's data in one burst. A
-write whose next piece was dropped after a failed check may end with a beat that has no
-byte strobes. The CQE address
-leaves one cycle after the CQE is ready when the write channel is idle. Writes are issued in the order the events happen: a command's data
-writes, then its CQE, then the interrupt. A read's CQE address may leave while the W beats
-of its last data are still being sent, and the one write ID keeps the CQE's data beat behind
-them. Nothing waits for a write response. A read error response on a fetch sets CSTS.CFS
-and raises ``EVT_FETCH_ERR``.
+write whose next piece was dropped after a failed check may end with a beat that has no byte
+strobes. The CQE address leaves one cycle after the CQE is ready when the write channel is
+idle. Writes are issued in the order the events happen: a command's data writes, then its
+CQE, then the interrupt. A read's data write address may leave before that data is in the
+staging buffer's RAM, and its W beats follow once it is. A read's CQE address may leave
+while the W beats of its last data are still being sent, and the one write ID keeps the
+CQE's data beat behind them. Nothing waits for a write response. A read error response on a
+fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
 
 A write error response (SLVERR or DECERR) is counted in ERR_COUNT bits 31:16, its address
 is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with that address as the event's data.

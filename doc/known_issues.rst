@@ -126,6 +126,11 @@ Missed targets
   instead of 27 ps and unv_doorbell 53 ps instead of -4 ps. Synthesis sizes each unit against
   its own estimate and spends what that leaves on area, while on most units the whole-design
   figure reads far below that estimate, so a cut on one path can be given back on others.
+- The buffer's write reports and landing-order queue, unv_pi's landing queue and unv_dma's
+  read gate on landed pieces came after the last ``make synth`` and have not been
+  synthesized. The longest new paths are the landing count lookup by the buffer-read queue's
+  head chunk into that queue's load, and the buffer's report count through unv_pi's report
+  compare into its landing strobe, which starts at another unit's flop.
 - Layout of the register files. With the platform's views, whose M4 pins are 24 nm squares
   with the supply rails and the M4 blockage close behind them, unv_fetch kept router
   violations at the pins of its eight fakeregfile_128x64 macros in two attempts: 908 after
@@ -187,12 +192,6 @@ Features not built
 - The whole reduced build (640,057 cells) has not been laid out. Ten of its twelve units
   have been through ``make pnr`` (figures in the README). unv_dma and unv_xlat (132,663 and
   187,922 cells after synthesis) have not been laid out.
-- unv_pi and unv_dma count a buffer word as landed when unv_buf accepts it, not once its RAM
-  write is done, as the plan's buffer rules ask. The buffer orders every later request to the
-  word behind the queued write, so no read returns stale data, but the requesters get no
-  report of the RAM write. The data write addresses do not leave on the last block's PI
-  pass either: the buffer's added cycle did not reach the read completion path, which stays
-  at 12 cycles on the 512 B PI format.
 
 Weaknesses
 ----------
@@ -258,6 +257,19 @@ Performance:
 - A write unit leaves unv_cmd's egress order at most every third cycle.
 - unv_dma stops issuing writes once 63 await their B response, and lowers RREADY when its
   8-beat landing FIFO is full.
+- A read's last block is reported to unv_cmd only once it has landed, a cycle after its
+  check, so reads without PI, whose gate opens on that report, complete one cycle later than
+  when blocks counted as landed on acceptance: 11 and 9 cycles on the 512 B and 4 KiB formats
+  against 10 and 8 (``tests/latency_formats``, and ``tests/latency`` alike). The 512 B PI
+  format stays at 12, the bound, because its gate opens on the issue report of the last PI
+  segment, whose write address now leaves on the buffer's acceptance of the last piece.
+- The buffer reports landing words in landing order, one a cycle, so a word that waits for
+  its bank holds the reports of later words on other banks, and a host read tag is reported
+  four cycles after its last word is taken at the earliest, against one cycle when words
+  counted as landed on acceptance. The landing port's ready also falls while 32 words are
+  taken and not reported. ``buf/buf_landing_mix`` measures the same 0.959 words a cycle as
+  before, and the throughput tests meet their targets, but the added delay was not measured
+  on its own.
 - A full landing queue in unv_buf goes ahead of the other ports on its bank, so landing
   aimed at one bank for a long time would hold that bank's other ports back. On a target
   where both can write, the firmware window (data banks) or the ingress PI port (PI store)
@@ -288,6 +300,12 @@ Function:
 - A firmware transfer that is the first of its command and does not start at offset 0
   reloads a walker position that the context never saved, left by an earlier command on that
   context. Firmware in the testbench starts every command's data at offset 0.
+- The PI segment of a 4 KiB block is released once one piece of its chunk is taken, because
+  its tuple sits in slot 0, while the tuple arrives with the block's last piece. In order this
+  is harmless, since the block's data segments leave only once all eight pieces are taken.
+  When every data byte of such a unit goes to a Bit Bucket, no data segment holds the PI
+  segment back, and its buffer read can come before the tuple is in the buffer. This was
+  found by reading unv_dma_rel, and no test sends such a unit.
 - A host write closed because the piece it waited for was dropped after a failed check can
   end with a beat that has no byte strobes (legal AXI, not run at the top level).
 - After an SQE read error, the lost commands stay counted in their CQ's and SQ's busy counts
@@ -313,6 +331,12 @@ Function:
   ``a_shutdown_no_new_fetch`` checks it only in tests that shut down.
 
 Verification:
+
+- The check that no requester reads a word before its write is in the RAM
+  (``unv_landed_chk``) runs only at the top level, since the buffer's own testbench reads
+  at random, and it covers the host write side, FTL egress and egress PI ports, not the
+  firmware window. The buffer's report timing itself is checked only as never more writes
+  reported than taken, and every write reported once traffic stops.
 
 - The one-CQE checks (proofs ``fetch_deliver``, ``cmd_request`` and ``cpl_cqe``, and the
   assertion ``a_cqe_for_fetched``) catch a second CQE and a CQE without a command, but not a

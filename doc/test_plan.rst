@@ -290,6 +290,17 @@ request in eight fails a host read in its first page, so that an earlier piece's
 must reach the last piece's report, and every run checks that a failed host read is told on
 ``fail_valid`` before its request reports.
 
+The buffer models of ``pi`` and ``dma`` put every write into their RAM image one to six
+cycles after taking it, in order on each port, and report it then as the buffer does. ``pi``
+fails when a landing strobe names a piece with a word still waiting, and checks the words
+and tuple of every block report in the image. ``dma`` gives each piece a taken strobe and a
+landing strobe one to eight cycles later, fails when a buffer read meets a piece that has not
+landed, and checks every host-to-controller report against the image. ``buf`` fails when the
+landing, FTL ingress or PI ingress port has reported fewer writes than it took once traffic
+has stopped, and its checker when a port reports more. At the top level ``unv_landed_chk``
+fails when a read of the host write side, FTL egress or egress PI port meets an older write
+to its word that is still queued or merging in its bank.
+
 The scenario ``no_stall`` of ``xlat/xlat_sgl_seed1`` to ``_seed3`` gives a read request 41
 descriptors in two segments, the second held for 600 cycles. It fails when a later PRP
 request of either direction, sent after the walk has used up its queue, takes more than 100
@@ -380,6 +391,15 @@ ended with 2/85h), and so did ``tests/fused_with_writes`` and ``tests/fused_lock
 keep overlapping pairs apart. On the design before the wait list, the same fault written as
 the lock's drained output tied high gave the same failures and passes, apart from
 ``fused_lock_shared``, which was not run there.
+
+Two more copies took the landing reports out again, and the unit tests failed on them in the
+simulator, seed 1:
+
+- unv_pi's landing queue releasing each piece as soon as it is taken: ``pi/pi_random``
+  failed with ``chunk 27 reported 1 pieces landed while word 15 still waits`` and 8,406
+  errors in all
+- unv_dma's buffer-read queue ignoring the landing count: ``dma/dma_seed1`` failed with
+  ``buffer read of chunk 4 data word 0 with 0 pieces landed``
 
 Coverage
 --------
