@@ -279,7 +279,8 @@ Units
 and ``cmd``, ``regs`` and ``ram`` have smaller ones. ``regs`` drives unv_regs, unv_doorbell
 and unv_irq together.
 
-``pi`` also sends read packets cut short or run long at random, in the middle of a block
+``pi`` offers read chunks in one phase only while unv_pi asks for one, so a chunk taken
+without the offer is caught. It also sends read packets cut short or run long at random, in the middle of a block
 or at a block end, and checks each block report's status and the failing block's position
 in the command on both streams. ``dma/dma_evt_slow`` takes a write-error event one cycle in
 64 with a write error one response in four, so BREADY is held low, and checks that every

@@ -302,11 +302,13 @@ module tb_unv_pi;
   int chunk_pool[$];
   int granted[$];  // chunks in grant order, one a packet
   int alloc_ready_pct = 60;
+  bit alloc_on_request = 1'b0;  // offer only while unv_pi already asks
   bit alloc_offer;
 
   always @(negedge clk) begin
     if (!alloc_offer || alloc_taken) begin
-      alloc_offer = chunk_pool.size() != 0 && $urandom_range(99) < alloc_ready_pct;
+      alloc_offer = chunk_pool.size() != 0 && $urandom_range(99) < alloc_ready_pct &&
+          (!alloc_on_request || chunk.alloc_valid);
       if (alloc_offer) begin
         int pick;
         pick = $urandom_range(chunk_pool.size() - 1);
@@ -1214,8 +1216,10 @@ module tb_unv_pi;
   task automatic chunk_wait_phase();
     $display("ingress with chunks granted late");
     alloc_ready_pct = 5;
+    alloc_on_request = 1'b1;
     random_ingress(40, 10);
     wait_quiet(200000);
+    alloc_on_request = 1'b0;
     alloc_ready_pct = 60;
   endtask
 
