@@ -279,7 +279,8 @@ Units
 and ``cmd``, ``regs`` and ``ram`` have smaller ones. ``regs`` drives unv_regs, unv_doorbell
 and unv_irq together.
 
-``pi`` also sends read packets cut short or run long at random, in the middle of a block
+``pi`` offers read chunks in one phase only while unv_pi asks for one, so a chunk taken
+without the offer is caught. It also sends read packets cut short or run long at random, in the middle of a block
 or at a block end, and checks each block report's status and the failing block's position
 in the command on both streams. ``dma/dma_evt_slow`` takes a write-error event one cycle in
 64 with a write error one response in four, so BREADY is held low, and checks that every
@@ -289,6 +290,17 @@ and check every landed byte, host byte and report as the other runs do. One host
 request in eight fails a host read in its first page, so that an earlier piece's failure
 must reach the last piece's report, and every run checks that a failed host read is told on
 ``fail_valid`` before its request reports.
+
+The buffer models of ``pi`` and ``dma`` put every write into their RAM image one to six
+cycles after taking it, in order on each port, and report it then as the buffer does. ``pi``
+fails when a landing strobe names a piece with a word still waiting, and checks the words
+and tuple of every block report in the image. ``dma`` gives each piece a taken strobe and a
+landing strobe one to eight cycles later, fails when a buffer read meets a piece that has not
+landed, and checks every host-to-controller report against the image. ``buf`` fails when the
+landing, FTL ingress or PI ingress port has reported fewer writes than it took once traffic
+has stopped, and its checker when a port reports more. At the top level ``unv_landed_chk``
+fails when a read of the host write side, FTL egress or egress PI port meets an older write
+to its word that is still queued or merging in its bank.
 
 The scenario ``no_stall`` of ``xlat/xlat_sgl_seed1`` to ``_seed3`` gives a read request 41
 descriptors in two segments, the second held for 600 cycles. It fails when a later PRP
@@ -393,6 +405,15 @@ in the simulator, seed 1, on the checker's ``a_port_order`` and on the testbench
 order checks. The other is the design before the store, with the scenario ``held_context``
 added: ``xlat/xlat_sgl_seed1`` failed there, the other contexts' first segments coming 589
 and 601 cycles after they were sent, behind the held segment read.
+
+Two more copies took the landing reports out again, and the unit tests failed on them in the
+simulator, seed 1:
+
+- unv_pi's landing queue releasing each piece as soon as it is taken: ``pi/pi_random``
+  failed with ``chunk 27 reported 1 pieces landed while word 15 still waits`` and 8,406
+  errors in all
+- unv_dma's buffer-read queue ignoring the landing count: ``dma/dma_seed1`` failed with
+  ``buffer read of chunk 4 data word 0 with 0 pieces landed``
 
 Coverage
 --------
