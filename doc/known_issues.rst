@@ -79,10 +79,14 @@ Missed targets
      - ``.ci/run``
    * - worst setup and hold slack at WC and at BC, each unit laid out
      - 0 ps
-     - unv_pi: hold -8.9 ps at BC. unv_fw (third layout): hold -0.5 ps at BC, the other
-       three met. unv_cmd (one layout): setup -51.7 ps at WC, hold -4.1 ps at BC. The seven
-       other units laid out meet all four (table in the README)
-     - ``make pnr UNIT=unv_pi`` (and ``unv_fw``, ``unv_cmd``)
+     - unv_dma (one layout): setup -184.1 ps at WC and hold -28.1 ps at BC, both from
+       ``seg.dir`` to ``seg.ready``. unv_pi: hold -8.9 ps at BC in the second layout, setup
+       -20.5 ps at WC in the third, both from ``ctrl.clear`` to ``egr_pi_rd.req_valid``.
+       unv_fw: hold -0.5 ps at BC in the third layout, -5.3 ps in the fourth (``ctrl.clear``
+       to ``mbox.ready``), the other three met in both. unv_cmd (one layout): setup -51.7 ps
+       at WC, hold -4.1 ps at BC. The seven other units laid out meet all four (table in the
+       README)
+     - ``make pnr UNIT=unv_dma`` (and ``unv_pi``, ``unv_fw``, ``unv_cmd``)
 
 - Timing, after eight rounds of cuts. The last two rounds folded fetch's queue limits into
   its stage 2 and found a burst that reaches the queue's end by an equal compare, wrote the
@@ -135,24 +139,61 @@ Missed targets
   unv_pi route with no violation. The platform's register files have no layout, so this view is
   an assumption about the macro: the register file that is finally used must offer pins that
   deep or another way in.
-- Timing of unv_pi, in two layouts. The worst hold path at BC runs from the input
-  ``ctrl.clear`` through the gate of ``egr_pi_rd.req_valid`` to that output, -8.9 ps. Hold
-  repair after the clock tree stopped at its buffer limit (9,427 buffers) and left paths it
-  could not mend without taking setup slack. The first layout, with a third of the period on
-  every input, also missed setup at WC by 156 ps from ``ctrl.ftl_discard`` to
-  ``ftl_rd_tready``, which the sequencer's and the top's budgets since resolved.
+- Timing of unv_pi, in three layouts. In the second (commit ab710b5) the worst hold path at BC
+  ran from the input ``ctrl.clear`` through the gate of ``egr_pi_rd.req_valid`` to that output,
+  -8.9 ps, with 12.5 ps of setup slack at WC. Hold repair after the clock tree had stopped at
+  its buffer cap (9,427 buffers). The cap is the repair's ``-max_buffer_percent``, a fifth of
+  the cells by default, and the flow passes no value for it. In the third layout (commit
+  5849f3d, netlist of c4fe8f4) the repair after the clock tree stopped at the cap again (9,442
+  buffers, 10,830 ends short of hold, -35.0 ps at BC after it). The second hold repair of
+  ``syn/hold_repair.tcl``, with the cap at half of the cells, then added 7,511 buffers and met
+  the 5 ps margin (5.6 ps at BC) with no change to the worst setup slack. The routed layout
+  meets hold at both corners (2.1 ps at BC) but misses setup at WC on the same path, -20.5 ps
+  from ``ctrl.clear`` to ``egr_pi_rd.req_valid``, which has 9.3 ps of hold slack at BC.
+  ``egr_rd.req_valid`` (-4.5 ps) and ``egr.ready`` (-3.9 ps) miss setup at WC from
+  ``ctrl.clear`` as well. Setup repair did not close the path after the clock tree (-50.1 ps) or
+  after global routing (-37.3 ps). The path passes through the unit, a fifth of the period
+  before its input and two thirds after its output, so setup leaves it about 172 ps at WC less
+  the 21 ps that the reference pin's clock path costs, and hold asks for 45 ps at BC plus that
+  pin's early and late difference there. The two layouts missed on either side of that window.
+  The first layout, with a third of the period on every input, also missed setup at WC by 156 ps
+  from ``ctrl.ftl_discard`` to ``ftl_rd_tready``, which the sequencer's and the top's budgets
+  since resolved.
+- Timing of unv_dma, in its one layout (commit c4fe8f4, 186,181 cells, 0 router violations,
+  proved equal to its RTL). The segment port's ready picks the full flag of the direction that
+  the offered segment names, so the input ``seg.dir`` reaches the output ``seg.ready`` through
+  two gates. The unit budgets give that path no time (a third of the period before the input and
+  two thirds after the output), and it misses setup by 184.1 ps at WC and 118.5 ps at BC and
+  hold by 28.1 ps at BC and 1.6 ps at WC. No layout setting can close it. The readies
+  ``irq_wr.ready`` (-33.9 ps), ``cqe_wr.ready`` (-31.1 ps), ``fetch_rd.req_ready`` (-8.1 ps) and
+  ``list_rd.req_ready`` (-7.6 ps) miss setup at WC from the input ``ctrl.clear``, which unv_dma
+  also uses to gate them. At BC 39 registers miss hold by up to 4.3 ps, most of them in the
+  write splitter's data FIFO (``u_wr.u_data.mem``): the repair after global routing had left no
+  end but ``seg.ready`` below zero, and the routed wires took the rest. Hold repair after the
+  clock tree stopped at its cap (29,793 buffers, with 32,150 ends short at its start), and the
+  repair after global routing added 14,062 more. The run came before the second hold repair, and
+  no second attempt was made, because the path through the unit cannot meet under the budgets
+  whatever the settings.
 - Timing of unv_cmd, in its one layout (174,298 cells, 0 router violations). The worst setup
   path at WC runs from the input ``xdone.issued_drained`` to the read register of the command
   gate's identity RAM, -51.7 ps. The worst hold path at BC runs from the input
   ``sqe.entry[95]`` to the decode stage's SQE FIFO, -4.1 ps. No second attempt was made.
-- Timing of unv_fw, in three layouts. In the first two the worst setup path ran from the
-  input ``dma_evt.valid`` through the event queue's round robin to the output
-  ``fetch_evt.ready`` (best -327.6 ps at WC), a path through the unit that the unit budgets
-  give no time. Each event source now hands its event to a register of its own. The second
-  layout of that RTL showed the next such path, from the input ``ctrl.asq`` to the output
-  ``qcfg.base`` (-211.4 ps), and the admin queue registers are now copied at the load pulse.
-  The third layout, on commit 7e536fc, meets setup at both corners (21.9 ps at WC) and hold
-  at WC, and misses hold at BC by 0.5 ps, where hold repair stopped at its buffer limit.
+- Timing of unv_fw, in four layouts. In the first two the worst setup path ran from the input
+  ``dma_evt.valid`` through the event queue's round robin to the output ``fetch_evt.ready``
+  (best -327.6 ps at WC), a path through the unit that the unit budgets give no time. Each event
+  source now hands its event to a register of its own. The second layout of that RTL showed the
+  next such path, from the input ``ctrl.asq`` to the output ``qcfg.base`` (-211.4 ps), and the
+  admin queue registers are now copied at the load pulse. The third layout, on commit 7e536fc,
+  meets setup at both corners (21.9 ps at WC) and hold at WC, and misses hold at BC by 0.5 ps,
+  where hold repair stopped at its buffer limit. The fourth layout (commit 5849f3d, netlist of
+  c4fe8f4) reached that limit after the clock tree again (7,487 buffers, -15.6 ps at BC after
+  it), and the second hold repair added 6,360 buffers and ended at 2.7 ps at BC. After global
+  routing one end missed hold, the output ``mbox.ready``, which the input ``ctrl.clear`` reaches
+  through one gate. The repair there would have taken setup slack that setup repair could not
+  win back, so it left the end at -7.4 ps. The routed layout misses hold at BC on that path by
+  5.3 ps and meets setup on it by 27.7 ps at WC (its worst setup path), with the other three
+  slacks met. The reference pin's early and late clock at BC differ by 14 ps on that path. The
+  third layout stays the best figure.
 - CI on a clean clone with an empty HOME took 2,833 s on the 8-core machine, which a
   synthesis run (two threads, for the first 30 minutes) and a few short test runs shared:
   lint 49 s and elab 4 s, then the Verilator coverage builds and runs (2,613 s, six at once)
@@ -184,9 +225,9 @@ Missed targets
 Features not built
 ------------------
 
-- The whole reduced build (640,057 cells) has not been laid out. Ten of its twelve units
-  have been through ``make pnr`` (figures in the README). unv_dma and unv_xlat (132,663 and
-  187,922 cells after synthesis) have not been laid out.
+- The whole reduced build (642,025 cells in the synthesis of commit c4fe8f4) has not been laid
+  out. Eleven of its twelve units have been through ``make pnr`` (figures in the README).
+  unv_xlat (187,825 cells after synthesis) has not been laid out.
 - unv_pi and unv_dma count a buffer word as landed when unv_buf accepts it, not once its RAM
   write is done, as the plan's buffer rules ask. The buffer orders every later request to the
   word behind the queued write, so no read returns stale data, but the requesters get no
@@ -476,27 +517,33 @@ Layout and gate-level checks:
   since the whole build has not been laid out. The reference pin also gets no credit for the
   clock path it shares with the capturing register, so early and late arrival at the same pin
   differ by about 10 ps at BC, and that difference counts against every port path.
-- The unit budgets assume that signals between units leave from flops, giving each input a
-  third of the period behind it and each output a third to leave in. Not every output does:
+- The unit budgets assume that signals between units leave from flops, giving each input a third
+  of the period behind it and each output a third to leave in. Not every output does:
   unv_fetch's ``sqe.entry`` comes through its output FIFO's read multiplexer (about 520 ps of
   logic at WC in the first layout). unv_buf, unv_doorbell, unv_irq and unv_pi gate readies and
   valids with the controller's clear or FTL discard, which is why the reset sequencer's state
   has its own budget of a fifth, so unv_irq's ``msix.req_ready`` and ``irqev.ready`` pass
   straight from the input ``ctrl.clear``, and unv_pi's ``chunk.alloc_valid`` from
-  ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. The
-  specification names only the staging buffer's readies as
-  an exception. The unit budgets are not checked against the whole build.
+  ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. unv_dma gates
+  four readies with ``ctrl.clear`` as well, and unv_fw ``mbox.ready``, which the constraints do
+  not name. unv_dma's ``seg.ready`` comes from the input ``seg.dir``, a path through the unit
+  that the budgets give no time. The specification names only the staging buffer's readies as an
+  exception. The unit budgets are not checked against the whole build.
 - Hold is repaired with the 50 ps clock uncertainty of setup. Every unit input that reaches a
-  flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after
-  the clock tree stopped at its buffer limit (a fifth of the cells, 2,007 buffers). The repair
-  after global routing finished the rest. Repair to 20 ps instead of 5 ps left unv_irq 1.3 ps
-  short of hold at BC.
-- The netlist that was laid out was synthesized on commit f3ba139. The constraint and layout
-  changes after it touch only the unit port budgets, which synthesis of the top does not
-  read, so it was kept rather than synthesized again. OpenSTA writes the same top-level
-  constraints from the old and the new file, and synthesis times a small stand-in top with
-  the same port groups alike under both. ``make pnr`` remakes it whenever the
-  constraints change, so a later run synthesizes anew.
+  flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after the
+  clock tree stopped at its buffer limit (a fifth of the cells, 2,007 buffers). The repair after
+  global routing finished the rest. Repair to 20 ps instead of 5 ps left unv_irq 1.3 ps short of
+  hold at BC. unv_dma, unv_pi and unv_fw stopped at the same limit after the clock tree, and
+  since commit 5849f3d hold repair runs once more there with the limit at half of the cells. The
+  layouts before that commit ran without it, and only unv_pi and unv_fw have run with it.
+- The netlist of the earlier layouts was synthesized on commit f3ba139, and that of unv_dma and
+  of the third unv_pi and fourth unv_fw layouts on commit c4fe8f4. Each unit row in the README
+  therefore stands for the RTL of its own netlist. For the earlier layouts, the constraint and
+  layout changes after f3ba139 touch only the unit port budgets, which synthesis of the top does
+  not read, so that netlist was kept rather than synthesized again. OpenSTA writes the same
+  top-level constraints from the old and the new file, and synthesis times a small stand-in top
+  with the same port groups alike under both. ``make pnr`` remakes it whenever the constraints
+  change, so a later run synthesizes anew.
 - ``make gates`` last ran on the netlist of the RTL of commit 9b51e0b, which was synthesized
   while every port still had a third of the period on either side, before the budgets were
   split by group.

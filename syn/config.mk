@@ -63,9 +63,9 @@ export PLACE_DENSITY = 0.55
 export HOLD_SLACK_MARGIN = 5
 
 # The repair after the clock tree stops adding hold buffers at a fifth of the cells (the
-# repair's default cap), which unv_dma and unv_pi reached with most registers still short of
-# hold. A hook runs hold repair once more where hold still misses the margin, with the cap
-# raised to half of the cells.
+# repair's default cap), which unv_dma, unv_pi and unv_fw reached with thousands of ends
+# still short of hold. A hook runs hold repair once more where hold still misses the margin,
+# with the cap raised to half of the cells.
 export UNV_HOLD_BUFFER_PERCENT = 50
 export POST_CTS_TCL = $(UNV_ROOT)/syn/hold_repair.tcl
 
