@@ -41,6 +41,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_ing_if.sv" -match "*'cfg_lba4k'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/*" -match "*empty reference: 'entry_valid'"
+// unv_dma: the segment queues give their room from their counts
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/unv_dma.sv" -match "*empty reference: 'full'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'count'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'entries'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cpl/*" -match "*empty reference: 'entry_valid'"

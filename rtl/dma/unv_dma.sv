@@ -80,14 +80,18 @@ module unv_dma
   seg_t seg_in;
   seg_t rd_seg;
   seg_t wr_seg;
-  logic rd_seg_full;
   logic rd_seg_empty;
-  logic wr_seg_full;
   logic wr_seg_empty;
+  localparam int unsigned SegCountW = $clog2(SegDepth + 1);
   logic [$clog2(SegDepth+1)-1:0] rd_seg_count;
   logic [$clog2(SegDepth+1)-1:0] wr_seg_count;
   logic rd_seg_ready;
   logic wr_seg_ready;
+  logic rd_seg_push;
+  logic wr_seg_push;
+  logic rd_seg_pop;
+  logic wr_seg_pop;
+  logic seg_room;  // both queues take a segment next cycle
 
   assign seg_in = '{
           ctx: seg.ctx,
@@ -106,7 +110,23 @@ module unv_dma
   // unv_xlat starts a request only while its direction's queue has room for a whole unit.
   // Otherwise the generator would sit on a full queue, which happens when read data waits for
   // the FTL or host reads wait for tags, and hold up the other direction.
-  assign seg.ready = !clear && ((seg.dir == DIR_H2C) ? !rd_seg_full : !wr_seg_full);
+  // The port's ready comes from a register and covers both queues, so that no path runs from
+  // the offered direction to the ready. A queue that fills holds both directions until it
+  // takes a segment out.
+  assign seg.ready = !clear && seg_room;
+  assign rd_seg_push = seg.valid && seg.ready && (seg.dir == DIR_H2C);
+  assign wr_seg_push = seg.valid && seg.ready && (seg.dir != DIR_H2C);
+  assign rd_seg_pop = !rd_seg_empty && rd_seg_ready;
+  assign wr_seg_pop = !wr_seg_empty && wr_seg_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seg_room <= 1'b0;
+    end else begin
+      seg_room <= (SegCountW'(rd_seg_count + rd_seg_push - rd_seg_pop) < SegCountW'(SegDepth)) &&
+          (SegCountW'(wr_seg_count + wr_seg_push - wr_seg_pop) < SegCountW'(SegDepth));
+    end
+  end
 
   unv_fifo #(
       .WIDTH($bits(seg_t)),
@@ -115,12 +135,12 @@ module unv_dma
       .clk(clk),
       .rst_n(rst_n),
       .flush(clear),
-      .push(seg.valid && seg.ready && (seg.dir == DIR_H2C)),
+      .push(rd_seg_push),
       .push_data(seg_in),
-      .pop(!rd_seg_empty && rd_seg_ready),
+      .pop(rd_seg_pop),
       .head(rd_seg),
       .empty(rd_seg_empty),
-      .full(rd_seg_full),
+      .full(),
       .count(rd_seg_count),
       .entries(),
       .entry_valid()
@@ -143,12 +163,12 @@ module unv_dma
       .clk(clk),
       .rst_n(rst_n),
       .flush(clear),
-      .push(seg.valid && seg.ready && (seg.dir != DIR_H2C)),
+      .push(wr_seg_push),
       .push_data(seg_in),
-      .pop(!wr_seg_empty && wr_seg_ready),
+      .pop(wr_seg_pop),
       .head(wr_seg),
       .empty(wr_seg_empty),
-      .full(wr_seg_full),
+      .full(),
       .count(wr_seg_count),
       .entries(),
       .entry_valid()
