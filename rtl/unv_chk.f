@@ -8,6 +8,7 @@ rtl/chk/unv_cmd_abort_chk.sv
 rtl/chk/unv_cmd_issue_chk.sv
 rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
+rtl/chk/unv_cmd_order_chk.sv
 rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_cpl_wait_chk.sv
 rtl/chk/unv_cpl_write_chk.sv

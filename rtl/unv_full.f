@@ -64,6 +64,7 @@ rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
+rtl/cmd/unv_cmd_order.sv
 rtl/xlat/unv_xlat_dispatch.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv

@@ -16,5 +16,6 @@ rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
+rtl/cmd/unv_cmd_order.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd.sv

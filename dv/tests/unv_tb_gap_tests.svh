@@ -670,9 +670,9 @@ endtask
 // An 8 KiB write, then a read of it, each with 60 descriptors over three segments, while the
 // host holds the read of the second segment's first descriptor. One-block SGL commands of
 // the same direction follow once the held read is out. The host reads of the writes' data,
-// and the reads' completions, must come before the held read returns. The writes complete
-// only after the long write, since the FTL takes write data in unit order. Every command is
-// checked against the model.
+// and the completions of both the one-block reads and the one-block writes, must come before
+// the held read returns, since the FTL takes the packets of different tags in any order.
+// Every command is checked against the model.
 localparam int unsigned GAP_PIECE_HOLD = 6000;  // extra latency of the held segment read
 
 bit [63:0] gap_data_addr[$];
@@ -747,6 +747,30 @@ task automatic test_sgl_pieces();
       tb_fail("the long command did not wait for its held segment read");
     else if (last_quick >= held_at + GAP_PIECE_HOLD)
       tb_fail("later commands of the same direction waited for another command's segment read");
+    if (pass == 0) begin
+      bit all_done;
+      int unsigned done_count;
+      longint unsigned last_cqe;
+      all_done = 1'b0;
+      while (!all_done && cycle < held_at + GAP_PIECE_HOLD) begin
+        @(posedge clk);
+        all_done = 1'b1;
+        foreach (quick[k]) if (!quick[k].done) all_done = 1'b0;
+      end
+      done_count = 0;
+      last_cqe = held_at;
+      foreach (quick[k])
+        if (quick[k].done) begin
+          done_count++;
+          if (quick[k].cqe_cycle > last_cqe) last_cqe = quick[k].cqe_cycle;
+        end
+      $display("MEASURE sgl_pieces write: %0d of eight one-block writes completed while the held read was out, the last %0d cycles after it went out, long write %s",
+               done_count, last_cqe - held_at, choose(long_cmd.done, "done", "waiting"));
+      if (!all_done)
+        tb_fail("one-block writes waited for the FTL write stream behind a write whose host data was held");
+      else if (long_cmd.done)
+        tb_fail("the long write completed before the one-block writes, so nothing was held");
+    end
     foreach (quick[k]) wait_done(quick[k]);
     wait_done(long_cmd);
     host.slow_read_first.delete();

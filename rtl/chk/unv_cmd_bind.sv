@@ -62,8 +62,7 @@ bind unv_cmd unv_cmd_chk #(
     .ch_read(u_data.ch_read),
     .ch_landed(u_data.ch_landed),
     .ch_ctx(u_data.ch_ctx),
-    .order_push(u_data.order_push),
-    .order_full(u_data.order_full_unused),
+    .egr_first_blk(egr.first_blk),
     .release_take(u_data.release_take && !u_data.release_issue),
     .release_chunk(u_data.release_chunk),
     .gate_open(u_gate.read_enable),
@@ -73,4 +72,23 @@ bind unv_cmd unv_cmd_chk #(
     .gate_pending_ctx(u_gate.sent_pending_addr),
     .fwxfer_busy(u_data.fwxfer_busy),
     .fw_release(u_gate.fw_in_take)
+);
+
+bind unv_cmd_order unv_cmd_order_chk order_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .push      (push),
+    .push_chunk(push_chunk),
+    .link      (link),
+    .link_chunk(last_chunk[push_slot]),
+    .queued    (queued),
+    .behind    (behind),
+    .has_next  (has_next),
+    .older     (older),
+    .landed    (landed),
+    .pick_valid(pick_valid),
+    .pick_hot  (pick_hot),
+    .pick_chunk(pick_chunk),
+    .pick_take (pick_take)
 );

@@ -71,8 +71,7 @@ module unv_cmd_chk
     input logic [      NumChunks-1:0] ch_read,
     input logic [      NumChunks-1:0] ch_landed,
     input logic [          CTX_W-1:0] ch_ctx          [NumChunks],
-    input logic                       order_push,
-    input logic                       order_full,
+    input logic [          NLB_W-1:0] egr_first_blk,
     input logic                       release_take,
     input logic [        CHUNK_W-1:0] release_chunk,
     input logic                       gate_open,
@@ -213,9 +212,39 @@ module unv_cmd_chk
   ))
   else $error("chunk release out of step with the free port");
 
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!active) order_push |-> !order_full)
-  else $error("egress order queue overflow");
+  // EGRESS ORDER
+  // Units of one context reach unv_pi in block order with none left out, from the FTL command
+  // on, whatever other contexts send between them
+  localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+
+  logic [NUM_CTX-1:0] egr_known;
+  logic [  NLB_W-1:0] egr_expect[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      egr_known <= '0;
+    end else begin
+      if (ftl_cmd_valid && ftl_cmd_ready) begin
+        egr_known[CtxAddrW'(ftl_cmd_tag)]  <= 1'b1;
+        egr_expect[CtxAddrW'(ftl_cmd_tag)] <= '0;
+      end
+      if (egr_valid && egr_ready && !egr_abandon) begin
+        egr_expect[CtxAddrW'(egr_ctx)] <= egr_first_blk + NLB_W'(egr_nblk);
+      end
+    end
+  end
+
+  a_egr_block_order :
+  assert property (@(posedge clk) disable iff (!active)
+      egr_valid && !egr_abandon && egr_known[CtxAddrW'(egr_ctx)]
+      |-> egr_first_blk == egr_expect[CtxAddrW'(egr_ctx)])
+  else
+    $error(
+        "egress unit of context %0d starts at block %0d, expected %0d",
+        egr_ctx,
+        egr_first_blk,
+        egr_expect[CtxAddrW'(egr_ctx)]
+    );
 
   // CONTEXTS
   a_free_list_bound :

@@ -221,6 +221,7 @@ module unv_cmd
       .wq_push           (wq_push),
       .wq_cmd            (wq_cmd),
       .wq_free           (wq_free),
+      .wr_quota          (fwcfg.wr_quota),
       .xreq_valid        (xreq.valid),
       .xreq_ready        (xreq.ready),
       .xreq_out          (xreq_out),

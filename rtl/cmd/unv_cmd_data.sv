@@ -20,6 +20,7 @@ module unv_cmd_data
     input  logic                                   wq_push,
     input  unv_cmd_wcmd_t                          wq_cmd,
     output logic          [$clog2(WQ_DEPTH+1)-1:0] wq_free,
+    input  logic          [             CHUNK_W:0] wr_quota,
 
     // Segment requests and their reports
     output logic                        xreq_valid,
@@ -179,19 +180,34 @@ module unv_cmd_data
   unv_picfg_t ch_picfg[NumChunks];
 
   // WRITE UNITS
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned SlotW = $clog2(NumSlots);
+
   logic gen_grant;
   logic gen_drop;
   logic [CHUNK_W-1:0] gen_chunk;
   unv_cmd_unit_t gen_unit;
-  logic [CTX_W-1:0] gen_ctx;
+  logic [NumSlots-1:0][CTX_W-1:0] gen_ctx;
+  logic [NumSlots-1:0] gen_failed;
   logic wpend_valid;
   unv_cmd_xreq_t wpend;
   logic wpend_taken;
   logic order_push;
+  logic [SlotW-1:0] order_slot;
+  logic order_first;
   logic wunit_busy;
+  logic head_leave;
+  logic [CTX_W-1:0] head_ctx;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      gen_failed[s] = failed_q[CtxAddrW'(gen_ctx[s])];
+    end
+  end
 
   unv_cmd_wunit #(
-      .WQ_DEPTH(WQ_DEPTH)
+      .WQ_DEPTH (WQ_DEPTH),
+      .NUM_SLOTS(NumSlots)
   ) u_wunit (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -199,8 +215,9 @@ module unv_cmd_data
       .wq_push          (wq_push),
       .wq_cmd           (wq_cmd),
       .wq_free          (wq_free),
+      .wr_quota         (wr_quota),
       .look_ctx         (gen_ctx),
-      .look_failed      (failed_q[CtxAddrW'(gen_ctx)]),
+      .look_failed      (gen_failed),
       .chunk_alloc_valid(chunk_alloc_valid),
       .chunk_alloc_ready(chunk_alloc_ready),
       .chunk_alloc_chunk(chunk_alloc_chunk),
@@ -209,6 +226,10 @@ module unv_cmd_data
       .grant_chunk      (gen_chunk),
       .grant_unit       (gen_unit),
       .order_push       (order_push),
+      .order_slot       (order_slot),
+      .order_first      (order_first),
+      .leave_valid      (head_leave),
+      .leave_ctx        (head_ctx),
       .req_valid        (wpend_valid),
       .req              (wpend),
       .req_taken        (wpend_taken),
@@ -220,76 +241,86 @@ module unv_cmd_data
   );
 
   // EGRESS ORDER
-  logic [CHUNK_W-1:0] order_head;
-  logic order_empty;
-  logic order_full_unused;
-  logic [CHUNK_W:0] order_count_unused;
-  logic [CHUNK_W-1:0] order_entries_unused[NumChunks];
-  logic [NumChunks-1:0] order_valid_unused;
-  logic order_pop;
+  logic pick_valid;
+  logic [NumChunks-1:0] pick_hot;
+  logic [CHUNK_W-1:0] pick_chunk;
+  logic pick_take;
+  logic egr_done_use;
+  logic head_discard;
+  logic [CHUNK_W-1:0] head_chunk;
 
-  unv_fifo #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(NumChunks)
+  unv_cmd_order #(
+      .NUM_SLOTS(NumSlots)
   ) u_order (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (order_push),
-      .push_data  (gen_chunk),
-      .pop        (order_pop),
-      .head       (order_head),
-      .empty      (order_empty),
-      .full       (order_full_unused),
-      .count      (order_count_unused),
-      .entries    (order_entries_unused),
-      .entry_valid(order_valid_unused)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .push      (order_push),
+      .push_chunk(gen_chunk),
+      .push_slot (order_slot),
+      .push_first(order_first),
+      .landed    (ch_landed),
+      .sent_done (egr_done_use),
+      .sent_chunk(egr_done_chunk),
+      .drop_done (head_discard),
+      .drop_chunk(head_chunk),
+      .pick_valid(pick_valid),
+      .pick_hot  (pick_hot),
+      .pick_chunk(pick_chunk),
+      .pick_take (pick_take)
   );
 
-  // Units leave in chunk order once landed; a failed command sends one abandon beat
+  // The oldest landed unit whose command has no unit ahead of it in flight goes next, and a
+  // failed command sends one abandon beat
   logic head_valid;
-  logic [CHUNK_W-1:0] head_chunk;
-  logic [CTX_W-1:0] head_ctx;
-  logic head_ready;
   logic head_failed;
   logic head_abandon;
-  logic head_discard;
   logic head_send;
   logic head_busy;
   logic egr_free;
+  logic [CTX_W-1:0] pick_ctx;
 
   // The head chunk and its context wait in flops, so the flag lookups start from a register.
   // A unit then leaves at most every third cycle, well below the length of its packet.
-  assign order_pop = !order_empty && !head_valid && !clear;
+  assign pick_take = pick_valid && !head_valid && !clear;
+
+  always_comb begin
+    pick_ctx = '0;
+    for (int c = 0; c < NumChunks; c++) begin
+      if (pick_hot[c]) begin
+        pick_ctx = pick_ctx | ch_ctx[c];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       head_valid <= 1'b0;
-    end else if (order_pop) begin
+    end else if (pick_take) begin
       head_valid <= 1'b1;
-    end else if (head_discard || head_send) begin
+    end else if (head_leave) begin
       head_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (order_pop) begin
-      head_chunk <= order_head;
-      head_ctx   <= ch_ctx[order_head];
+    if (pick_take) begin
+      head_chunk <= pick_chunk;
+      head_ctx   <= pick_ctx;
     end
   end
 
   assign egr_free = !egr_valid || egr_ready;
-  assign head_ready = head_valid && ch_landed[head_chunk] && !clear;
   assign head_failed = failed_q[CtxAddrW'(head_ctx)] || ch_err[head_chunk];
   // One unit of a context at a time inside unv_pi: if unv_pi abandons it, no later unit of
   // that context has been handed over yet, and the FTL never sees data after an abandon.
   assign head_busy = in_pi_q[CtxAddrW'(head_ctx)];
-  assign head_abandon = head_ready && head_failed && !ended_q[CtxAddrW'(head_ctx)] && egr_free
-      && !head_busy;
-  assign head_discard = head_ready && head_failed
+  assign head_abandon = head_valid && !clear && head_failed && !ended_q[CtxAddrW'(head_ctx)]
+      && egr_free && !head_busy;
+  assign head_discard = head_valid && !clear && head_failed
       && (ended_q[CtxAddrW'(head_ctx)] || (egr_free && !head_busy));
-  assign head_send = head_ready && !head_failed && egr_free && !head_busy;
+  assign head_send = head_valid && !clear && !head_failed && egr_free && !head_busy;
+  assign head_leave = head_discard || head_send;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -413,7 +444,6 @@ module unv_cmd_data
   logic xdone_read;
   logic xdone_err;
   logic issued_use;
-  logic egr_done_use;
   logic egr_done_err;
   logic blk_err;
   logic [CHUNK_W-1:0] release_pick;

@@ -35,6 +35,7 @@ rtl/cmd/unv_cmd_decode.sv
 rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
+rtl/cmd/unv_cmd_order.sv
 rtl/cmd/unv_cmd_data.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv
@@ -45,6 +46,7 @@ rtl/chk/unv_cmd_abort_chk.sv
 rtl/chk/unv_cmd_issue_chk.sv
 rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
+rtl/chk/unv_cmd_order_chk.sv
 rtl/chk/unv_cmd_bind.sv
 rtl/chk/unv_cmd_fused_bind.sv
 

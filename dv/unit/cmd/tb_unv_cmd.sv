@@ -135,6 +135,7 @@ module tb_unv_cmd #(
   int max_cycles;
   bit trace;
   int clear_at;  // cycle of a controller reset in mid-traffic, 0 for none
+  int wr_quota;  // write quota firmware gives, which sets a command's share of write chunks
   int lost = 0;
   cmd_t cmds[$];
   int send_next = 0;
@@ -438,6 +439,7 @@ module tb_unv_cmd #(
     if (!$value$plusargs("cmds=%d", num_cmds)) num_cmds = 600;
     if (!$value$plusargs("trace=%d", trace)) trace = 1'b0;
     if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
+    if (!$value$plusargs("wr_quota=%d", wr_quota)) wr_quota = WriteChunks;
     void'($urandom(seed));
     for (int i = 0; i < num_cmds; i++) begin
       cmds.push_back(make_cmd(i));
@@ -475,7 +477,7 @@ module tb_unv_cmd #(
     fwcfg.coal_thr = '0;
     fwcfg.coal_time = '0;
     fwcfg.coal_dis = '0;
-    fwcfg.wr_quota = '0;
+    fwcfg.wr_quota = (CHUNK_W + 1)'(wr_quota);
     fwcfg.rd_quota = '0;
   end
 
