@@ -120,14 +120,14 @@ module unv_cmd_order
   always_comb begin
     pick_hot = '0;
     for (int i = 0; i < NumChunks; i++) begin
-      logic passed;
-      passed = 1'b0;
+      logic older_ready;
+      older_ready = 1'b0;
       for (int j = 0; j < NumChunks; j++) begin
         if (ready[j] && older[j][i]) begin
-          passed = 1'b1;
+          older_ready = 1'b1;
         end
       end
-      pick_hot[i] = ready[i] && !passed;
+      pick_hot[i] = ready[i] && !older_ready;
     end
   end
 

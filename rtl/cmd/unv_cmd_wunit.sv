@@ -138,14 +138,14 @@ module unv_cmd_wunit
     end
     want_slot = '0;
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      logic passed;
-      passed = 1'b0;
+      logic older_wants;
+      older_wants = 1'b0;
       for (int j = 0; j < NUM_SLOTS; j++) begin
         if (want[j] && slot_older[j][i]) begin
-          passed = 1'b1;
+          older_wants = 1'b1;
         end
       end
-      if (want[i] && !passed) begin
+      if (want[i] && !older_wants) begin
         want_slot = SlotW'(i);
       end
     end
