@@ -154,10 +154,11 @@ partners:
        Chunk 0 belongs to firmware and is never granted.
    * - ``unv_egr_if``
      - cmd to pi
-     - Write units in the order their chunks were taken, or one abandon beat for a tag
-       (naming the firmware chunk). The done pulse comes when the packet or abandon beat has
-       left. unv_cmd hands over one unit of a context at a time, so when unv_pi ends a unit
-       with abandon no later unit of that tag is inside it.
+     - Write units, each context's in block order and the contexts' in the order their host
+       data landed, or one abandon beat for a tag (naming the firmware chunk). The done pulse
+       comes when the packet or abandon beat has left. unv_cmd hands over one unit of a
+       context at a time, so when unv_pi ends a unit with abandon no later unit of that tag
+       is inside it.
    * - ``unv_ing_if``
      - pi to cmd
      - ``open_valid`` pulses when a read packet takes its chunk, before any of its blocks is
@@ -272,8 +273,9 @@ unv_fetch
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
   range (the 64-bit compare over two stages, in ``unv_cmd_range``) and sends admin and
-  unknown commands to the mailbox. The data part (``unv_cmd_data``) generates write units in ``unv_cmd_wunit`` and
-  keeps them in chunk order. For reads it keeps a chunk table entry from the packet's open,
+  unknown commands to the mailbox. The data part (``unv_cmd_data``) generates write units in
+  ``unv_cmd_wunit`` and orders them for the FTL in ``unv_cmd_order`` (see Write units below).
+  For reads it keeps a chunk table entry from the packet's open,
   and a read unit stage (``unv_cmd_runit``) turns each open into the unit's segment request (unit number from a per-context count in a 1R1W RAM, context fields
   from the context RAM), or drains the unit without one once the command has failed. A read
   chunk goes back to the buffer when its packet has landed and dma has made its buffer reads.
@@ -284,6 +286,25 @@ unv_cmd
   firmware transfer reads it first, so the RAM's read address comes from flops. The head of
   the write order waits in a register with its context before its flags are looked up, so a
   write unit leaves at most every third cycle. Its packet takes at least 16.
+
+  Write units. The write queue (two commands) feeds two generator slots, each walking one
+  command's units. A slot asks for a chunk while its command holds fewer units that have not
+  left the egress head than its share, which is half the write quota rounded down and at
+  least one chunk. The oldest slot that may ask goes first. A taken unit keeps its chunk
+  only until its own host data lands and it leaves, which waits on no other command, so the
+  oldest unit of every command always moves on and no command can stop the others by
+  taking every chunk. A command whose host data is late keeps at most half the quota, and
+  the other slot goes on with the commands behind it. A slot
+  whose command has failed is freed into a term register, from which the gate takes the
+  term event without counting that slot as busy.
+
+  ``unv_cmd_order`` links each unit behind the previous unit of its command while that unit
+  is not done, that is, handed on by unv_pi (its done pulse) or dropped at the egress head.
+  A unit is ready once it is taken, not linked, and its host data has landed. An age matrix
+  over the 32 chunks (one bit for each ordered pair, set when a unit is taken) picks the
+  oldest ready unit into the head register, so a unit that waits for its host data holds
+  back only the later units of its own command. The pick is a one-hot AND-OR over flops,
+  and the head's context comes through the same one-hot select.
 
   The gate keeps its per-context flags in flops. Decode registers the allocated context a
   second time as a one-hot row and column, and every per-context flag of the unit is cleared

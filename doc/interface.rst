@@ -1005,6 +1005,14 @@ one 4 KiB block, or fewer blocks for the last unit of a command. ``tlast`` ends 
 and the beats of a packet are contiguous. Packets of different tags may alternate. Packets
 of one tag go in LBA order.
 
+On the write stream the packets of different tags need not follow the order of their FTL
+commands. The next packet is the oldest unit whose host data has landed and whose tag has
+no earlier packet still to send, so a write whose host data comes late is passed by the
+writes behind it. A tag's next packet starts only after its previous packet has left the
+controller. While its units are being made, a write holds at most half the write chunks of
+BUF_QUOTA (rounded down, and at least one) in units not yet sent, so a write whose host
+data is late leaves the rest of the quota to the others.
+
 .. list-table:: TUSER
    :header-rows: 1
    :widths: 15 85

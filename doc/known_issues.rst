@@ -25,8 +25,8 @@ Failing tests and proofs
   after the held read went out, against 128 reads and 141 writes in the same window before
   the held command (simulator, seed 1, with SGL requests cut in pieces).
 - ``tests/sgl_segment_hold_read_few``, ``_write_few`` and ``_cross`` fail in the same way,
-  0 CQEs against 115, 144 and 114. In the first two each unit needs about 8 descriptors,
-  and in ``_cross`` a write's segment read is held beside background reads.
+  0, 3 and 0 CQEs against 115, 144 and 114. In the first two each unit needs about 8
+  descriptors, and in ``_cross`` a write's segment read is held beside background reads.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
   2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross``:
 
@@ -35,9 +35,14 @@ Failing tests and proofs
     held segment returns. The FTL's read packets then wait for a chunk, and every later
     read packet waits behind them on the one FTL read stream. A cap on the chunks of one
     command would not help while the FTL sends that command's packets first.
-  - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
-    FTL in unit order, so every later Write waits behind the held Write's unit (see
-    Weaknesses).
+  - Writes: the write quota is not used up (8 of 15 held). unv_cmd used to hand write units
+    to the FTL in unit order, so every later Write waited behind the held Write's unit. Units
+    now leave oldest landed first, in order only within their command, and the background
+    writes stop only at the request port below. ``_write_few`` still completes 3 CQEs
+    against 144 (2 %). On a copy of the tree whose translation unit has 16 parking places
+    instead of 4, ``_write_few`` completed 143 against 144 (99 %) and ``_write`` 145
+    against 141, where the design with units in unit order completed 0 against 144 on the
+    same copy (simulator, seed 1).
   - ``_cross``: the request port from unv_cmd to unv_xlat, which carries both directions in
     one order, accepted no request for the whole hold. Its head was the held Write's next
     request. unv_xlat parks a request whose context's walk is waiting, and keeps its four
@@ -49,7 +54,9 @@ Failing tests and proofs
     the units of a context that has a request parked, or a parking place for every context.
 - ``tests/sgl_small_descriptors_cross`` fails. Background reads beside two 128 KiB writes at
   a time with Data Blocks of 160 to 224 bytes, none held, completed 89 CQEs against 114
-  alone (78 %, against 95 %).
+  alone (78 %, against 95 %). With write units leaving oldest landed first and each write
+  held to its share of the write quota, it completed 113 against 114 (99 %) with seed 1 and
+  106 (92 %) with seed 2, in the simulator.
 
 Missed targets
 --------------
@@ -222,10 +229,19 @@ Performance:
 - A parked SGL request keeps its engine. With four contexts waiting on segment reads no SGL
   engine is left, and later SGL requests of other contexts wait for one (PRP requests go
   on). Not measured.
-- unv_cmd hands write units to the FTL in unit order, so a Write waiting on a segment read
-  still holds the completion of every later Write, although their host reads go on. In
-  ``tests/sgl_pieces`` the one-block Writes read their data within 358 cycles of the held
-  read going out, and complete only after the long Write.
+- Write units are made by two generator slots, and a slot asks for a chunk only while its
+  write holds fewer than half the write quota in units that have not left the egress head.
+  Two writes whose host data is late at once, each at its share, leave no slot for the
+  writes behind them, which then wait. No test holds two writes at once.
+- A write alone therefore moves with at most half the quota (7 of 15 chunks at full size)
+  before its units leave, and the older slot asks first, so the second slot's write starts
+  only once the first reaches its share or its last unit. The six throughput tests meet
+  their target with it, at 15.26 to 16.70 GB/s host to controller (simulator, seed 1). A
+  single long write at a low quota is not measured.
+- The egress order has not been synthesized. Its pick runs from the chunk table's flops
+  through the age matrix's 32-input OR and the one-hot context select into the head
+  register, and its link logic takes the head's drop decision, which starts at the failed
+  flag lookup of the head's context.
 - With more contexts interleaving requests than the four PRP walkers and four SGL engines
   hold, a request may reload its position and wait a full host latency for a list read.
   The throughput tests with 24 SGL commands and with 32 PRP commands in flight meet their

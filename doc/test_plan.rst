@@ -79,8 +79,8 @@ Top level
 out of order so that the held read holds no other), ``sgl_pieces`` (an 8 KiB write and a
 read of it with 60 descriptors over three segments while the host holds the second segment's
 read for 6,000 cycles, and eight one-block SGL commands of the same direction behind each,
-whose host data reads (writes) or completions (reads) must come before the held read
-returns), ``sgl_loop`` (two
+whose host data reads and completions (writes) or completions (reads) must come before the
+held read returns, while the long command still waits), ``sgl_loop`` (two
        segments that point at one another end a read and a write with 0/0Dh after at most
        16 segment reads)
    * - protection information
@@ -278,6 +278,12 @@ Units
 ``cpl``, ``xlat``, ``dma``, ``buf`` and ``pi`` have testbenches as the requirements ask,
 and ``cmd``, ``regs`` and ``ram`` have smaller ones. ``regs`` drives unv_regs, unv_doorbell
 and unv_irq together.
+
+The ``cmd`` testbench lands write units in random order, and the checker's
+``a_egr_block_order`` fails when a command's units reach the egress port out of block
+order. Its runs give the write direction a quota of 10 chunks, so each command may hold 5,
+and ``cmd/cmd_quota1`` gives a quota of one chunk, at which each of the two generator slots
+still holds one.
 
 ``pi`` also sends read packets cut short or run long at random, in the middle of a block
 or at a block end, and checks each block report's status and the failing block's position
