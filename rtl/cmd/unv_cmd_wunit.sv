@@ -181,9 +181,10 @@ module unv_cmd_wunit
     end
   end
 
+  // Taken from look_ctx, so no read address of the slot table depends on its own read data
   always_ff @(posedge clk) begin
     if (retire) begin
-      term_ctx <= slot_cmd[term_slot].ctx;
+      term_ctx <= look_ctx[term_slot];
     end
   end
 
