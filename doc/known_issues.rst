@@ -24,8 +24,8 @@ Failing tests and proofs
   same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
   after the held read went out, against 128 reads and 141 writes in the same window before
   the held command (simulator, seed 1, with SGL requests cut in pieces).
-- ``tests/sgl_segment_hold_read_few`` and ``_write_few`` fail in the same way, 0 CQEs
-  against 115 and 144. In them each unit needs about 8 descriptors.
+- ``tests/sgl_segment_hold_read_few`` fails in the same way, 0 CQEs against 115. In it each
+  unit needs about 8 descriptors.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
   2,000 cycles in runs of ``_read_few`` and ``_write_few`` (the first two points):
 
@@ -278,10 +278,19 @@ Performance:
 - A parked SGL request keeps its engine. With four contexts waiting on segment reads no SGL
   engine is left, and later SGL requests of other contexts wait for one (PRP requests go
   on). Not measured.
-- unv_cmd hands write units to the FTL in unit order, so a Write waiting on a segment read
-  still holds the completion of every later Write, although their host reads go on. In
-  ``tests/sgl_pieces`` the one-block Writes read their data within 358 cycles of the held
-  read going out, and complete only after the long Write.
+- Write units are made by two generator slots, and a slot asks for a chunk only while its
+  write holds fewer than half the write quota in units that have not left the egress head.
+  Two writes whose host data is late at once, each at its share, leave no slot for the
+  writes behind them, which then wait. No test holds two writes at once.
+- A write alone therefore moves with at most half the quota (7 of 15 chunks at full size)
+  before its units leave, and the older slot asks first, so the second slot's write starts
+  only once the first reaches its share or its last unit. The six throughput tests meet
+  their target with it, at 15.26 to 16.70 GB/s host to controller (simulator, seed 1). A
+  single long write at a low quota is not measured.
+- The egress order has not been synthesized. Its pick runs from the chunk table's flops
+  through the age matrix's 32-input OR and the one-hot context select into the head
+  register, and its link logic takes the head's drop decision, which starts at the failed
+  flag lookup of the head's context.
 - With more contexts interleaving requests than the four PRP walkers and four SGL engines
   hold, a request may reload its position and wait a full host latency for a list read.
   The throughput tests with 24 SGL commands and with 32 PRP commands in flight meet their
