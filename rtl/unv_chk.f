@@ -23,6 +23,7 @@ rtl/chk/unv_pi_chk.sv
 rtl/chk/unv_ram_chk.sv
 rtl/chk/unv_regs_chk.sv
 rtl/chk/unv_top_props_chk.sv
+rtl/chk/unv_top_pause_chk.sv
 rtl/chk/unv_xlat_chk.sv
 rtl/chk/unv_xlat_desc_chk.sv
 rtl/chk/unv_arb_bind.sv
@@ -42,4 +43,5 @@ rtl/chk/unv_irq_bind.sv
 rtl/chk/unv_pi_bind.sv
 rtl/chk/unv_regs_bind.sv
 rtl/chk/unv_top_props_bind.sv
+rtl/chk/unv_top_pause_bind.sv
 rtl/chk/unv_xlat_bind.sv

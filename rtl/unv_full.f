@@ -49,6 +49,7 @@ rtl/fetch/unv_fetch_land.sv
 rtl/fetch/unv_fetch.sv
 rtl/cmd/unv_cmd.sv
 rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_pause.sv
 rtl/cmd/unv_cmd_free.sv
 rtl/cmd/unv_cmd_fields.sv
 rtl/cmd/unv_cmd_pair.sv

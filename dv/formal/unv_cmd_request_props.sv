@@ -57,6 +57,9 @@ module unv_cmd_request_props
   logic                 ftl_cpl_ready;
   logic                 ftl_cmd_ready;
   logic [          2:0] ftl_tag;
+  logic                 ftl_rd_pause_valid;
+  logic [    CTX_W-1:0] ftl_rd_pause_tag;
+  logic                 ftl_rd_pause_on;
 
   unv_cmd #(
       .NQ     (NQ),
@@ -92,7 +95,11 @@ module unv_cmd_request_props
       .ftl_cpl_valid (ftl_cpl_valid),
       .ftl_cpl_ready (ftl_cpl_ready),
       .ftl_cpl_tag   (CTX_W'(ftl_tag)),
-      .ftl_cpl_status(ftl_status_in)
+      .ftl_cpl_status(ftl_status_in),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(1'b1),
+      .ftl_rd_pause_tag(ftl_rd_pause_tag),
+      .ftl_rd_pause_on(ftl_rd_pause_on)
   );
 
   // CLEAR, THEN RUN

@@ -17,4 +17,5 @@ rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_pause.sv
 rtl/cmd/unv_cmd.sv

@@ -137,6 +137,10 @@ module tb_top
   logic [CTX_W-1:0]        ftl_rd_tid;
   logic [FTL_TUSER_W-1:0]  ftl_rd_tuser;
   logic                    ftl_rd_tlast;
+  logic                    ftl_rd_pause_valid;
+  logic                    ftl_rd_pause_ready;
+  logic [CTX_W-1:0]        ftl_rd_pause_tag;
+  logic                    ftl_rd_pause_on;
   logic                    ftl_abort_req;
   logic                    ftl_abort_ack;
 
@@ -264,6 +268,10 @@ module tb_top
       .ftl_rd_tid       (ftl_rd_tid),
       .ftl_rd_tuser     (ftl_rd_tuser),
       .ftl_rd_tlast     (ftl_rd_tlast),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(ftl_rd_pause_ready),
+      .ftl_rd_pause_tag (ftl_rd_pause_tag),
+      .ftl_rd_pause_on  (ftl_rd_pause_on),
       .ftl_abort_req    (ftl_abort_req),
       .ftl_abort_ack    (ftl_abort_ack),
       .s_fw_awaddr      (fw_awaddr),
@@ -385,6 +393,10 @@ module tb_top
       .rd_tid     (ftl_rd_tid),
       .rd_tuser   (ftl_rd_tuser),
       .rd_tlast   (ftl_rd_tlast),
+      .pause_valid(ftl_rd_pause_valid),
+      .pause_ready(ftl_rd_pause_ready),
+      .pause_tag  (ftl_rd_pause_tag),
+      .pause_on   (ftl_rd_pause_on),
       .abort_req  (ftl_abort_req),
       .abort_ack  (ftl_abort_ack)
   );
@@ -444,7 +456,7 @@ module tb_top
   // CONTROL OUTPUTS KNOWN AFTER RESET
   // Every handshake, interrupt and reset output is 0 or 1 from the first cycle after rst_n,
   // also in a netlist whose registers start unknown
-  localparam int unsigned CONTROL_OUTPUTS = 24;
+  localparam int unsigned CONTROL_OUTPUTS = 25;
   logic [CONTROL_OUTPUTS-1:0] control_outputs;
   int unsigned unknown_reports = 0;
 
@@ -452,7 +464,7 @@ module tb_top
     bar0_awready, bar0_wready, bar0_bvalid, bar0_arready, bar0_rvalid,
     host_awvalid, host_wvalid, host_bready, host_arvalid, host_rready,
     ep_flr_done, ep_intx, ep_subsys_reset,
-    ftl_cmd_valid, ftl_cpl_ready, ftl_wr_tvalid, ftl_rd_tready, ftl_abort_req,
+    ftl_cmd_valid, ftl_cpl_ready, ftl_wr_tvalid, ftl_rd_tready, ftl_rd_pause_valid, ftl_abort_req,
     fw_awready, fw_wready, fw_bvalid, fw_arready, fw_rvalid, fw_irq
   };
 
@@ -566,6 +578,8 @@ module tb_top
         $display("[%0d] FTL wr last tag %0d user %h", cycle, ftl_wr_tid, ftl_wr_tuser);
       if (ftl_rd_tvalid && ftl_rd_tready && ftl_rd_tlast)
         $display("[%0d] FTL rd last tag %0d", cycle, ftl_rd_tid);
+      if (ftl_rd_pause_valid && ftl_rd_pause_ready)
+        $display("[%0d] FTL rd pause tag %0d on %0d", cycle, ftl_rd_pause_tag, ftl_rd_pause_on);
       if (ftl_abort_req !== trace_abort[0] || ftl_abort_ack !== trace_abort[1])
         $display("[%0d] FTL abort req %b ack %b", cycle, ftl_abort_req, ftl_abort_ack);
       trace_abort = {ftl_abort_ack, ftl_abort_req};

@@ -1,4 +1,4 @@
-// FTL model: media, out-of-order completions, interleaved read packets, abandon and abort.
+// FTL model: media, out-of-order completions, interleaved read packets, read pauses, abandon and abort.
 module unv_tb_ftl
   import unv_pkg::*;
   import unv_tb_pkg::*;
@@ -35,6 +35,11 @@ module unv_tb_ftl
     output logic [FTL_TUSER_W-1:0]  rd_tuser,
     output logic                    rd_tlast,
 
+    input  logic                    pause_valid,
+    output logic                    pause_ready,
+    input  logic [CTX_W-1:0]        pause_tag,
+    input  logic                    pause_on,
+
     input  logic                    abort_req,
     output logic                    abort_ack
 );
@@ -59,6 +64,9 @@ module unv_tb_ftl
   int unsigned hold_nsid = 1;
   bit [63:0] hold_first = '0;
   bit [63:0] hold_last = '0;
+  int unsigned pause_ready_pct = 100;
+  int unsigned resume_delay = 0;  // cycles from taking a resume to its effect
+  int unsigned prefer_blocks = 0;  // when not 0, a read of at least this many blocks goes first
 
   // Counters for the tests
   int unsigned commands = 0;
@@ -67,6 +75,8 @@ module unv_tb_ftl
   int unsigned cut_packets = 0;
   int unsigned aborts = 0;
   int unsigned active = 0;
+  int unsigned pauses = 0;
+  int unsigned resumes = 0;
 
   // TAG STATE
   bit tag_active[CTX_MAX];
@@ -79,6 +89,7 @@ module unv_tb_ftl
   int unsigned tag_offset[CTX_MAX];  // byte within the block being taken
   int unsigned tag_in_packet[CTX_MAX];  // blocks taken in the current write packet
   bit tag_abandoned[CTX_MAX];
+  bit tag_paused[CTX_MAX];
   bit tag_mismatch[CTX_MAX];
   bit [14:0] tag_status[CTX_MAX];
   longint unsigned tag_ready[CTX_MAX];
@@ -88,6 +99,8 @@ module unv_tb_ftl
   int held_tags[$];
   int cpl_tags[$];
   longint unsigned cpl_ready_cycle[$];
+  int resume_tags[$];
+  longint unsigned resume_cycles[$];
 
   // Read packet being sent
   int packet_tag;
@@ -161,7 +174,10 @@ module unv_tb_ftl
     for (int i = 0; i < CTX_MAX; i++) begin
       apply_writes(i);
       tag_active[i] = 1'b0;
+      tag_paused[i] = 1'b0;
     end
+    resume_tags.delete();
+    resume_cycles.delete();
     read_tags.delete();
     held_tags.delete();
     cpl_tags.delete();
@@ -296,6 +312,7 @@ module unv_tb_ftl
       cpl_valid <= 1'b0;
       cpl_tag <= '0;
       cpl_status <= '0;
+      pause_ready <= 1'b0;
       abort_ack <= 1'b0;
       aborting = 1'b0;
       clear_all();
@@ -304,6 +321,35 @@ module unv_tb_ftl
       bit completion_busy;
       read_busy = rd_tvalid && !rd_tready;
       completion_busy = cpl_valid && !cpl_ready;
+
+      // Pauses and resumes take effect before the next packet is chosen, so no packet of a
+      // paused tag starts after the pause is taken. Messages taken during an abort are dropped.
+      if (pause_valid && pause_ready && !abort_req) begin
+        int tag;
+        tag = pause_tag;
+        for (int i = resume_tags.size() - 1; i >= 0; i--)
+          if (resume_tags[i] == tag) begin
+            resume_tags.delete(i);
+            resume_cycles.delete(i);
+          end
+        if (pause_on) begin
+          tag_paused[tag] = 1'b1;
+          pauses++;
+        end else begin
+          resumes++;
+          if (resume_delay == 0) tag_paused[tag] = 1'b0;
+          else begin
+            resume_tags.push_back(tag);
+            resume_cycles.push_back(cycle + resume_delay);
+          end
+        end
+      end
+      while (resume_tags.size() != 0 && resume_cycles[0] <= cycle) begin
+        tag_paused[resume_tags[0]] = 1'b0;
+        void'(resume_tags.pop_front());
+        void'(resume_cycles.pop_front());
+      end
+      pause_ready <= chance(pause_ready_pct);
 
       // a read completes after its last beat is taken
       if (rd_tvalid && rd_tready) begin
@@ -317,9 +363,17 @@ module unv_tb_ftl
           int candidates[$];
           candidates.delete();
           foreach (read_tags[i]) begin
+            if (tag_paused[read_tags[i]]) continue;
             if (tag_ready[read_tags[i]] <= cycle) candidates.push_back(i);
             if (!out_of_order) break;
           end
+          if (prefer_blocks != 0)
+            foreach (read_tags[i])
+              if (!tag_paused[read_tags[i]] && tag_ready[read_tags[i]] <= cycle &&
+                  tag_blocks[read_tags[i]] >= prefer_blocks) begin
+                candidates = '{i};
+                break;
+              end
           if (candidates.size() != 0) begin
             int pick;
             pick = candidates[$urandom_range(0, candidates.size() - 1)];

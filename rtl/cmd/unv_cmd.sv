@@ -36,7 +36,11 @@ module unv_cmd
     input  logic                               ftl_cpl_valid,
     output logic                               ftl_cpl_ready,
     input  logic               [    CTX_W-1:0] ftl_cpl_tag,
-    input  logic               [ STATUS_W-1:0] ftl_cpl_status
+    input  logic               [ STATUS_W-1:0] ftl_cpl_status,
+    output logic                               ftl_rd_pause_valid,
+    input  logic                               ftl_rd_pause_ready,
+    output logic               [    CTX_W-1:0] ftl_rd_pause_tag,
+    output logic                               ftl_rd_pause_on
 );
 
   localparam int unsigned WqDepth = 2;
@@ -384,6 +388,25 @@ module unv_cmd
       .decode_busy      (decode_busy),
       .cmd_busy         (ctrl.cmd_busy),
       .flush_done       (ctrl.flush_done)
+  );
+
+  // READ PAUSE
+  unv_cmd_pause u_pause (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (ctrl.clear),
+      .ftl_discard       (ctrl.ftl_discard),
+      .rd_quota          (fwcfg.rd_quota),
+      .open_valid        (ing.open_valid),
+      .open_ctx          (ing.open_ctx),
+      .open_chunk        (ing.open_chunk),
+      .free_valid        (chunk.free_valid),
+      .free_dir          (chunk.free_dir),
+      .free_chunk        (chunk.free_chunk),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(ftl_rd_pause_ready),
+      .ftl_rd_pause_tag  (ftl_rd_pause_tag),
+      .ftl_rd_pause_on   (ftl_rd_pause_on)
   );
 
   // ERROR LOG

@@ -36,6 +36,7 @@ rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_data.sv
+rtl/cmd/unv_cmd_pause.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd.sv
 rtl/chk/unv_fifo_chk.sv

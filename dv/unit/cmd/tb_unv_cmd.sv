@@ -89,6 +89,9 @@ module tb_unv_cmd #(
   logic ftl_cpl_ready;
   logic [CTX_W-1:0] ftl_cpl_tag;
   logic [STATUS_W-1:0] ftl_cpl_status;
+  logic ftl_rd_pause_valid;
+  logic [CTX_W-1:0] ftl_rd_pause_tag;
+  logic ftl_rd_pause_on;
 
   unv_cmd #(
       .NQ     (5),
@@ -124,7 +127,11 @@ module tb_unv_cmd #(
       .ftl_cpl_valid (ftl_cpl_valid),
       .ftl_cpl_ready (ftl_cpl_ready),
       .ftl_cpl_tag   (ftl_cpl_tag),
-      .ftl_cpl_status(ftl_cpl_status)
+      .ftl_cpl_status(ftl_cpl_status),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(1'b1),
+      .ftl_rd_pause_tag(ftl_rd_pause_tag),
+      .ftl_rd_pause_on(ftl_rd_pause_on)
   );
 
   // TEST STATE
