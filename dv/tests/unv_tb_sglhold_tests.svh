@@ -185,7 +185,26 @@ task automatic test_sgl_segment_hold(input bit to_host, input bit background_to_
   drain();
 endtask
 
-// 2. MANY SMALL DESCRIPTORS BESIDE THE OTHER DIRECTION
+// 2. THE FTL SENDS THE HELD READ FIRST
+// As test 1 for reads, with the FTL model sending the held command's packets whenever it may,
+// other tags out of order, pauses taken every other cycle and each resume applied 200 cycles
+// after it is taken. Only the read pauses let the background reads through. The checker
+// fails the run if a packet of a paused tag starts after its pause was taken.
+task automatic test_sgl_segment_hold_first();
+  ftl.out_of_order = 1'b1;
+  ftl.prefer_blocks = 256;
+  ftl.pause_ready_pct = 50;
+  ftl.resume_delay = 200;
+  test_sgl_segment_hold(1'b1, 1'b1, 160, 224);
+  $display("MEASURE %s: the FTL took %0d pauses and %0d resumes", test_name, ftl.pauses,
+           ftl.resumes);
+  if (ftl.pauses == 0) tb_fail("the FTL took no read pause");
+  ftl.prefer_blocks = 0;
+  ftl.pause_ready_pct = 100;
+  ftl.resume_delay = 0;
+endtask
+
+// 3. MANY SMALL DESCRIPTORS BESIDE THE OTHER DIRECTION
 // 128 KiB writes on SQ 1, two at a time, each described by Data Blocks of 160 to 224 bytes,
 // with no read held. Background reads on SQs 2 and 3 must complete at the rate they had alone.
 bit sglhold_writes_on = 1'b0;
@@ -259,7 +278,7 @@ endtask
 function automatic bit is_sglhold_test(input string name);
   return name inside {"sgl_segment_hold_read", "sgl_segment_hold_write", "sgl_segment_hold_read_few",
                       "sgl_segment_hold_write_few", "sgl_segment_hold_cross",
-                      "sgl_small_descriptors_cross"};
+                      "sgl_segment_hold_read_first", "sgl_small_descriptors_cross"};
 endfunction
 
 task automatic run_sglhold_test(input string name);
@@ -270,6 +289,7 @@ task automatic run_sglhold_test(input string name);
     "sgl_segment_hold_read_few": test_sgl_segment_hold(1'b1, 1'b1, 400, 600);
     "sgl_segment_hold_write_few": test_sgl_segment_hold(1'b0, 1'b0, 400, 600);
     "sgl_segment_hold_cross": test_sgl_segment_hold(1'b0, 1'b1, 160, 224);
+    "sgl_segment_hold_read_first": test_sgl_segment_hold_first();
     "sgl_small_descriptors_cross": test_sgl_small_descriptors_cross();
     default: tb_fail($sformatf("unknown test %s", name));
   endcase
