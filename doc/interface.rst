@@ -170,6 +170,14 @@ a level. The FTL ports follow.
      - in
      - 256 data
      - read data stream, the same signals
+   * - ``ftl_rd_pause_valid``, ``ftl_rd_pause_ready``
+     - out, in
+     - 1
+     - read pause message handshake
+   * - ``ftl_rd_pause_tag``, ``ftl_rd_pause_on``
+     - out
+     - 10, 1
+     - the tag, and 1 to pause its read packets or 0 to resume them
    * - ``ftl_abort_req``, ``ftl_abort_ack``
      - out, in
      - 1, 1
@@ -308,7 +316,8 @@ Every reset but ``rst_n`` runs the same sequence of three phases:
   every host write has its response.
 - Abort. ``ftl_abort_req`` rises. Until ``ftl_abort_ack`` the FTL read stream and
   completion port take every beat (ready held high) and drop it. The acknowledge means
-  that the FTL will send nothing more for any tag.
+  that the FTL will send nothing more for any tag, and it ends every read pause (see Read
+  pause).
 - Clear. The soft state is cleared for ``NUM_CTX + 64`` cycles (1,088 at the default
   size). At its end the reset generation advances, and CSTS.RDY falls (CC.EN, NSSR) or
   ``ep_flr_done`` pulses (function-level reset). No command is started before that, and
@@ -1048,12 +1057,100 @@ byte order. On the read stream, block boundaries are taken from the block end bi
 command precedes its first data packet, and a read's FTL completion follows its last data
 packet.
 
+Read pause
+^^^^^^^^^^
+
+Read data leaves for the host only as the command's host addresses are known, so a Read
+whose SGL translation waits (a segment read the host holds) keeps its landed units in the
+buffer. We ask the FTL to hold back the packets of such a tag, so that it cannot take the
+whole read quota and stop the one read stream for every other tag.
+
+A message names a tag in ``ftl_rd_pause_tag`` and is a pause when ``ftl_rd_pause_on`` is 1
+and a resume when it is 0. It is taken in a cycle in which ``ftl_rd_pause_valid`` and
+``ftl_rd_pause_ready`` are both high. The three outputs come from flops and stay unchanged
+until the message is taken, except at an abort. The FTL must keep to these rules:
+
+- After it takes a pause for tag T, it starts no new packet of T until it takes a resume for
+  T. A packet whose first beat was offered before the pause was taken is finished as usual,
+  and packets of other tags go on.
+- It ignores a resume for a tag that it holds no pause for.
+- It takes a pause within 9 cycles of its offer. A slower FTL is still correct, but may
+  start further packets of T (see below).
+
+The controller counts the read chunks that each tag holds, from its packet's first beat
+until the chunk goes back to the buffer. It pauses T when that count reaches the cap ``C``
+and resumes T when the count falls below ``C`` again. With ``Q`` the read quota of
+BUF_QUOTA, ``C`` is ``Q`` / 8 rounded down, at least 1 and at most 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - build
+     - buffer
+     - read quota ``Q`` at reset
+     - cap ``C``
+   * - full
+     - 128 KiB
+     - 16
+     - 2
+   * - place and route
+     - 16 KiB
+     - 2
+     - 1
+   * - formal
+     - 16 KiB
+     - 2
+     - 1
+
+A pause is offered in the sixth cycle after the first beat of the packet that brings its
+tag to the cap, when no other message waits. Resumes go ahead of pauses. A packet of the
+right length is at least 16 beats long, so an FTL that takes the pause within 9 cycles
+starts no further packet of that tag. A packet of T that was begun before the pause was
+taken still gets a chunk while T holds fewer than ``Q`` chunks, since the cap leaves
+``Q - C`` chunks to the other tags and to the empty chunk that ingress keeps for the next
+packet.
+We hold ``C`` to 2 because the translation unit parks three host-bound requests behind a
+walk that waits, and a tag with more than three units waiting would stop the requests of
+every other Read. With ``Q`` of 2, a held tag with one late packet takes both chunks, and
+the other tags wait until one of them is freed.
+
+The controller keeps at most 16 tags with a pause outstanding, counting those whose resume
+has not been taken yet. A tag that reaches the cap while all 16 are in use is not paused,
+and its next packet checks it again. With the reset quota, at most 8 tags can hold the cap
+at once.
+
+A pause can outlive its command: a Read completes while its last chunks are still being
+read out, and its tag may be reused before they are freed. The FTL then holds the new
+command's packets until the resume, which follows as those chunks go back.
+
+What the FTL sees at each reset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - reset
+     - read pauses
+   * - ``rst_n``
+     - ``ftl_rd_pause_valid`` is low while ``rst_n`` is low and until a packet reaches the
+       cap. The FTL, reset with the controller, starts with every tag resumed.
+   * - function-level, NSSR, CC.EN 1 to 0
+     - From the second cycle of ``ftl_abort_req`` until the clear has ended no message is
+       offered. A message offered in its first cycle may be taken, and the FTL drops every
+       message taken while ``ftl_abort_req`` is high. The acknowledge ends every pause at
+       the FTL, and the clear forgets them in the controller, so every tag is resumed when
+       the controller runs again.
+   * - shutdown
+     - No change. Pauses and resumes go on while the outstanding Reads finish.
+
 Abort
 ^^^^^
 
 ``ftl_abort_req`` rises during a reset drain. The FTL stops sending, raises
 ``ftl_abort_ack`` and holds it until ``ftl_abort_req`` falls, then lowers it. After the
-acknowledge it sends nothing more for any tag and forgets every command.
+acknowledge it sends nothing more for any tag and forgets every command and every read
+pause.
 
 Firmware registers
 ------------------

@@ -18,23 +18,23 @@ Failing tests and proofs
   the Verilator run may hold the failing data read behind the segment read, or the design
   may behave differently there (Verilator starts every register from a random value). Which
   of the two was not found. It is listed in ``dv/tests/known_failures.txt`` for Verilator.
-- ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
-  the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
-  21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
-  same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
-  after the held read went out, against 128 reads and 141 writes in the same window before
-  the held command (simulator, seed 1, with SGL requests cut in pieces).
-- ``tests/sgl_segment_hold_read_few``, ``_write_few`` and ``_cross`` fail in the same way,
-  0 CQEs against 115, 144 and 114. In the first two each unit needs about 8 descriptors,
-  and in ``_cross`` a write's segment read is held beside background reads.
+- ``tests/sgl_segment_hold_write`` fails. The host holds the first read of the middle
+  segment of a 128 KiB Write, whose Data Blocks of 160 to 224 bytes put about 21
+  descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB writes on two other
+  SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles after the held read went out,
+  against 141 in the same window before the held command (simulator, seed 1, with SGL
+  requests cut in pieces).
+- ``tests/sgl_segment_hold_write_few`` and ``_cross`` fail in the same way, 0 CQEs against
+  144 and 114. In the first each unit needs about 8 descriptors, and in ``_cross`` a write's
+  segment read is held beside background reads.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
-  2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross``:
+  2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross`` before the read
+  pauses were built:
 
-  - Reads: the held Read's units that the FTL has already sent fill every chunk of the read
-    quota (16 of 16 for the whole hold), because they cannot leave for the host before the
-    held segment returns. The FTL's read packets then wait for a chunk, and every later
-    read packet waits behind them on the one FTL read stream. A cap on the chunks of one
-    command would not help while the FTL sends that command's packets first.
+  - Reads (now passing): the held Read's units that the FTL had already sent filled every
+    chunk of the read quota (16 of 16 for the whole hold). The read pauses end this, and
+    ``tests/sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` pass (table in
+    Weaknesses).
   - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
     FTL in unit order, so every later Write waits behind the held Write's unit (see
     Weaknesses).
@@ -196,6 +196,34 @@ Features not built
 
 Weaknesses
 ----------
+
+Read pauses:
+
+- The held-segment read tests measured these background CQEs in the simulator against the
+  same window alone: ``sgl_segment_hold_read`` 129 against 128 (seed 1) and 115 against 115
+  (seed 2), ``_read_few`` 126 against 115 and 128 against 128, ``_read_first`` 130 against
+  129 (seed 1, 17 pauses and 17 resumes taken).
+- The cap is held to two chunks because unv_xlat parks three host-bound requests behind a
+  walk that waits. It follows that rule, not the quota, so a change to the parking places
+  must change the cap too. With a cap of four chunks (a quarter of the read quota) the
+  background reads of ``sgl_segment_hold_read_few`` still stopped (0 CQEs against 115,
+  seed 1), although the held Read was paused at four chunks and the FTL sent 12 packets of
+  other tags. We read that as the parking places filling, which was not checked inside
+  unv_xlat.
+- In the reduced build the cap is one chunk of a read quota of two, so a held Read whose
+  late packet lands takes both chunks and the other Reads wait until one is freed. No
+  top-level test runs the reduced build's buffer size.
+- The pause list keeps 16 tags. A tag that reaches the cap while all 16 are in use is not
+  paused until its next packet finds a free entry. No test fills the list.
+- The margin for a packet started before the pause rests on the FTL taking a pause within 9
+  cycles. The FTL model takes it with ready high half the time; no test holds ready low
+  for long.
+- A tag that streams at the cap can get a pause and a resume for each packet. The message
+  rate was not measured in the throughput tests.
+- The command unit testbench ties ``ftl_rd_pause_ready`` high and leaves the messages
+  unchecked, so the pause unit is checked only by the top-level tests and their checker.
+- The pause unit has not been through synthesis or layout. It adds the owner copy (32 tags
+  of 10 bits), two 32-way tag compares with their counts, and the 16-entry list.
 
 Performance:
 
@@ -500,8 +528,9 @@ Layout and gate-level checks:
 - ``make gates`` last ran on the netlist of the RTL of commit 9b51e0b, which was synthesized
   while every port still had a third of the period on either side, before the budgets were
   split by group.
-- ``make gates`` runs three tests with the cells untimed. The unknown-value check covers 24
-  handshake, interrupt and reset outputs, not data, IDs, ``last`` or responses.
+- ``make gates`` runs three tests with the cells untimed. The unknown-value check covers 25
+  handshake, interrupt and reset outputs (24 in its last run, before
+  ``ftl_rd_pause_valid``), not data, IDs, ``last`` or responses.
 - The unit equivalence check holds the other eleven units as black boxes, so it proves the
   routed unit and the top's own glue, compared at the boxes' pins, and nothing inside the
   other units. It runs in mode ``replace`` with registers free and the reference powering up

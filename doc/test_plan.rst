@@ -146,10 +146,21 @@ returns), ``sgl_loop`` (two
        also fails when the held command completes before its read returns.
        ``sgl_segment_hold_read_few`` and ``sgl_segment_hold_write_few`` do the same with
        Data Blocks of 400 to 600 bytes (about 8 to a unit), and ``sgl_segment_hold_cross``
-       holds a write's segment read beside background reads. ``sgl_small_descriptors_cross``
-       runs two such 128 KiB writes at a time, none held, beside the background reads, and
-       compares the same two windows. Every command's data is checked against the model.
-       They sit in ``dv/tests/unv_tb_sglhold_tests.svh``, in the group ``rules``.
+       holds a write's segment read beside background reads. ``sgl_segment_hold_read_first``
+       runs ``sgl_segment_hold_read`` with the FTL model sending the held Read's packets
+       whenever it may and the other tags out of order, taking read pauses with ready high
+       half the time and applying each resume 200 cycles after it takes it. It also fails
+       when the FTL took no pause. ``sgl_small_descriptors_cross`` runs two such 128 KiB
+       writes at a time, none held, beside the background reads, and compares the same two
+       windows. Every command's data is checked against the model. They sit in
+       ``dv/tests/unv_tb_sglhold_tests.svh``, in the group ``rules``.
+   * - read pauses
+     - The FTL model takes pause and resume messages, starts no packet of a paused tag, drops
+       messages taken during an abort and every pause at its acknowledge. In every top-level
+       test the checker ``rtl/chk/unv_top_pause_chk.sv`` fails the run when a packet of a
+       tag starts after the FTL took its pause, when a message changes or is withdrawn before
+       it is taken outside an abort, or when one is offered past the abort's first cycle.
+       ``sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` rely on the pauses.
    * - rules without a test of their own
      - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
        EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets
@@ -362,6 +373,22 @@ on them in the simulator:
 - the read packet length check off: ``tests/ftl_long_packet`` saw the read complete with
   success and no error log entry, and ``tests/ftl_short_packet`` saw no CQE for the cut
   read and ended at the cycle watchdog
+
+Two copies of the tree took the read pauses apart, and ``tests/sgl_segment_hold_read_first``
+ran on each in the simulator, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - copy
+     - result
+   * - ``ftl_rd_pause_valid`` tied low in the pause unit
+     - failed: 0 background CQEs beside the held Read against 129 alone, and the FTL took
+       no pause
+   * - the FTL model ignoring its pauses when it picks a packet
+     - failed: ``a_no_packet_while_paused`` fired 30 times, each on tag 169, before the
+       run was stopped
 
 A copy of the tree with the lock table's per-bucket epoch check forced ready
 (``ready[b] = 1'b1`` in the lock unit, so a fused Compare no longer waits for the earlier
