@@ -400,6 +400,8 @@ module unv_cmd
       .open_valid        (ing.open_valid),
       .open_ctx          (ing.open_ctx),
       .open_chunk        (ing.open_chunk),
+      .issued_valid      (xdone.issued_valid),
+      .issued_chunk      (xdone.issued_chunk),
       .free_valid        (chunk.free_valid),
       .free_dir          (chunk.free_dir),
       .free_chunk        (chunk.free_chunk),

@@ -1,10 +1,10 @@
-// Read pause and resume messages to the FTL, by the read chunks each tag holds.
+// Read pause and resume messages to the FTL, by the read units of each tag that wait for their host writes.
 module unv_cmd_pause
   import unv_pkg::*;
 #(
     parameter int unsigned ENTRIES   = 16,
-    parameter int unsigned CAP_SHIFT = 3,  // the cap is the read quota over 2**CAP_SHIFT
-    parameter int unsigned CAP_MAX   = 2
+    parameter int unsigned CAP_SHIFT = 2,   // the cap is the read quota over 2**CAP_SHIFT
+    parameter int unsigned CAP_MAX   = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,10 +12,12 @@ module unv_cmd_pause
     input logic ftl_discard,
     input logic [CHUNK_W:0] rd_quota,
 
-    // Read packets opened and chunks freed
+    // Read packets opened, their host writes issued, and chunks freed
     input logic                   open_valid,
     input logic     [  CTX_W-1:0] open_ctx,
     input logic     [CHUNK_W-1:0] open_chunk,
+    input logic                   issued_valid,
+    input logic     [CHUNK_W-1:0] issued_chunk,
     input logic                   free_valid,
     input unv_dir_e               free_dir,
     input logic     [CHUNK_W-1:0] free_chunk,
@@ -30,12 +32,12 @@ module unv_cmd_pause
   localparam int unsigned NumChunks = 1 << CHUNK_W;
   localparam int unsigned CountW = CHUNK_W + 1;
   localparam int unsigned EntryW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
-  localparam int unsigned Checks = 2;  // an open and a free in one cycle
+  localparam int unsigned Checks = 3;  // an open, an issue and a free in one cycle
 
   // CAP
-  // The translation unit parks three controller-to-host requests behind a walk that waits,
-  // so a tag is held to two chunks, plus a packet started before its pause. More of its
-  // units would fill the parking places and stop every other read's requests.
+  // The translation unit keeps one request in a waiting walk and parks two more of its
+  // context beside the place other reads need, so a tag is held to three waiting units. A
+  // fourth filled the parking places and stopped every other read's requests.
   logic [CountW-1:0] cap;
   logic [CountW-1:0] quota_part;
 
@@ -54,17 +56,24 @@ module unv_cmd_pause
   end
 
   // READ CHUNK OWNERS
+  // A chunk waits from its packet's open until its unit's host writes are issued, or until
+  // it is freed without them (a failed unit)
   logic [NumChunks-1:0] owner_held;
   logic [    CTX_W-1:0] owner_ctx  [NumChunks];
   logic                 read_free;
+  logic                 issue_ends;
+  logic                 free_ends;
 
-  assign read_free = free_valid && (free_dir == DIR_C2H);
+  assign read_free  = free_valid && (free_dir == DIR_C2H);
+  assign issue_ends = issued_valid && owner_held[issued_chunk];
+  assign free_ends  = read_free && owner_held[free_chunk];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       owner_held <= '0;
     end else begin
       for (int c = 0; c < NumChunks; c++) begin
+        if (issued_valid && issued_chunk == CHUNK_W'(c)) owner_held[c] <= 1'b0;
         if (read_free && free_chunk == CHUNK_W'(c)) owner_held[c] <= 1'b0;
         if (open_valid && open_chunk == CHUNK_W'(c)) owner_held[c] <= 1'b1;
       end
@@ -78,7 +87,8 @@ module unv_cmd_pause
   end
 
   // STAGE 1: TAGS TO CHECK
-  // Check 0 is the tag of an opened packet, check 1 the owner of a freed chunk. Each is
+  // Check 0 is the tag of an opened packet, checks 1 and 2 the owner of a chunk that stops
+  // waiting by its issue or its free. Each is
   // counted against the table after its own change, so the last check of a tag always sees
   // its latest count.
   logic [Checks-1:0] s1_valid;
@@ -88,13 +98,14 @@ module unv_cmd_pause
     if (!rst_n || clear) begin
       s1_valid <= '0;
     end else begin
-      s1_valid <= {read_free, open_valid};
+      s1_valid <= {free_ends, issue_ends, open_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (open_valid) s1_ctx[0] <= open_ctx;
-    if (read_free) s1_ctx[1] <= owner_ctx[free_chunk];
+    if (issue_ends) s1_ctx[1] <= owner_ctx[issued_chunk];
+    if (free_ends) s1_ctx[2] <= owner_ctx[free_chunk];
   end
 
   // STAGE 2: CHUNKS OF EACH TAG
