@@ -350,17 +350,18 @@ unv_cmd
   unfetched, unless a parked match is waiting for its answer.
 
   The read pause unit (``unv_cmd_pause``) keeps its own copy of the read chunk owners: the
-  tag of each packet open from unv_pi, and the chunk frees that the data part sends to
-  unv_buf. Each open and each free asks for its tag's count, so two checks can start in one
-  cycle. A check compares its tag with all 32 owners in one stage, counts the matches in the
-  next (bytes first, then their sum) and reaches the pause list in the third, so the count
-  is that of the table after the check's own change and the last check of a tag sees its
-  latest count. The list has 16 entries, each a tag with the state the controller wants
-  and the state the FTL has taken. Only an open makes an entry. A free only updates one,
-  and an entry goes once both states say resumed and no message of it waits. The message
-  register is loaded from the lowest entry whose two states differ, resumes first, so
-  every message leaves from flops. The pause is offered in the sixth cycle after the first
-  beat that reached the cap.
+  tag of each packet open from unv_pi, with a waiting bit that the unit's issue report from
+  unv_dma or the chunk's free clears. Each open, and each issue or free that clears a
+  waiting bit, asks for its tag's count, so three checks can start in one cycle. A check
+  compares its tag with all 32 owners in one stage, counts the waiting matches in the next
+  (bytes first, then their sum) and reaches the pause list in the third, so the count is
+  that of the table after the check's own change and the last check of a tag sees its
+  latest count. The list has 16 entries, each a tag with the state the controller wants and
+  the state the FTL has taken. Only an open makes an entry. An issue or free only updates
+  one, and an entry goes once both states say resumed and no message of it waits. The
+  message register is loaded from the lowest entry whose two states differ, resumes first,
+  so every message leaves from flops. The pause is offered in the sixth cycle after the
+  first beat that reached the cap.
 
   Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
   parameter error location of each command are written by context in a 1R1W RAM at delivery

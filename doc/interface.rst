@@ -1077,10 +1077,14 @@ until the message is taken, except at an abort. The FTL must keep to these rules
 - It takes a pause within 9 cycles of its offer. A slower FTL is still correct, but may
   start further packets of T (see below).
 
-The controller counts the read chunks that each tag holds, from its packet's first beat
-until the chunk goes back to the buffer. It pauses T when that count reaches the cap ``C``
-and resumes T when the count falls below ``C`` again. With ``Q`` the read quota of
-BUF_QUOTA, ``C`` is ``Q`` / 8 rounded down, at least 1 and at most 2:
+The controller counts, for each tag, the read units that wait for their host writes: a
+unit counts from its packet's first beat until its last host write address is issued, or
+until its chunk goes back without one (a failed unit). Such a unit holds its chunk, so
+these are the chunks that a Read whose translation waits keeps from the other tags. A Read
+whose translation keeps up has its writes issued as its data lands, and is rarely paused.
+The controller pauses T when its count reaches the cap ``C`` and resumes T when the count
+falls below ``C`` again. With ``Q`` the read quota of BUF_QUOTA, ``C`` is ``Q`` / 4
+rounded down, at least 1 and at most 3:
 
 .. list-table::
    :header-rows: 1
@@ -1093,7 +1097,7 @@ BUF_QUOTA, ``C`` is ``Q`` / 8 rounded down, at least 1 and at most 2:
    * - full
      - 128 KiB
      - 16
-     - 2
+     - 3
    * - place and route
      - 16 KiB
      - 2
@@ -1106,23 +1110,24 @@ BUF_QUOTA, ``C`` is ``Q`` / 8 rounded down, at least 1 and at most 2:
 A pause is offered in the sixth cycle after the first beat of the packet that brings its
 tag to the cap, when no other message waits. Resumes go ahead of pauses. A packet of the
 right length is at least 16 beats long, so an FTL that takes the pause within 9 cycles
-starts no further packet of that tag. A packet of T that was begun before the pause was
-taken still gets a chunk while T holds fewer than ``Q`` chunks, since the cap leaves
-``Q - C`` chunks to the other tags and to the empty chunk that ingress keeps for the next
-packet.
-We hold ``C`` to 2 because the translation unit parks three host-bound requests behind a
-walk that waits, and a tag with more than three units waiting would stop the requests of
-every other Read. With ``Q`` of 2, a held tag with one late packet takes both chunks, and
-the other tags wait until one of them is freed.
+starts no further packet of that tag, and a Read whose translation waits keeps ``C``
+waiting units. A packet of T that was begun before the pause was taken still gets a chunk
+while T holds fewer than ``Q`` chunks, since the cap leaves at least ``Q - C`` chunks to
+the other tags and to the empty chunk that ingress keeps for the next packet. We hold ``C``
+to 3 because the translation unit keeps one request in a walk that waits and parks two
+more of its context beside the place that the other Reads need. With a cap of 4 the held
+Read of ``tests/sgl_segment_hold_read_few`` stopped the other Reads, so a late fourth
+packet of a held tag can do the same. With ``Q`` of 2, a held tag with one late packet
+takes both chunks, and the other tags wait until one of them is freed.
 
 The controller keeps at most 16 tags with a pause outstanding, counting those whose resume
 has not been taken yet. A tag that reaches the cap while all 16 are in use is not paused,
-and its next packet checks it again. With the reset quota, at most 8 tags can hold the cap
+and its next packet checks it again. With the reset quota, at most 5 tags can hold the cap
 at once.
 
-A pause can outlive its command: a Read completes while its last chunks are still being
-read out, and its tag may be reused before they are freed. The FTL then holds the new
-command's packets until the resume, which follows as those chunks go back.
+A Read completes only after the host writes of all its units are issued, so its resume is
+decided by then, but the message can still wait at the port when the tag is reused. The
+FTL then holds the new command's packets until it takes the resume.
 
 What the FTL sees at each reset:
 

@@ -33,8 +33,8 @@ Failing tests and proofs
 
   - Reads (now passing): the held Read's units that the FTL had already sent filled every
     chunk of the read quota (16 of 16 for the whole hold). The read pauses end this, and
-    ``tests/sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` pass (table in
-    Weaknesses).
+    ``tests/sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` pass (figures under
+    Weaknesses, Read pauses).
   - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
     FTL in unit order, so every later Write waits behind the held Write's unit (see
     Weaknesses).
@@ -199,31 +199,34 @@ Weaknesses
 
 Read pauses:
 
-- The held-segment read tests measured these background CQEs in the simulator against the
-  same window alone: ``sgl_segment_hold_read`` 129 against 128 (seed 1) and 115 against 115
-  (seed 2), ``_read_few`` 126 against 115 and 128 against 128, ``_read_first`` 130 against
-  129 (seed 1, 17 pauses and 17 resumes taken).
-- The cap is held to two chunks because unv_xlat parks three host-bound requests behind a
-  walk that waits. It follows that rule, not the quota, so a change to the parking places
-  must change the cap too. With a cap of four chunks (a quarter of the read quota) the
-  background reads of ``sgl_segment_hold_read_few`` still stopped (0 CQEs against 115,
-  seed 1), although the held Read was paused at four chunks and the FTL sent 12 packets of
-  other tags. We read that as the parking places filling, which was not checked inside
-  unv_xlat.
-- In the reduced build the cap is one chunk of a read quota of two, so a held Read whose
+- The cap counts a tag's units that wait for their host writes, not every chunk it holds.
+  Counting chunks with a cap of two, ``tests/throughput_pi_extended`` moved 12.98 and
+  13.43 GB/s and ``throughput_nopi`` 15.73 and 13.47 GB/s (seed 1), below the 13.5 GB/s
+  target, because streaming Reads were paused whenever their host writes lagged. Counting
+  waiting units, a cap of two gave 12.32 and 12.42 GB/s on ``throughput_pi_extended``, a
+  cap of three 14.03 and 14.24 GB/s, and a cap of four stopped the background reads of
+  ``sgl_segment_hold_read_few`` again (0 CQEs against 115). The cap of three is therefore
+  set by unv_xlat's parking places, not by the quota, and a change to them must change the
+  cap too.
+- With the pauses the throughput tests move less than before (``throughput_pi_extended``
+  14.03 and 14.24 GB/s against 15.32 and 15.68 with the pause output tied low), because
+  streaming Reads whose host writes lag are paused and the FTL model then spreads its
+  packets over more tags. The other throughput figures are in the README.
+- In the reduced build the cap is one unit of a read quota of two, so a held Read whose
   late packet lands takes both chunks and the other Reads wait until one is freed. No
   top-level test runs the reduced build's buffer size.
+- A fourth packet of a held tag, started by an FTL that takes the pause late, can fill the
+  translation unit's parking places as a cap of four did. The FTL model takes pauses with
+  ready high half the time in ``sgl_segment_hold_read_first``; no test holds ready low for
+  long.
 - The pause list keeps 16 tags. A tag that reaches the cap while all 16 are in use is not
   paused until its next packet finds a free entry. No test fills the list.
-- The margin for a packet started before the pause rests on the FTL taking a pause within 9
-  cycles. The FTL model takes it with ready high half the time; no test holds ready low
-  for long.
 - A tag that streams at the cap can get a pause and a resume for each packet. The message
   rate was not measured in the throughput tests.
 - The command unit testbench ties ``ftl_rd_pause_ready`` high and leaves the messages
   unchecked, so the pause unit is checked only by the top-level tests and their checker.
 - The pause unit has not been through synthesis or layout. It adds the owner copy (32 tags
-  of 10 bits), two 32-way tag compares with their counts, and the 16-entry list.
+  of 10 bits), three 32-way tag compares with their counts, and the 16-entry list.
 
 Performance:
 
