@@ -6,6 +6,7 @@ module tb_top
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
     parameter bit WRR_EN = 1'b1,
+    parameter int unsigned RD_PAUSE_UNITS = 0,
     parameter string TEST_GROUP = ""  // a Verilator build holds one test group, "" holds all
 );
 
@@ -168,7 +169,8 @@ module tb_top
   unv_top #(
       .SGL_EN (SGL_EN),
       .PI_EN  (PI_EN),
-      .WRR_EN (WRR_EN)
+      .WRR_EN (WRR_EN),
+      .RD_PAUSE_UNITS(RD_PAUSE_UNITS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),

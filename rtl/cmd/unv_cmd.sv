@@ -6,7 +6,8 @@ module unv_cmd
     parameter int unsigned NQ = 129,
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned RD_PAUSE_UNITS = 0
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -391,7 +392,9 @@ module unv_cmd
   );
 
   // READ PAUSE
-  unv_cmd_pause u_pause (
+  unv_cmd_pause #(
+      .CAP_MAX(RD_PAUSE_UNITS)
+  ) u_pause (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (ctrl.clear),

@@ -4,7 +4,7 @@ module unv_cmd_pause
 #(
     parameter int unsigned ENTRIES   = 16,
     parameter int unsigned CAP_SHIFT = 2,   // the cap is the read quota over 2**CAP_SHIFT
-    parameter int unsigned CAP_MAX   = 3
+    parameter int unsigned CAP_MAX   = 3    // 0 builds no pauses
 ) (
     input logic clk,
     input logic rst_n,
@@ -202,7 +202,7 @@ module unv_cmd_pause
     end
   end
 
-  assign make   = s3_valid[0] && over[0] && !open_hit && any_idle;
+  assign make   = (CAP_MAX != 0) && s3_valid[0] && over[0] && !open_hit && any_idle;
   assign retire = entry_busy & ~entry_want & ~entry_told & ~entry_sending;
 
   // MESSAGE OUT

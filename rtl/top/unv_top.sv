@@ -10,7 +10,8 @@ module unv_top
     parameter int unsigned DSTRD = 0,
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter int unsigned RD_PAUSE_UNITS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -296,10 +297,11 @@ module unv_top
 
   // COMMAND CONTEXTS
   unv_cmd #(
-      .NQ     (NQ),
-      .NUM_CTX(NUM_CTX),
-      .SGL_EN (SGL_EN),
-      .PI_EN  (PI_EN)
+      .NQ            (NQ),
+      .NUM_CTX       (NUM_CTX),
+      .SGL_EN        (SGL_EN),
+      .PI_EN         (PI_EN),
+      .RD_PAUSE_UNITS(RD_PAUSE_UNITS)
   ) u_cmd (
       .clk               (clk),
       .rst_n             (rst_n),
