@@ -18,23 +18,26 @@ Failing tests and proofs
   the Verilator run may hold the failing data read behind the segment read, or the design
   may behave differently there (Verilator starts every register from a random value). Which
   of the two was not found. It is listed in ``dv/tests/known_failures.txt`` for Verilator.
-- ``tests/sgl_segment_hold_write`` fails. The host holds the first read of the middle
-  segment of a 128 KiB Write, whose Data Blocks of 160 to 224 bytes put about 21
-  descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB writes on two other
-  SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles after the held read went out,
-  against 141 in the same window before the held command (simulator, seed 1, with SGL
-  requests cut in pieces).
-- ``tests/sgl_segment_hold_write_few`` and ``_cross`` fail in the same way, 0 CQEs against
-  144 and 114. In the first each unit needs about 8 descriptors, and in ``_cross`` a write's
-  segment read is held beside background reads.
+- ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
+  the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
+  21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
+  same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
+  after the held read went out, against 128 reads and 141 writes in the same window before
+  the held command (simulator, seed 1, with SGL requests cut in pieces).
+- ``tests/sgl_segment_hold_read_few``, ``_write_few`` and ``_cross`` fail in the same way,
+  0 CQEs against 115, 144 and 114. In the first two each unit needs about 8 descriptors,
+  and in ``_cross`` a write's segment read is held beside background reads.
+- The two read tests pass in a build with read pauses (``RD_PAUSE_UNITS`` 2), as
+  ``tests/sgl_segment_hold_read_paused`` and ``_read_few_paused``, and so does
+  ``tests/sgl_segment_hold_read_first`` (figures under Weaknesses, Read pauses). The
+  builds leave the pauses off because they take two throughput tests below target.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
   2,000 cycles in runs of ``_read_few``, ``_write_few`` and ``_cross`` before the read
   pauses were built:
 
-  - Reads (now passing): the held Read's units that the FTL had already sent filled every
-    chunk of the read quota (16 of 16 for the whole hold). The read pauses end this, and
-    ``tests/sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` pass (figures under
-    Weaknesses, Read pauses).
+  - Reads: the held Read's units that the FTL had already sent filled every chunk of the
+    read quota (16 of 16 for the whole hold). Read pauses end this in a build that has
+    them.
   - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
     FTL in unit order, so every later Write waits behind the held Write's unit (see
     Weaknesses).
@@ -199,30 +202,55 @@ Weaknesses
 
 Read pauses:
 
-- The cap counts a tag's units that wait for their host writes, not every chunk it holds.
-  Counting chunks with a cap of two, ``tests/throughput_pi_extended`` moved 12.98 and
-  13.43 GB/s and ``throughput_nopi`` 15.73 and 13.47 GB/s (seed 1), below the 13.5 GB/s
-  target, because streaming Reads were paused whenever their host writes lagged. Counting
-  waiting units, a cap of two gave 12.32 and 12.42 GB/s on ``throughput_pi_extended``, a
-  cap of three 14.03 and 14.24 GB/s, and a cap of four stopped the background reads of
-  ``sgl_segment_hold_read_few`` again (0 CQEs against 115). The cap of three is therefore
-  set by unv_xlat's parking places, not by the quota, and a change to them must change the
-  cap too.
-- With the pauses the throughput tests move less than before (``throughput_pi_extended``
-  14.03 and 14.24 GB/s against 15.32 and 15.68 with the pause output tied low), because
-  streaming Reads whose host writes lag are paused and the FTL model then spreads its
-  packets over more tags. The other throughput figures are in the README.
+- Every build leaves the read pauses off (``RD_PAUSE_UNITS`` 0), since no cap was found
+  that both frees the held-read tests and keeps the throughput tests at target. The
+  measurements, all in the simulator with seed 1 unless given:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 60
+
+     * - pause rule
+       - result
+     * - every chunk a tag holds, cap 2
+       - ``sgl_segment_hold_read`` 129 CQEs against 128 alone, ``_read_few`` 126 against
+         115, ``_read_first`` 130 against 129; ``throughput_nopi`` 15.73 and 13.47 GB/s,
+         ``throughput_pi_separate`` 15.14 and 13.39, ``throughput_pi_extended`` 12.98 and
+         13.43, ``throughput_sgl_pi_extended`` 10.77 and 10.93, ``throughput_sgl_pi_separate``
+         failed too
+     * - every chunk a tag holds, cap 4
+       - ``sgl_segment_hold_read_few`` 0 CQEs against 115, although the held Read was paused
+         at four chunks and the FTL sent 12 packets of other tags
+     * - units waiting for their host writes, cap 2 (the tests' build)
+       - ``sgl_segment_hold_read_paused`` 126 against 128 and 133 against 115 (seeds 1 and
+         2), ``_read_few_paused`` 130 against 115 and 129 against 128, ``_read_first`` 127
+         against 129 (19 pauses) and 128 against 131 (16 pauses);
+         ``throughput_pi_extended`` 12.32 and 12.42 GB/s
+     * - units waiting for their host writes, cap 3
+       - ``sgl_segment_hold_read_few`` 129 against 115, ``_read_first`` 120 against 129
+         (93 %, below 95 %); ``throughput_pi_extended`` 14.03 and 14.24, ``throughput_nopi``
+         18.22 and 14.96, ``throughput_pi_separate`` 17.91 and 14.03,
+         ``throughput_prp_many`` 17.87 and 14.33, ``throughput_sgl_pi_separate`` 18.22 and
+         13.21, ``throughput_sgl_pi_extended`` 12.39 and 12.16
+     * - units waiting for their host writes, cap 4
+       - ``sgl_segment_hold_read_few`` 0 against 115; ``throughput_sgl_pi_extended`` 13.13
+         and 12.34, ``throughput_sgl_pi_separate`` 18.23 and 14.34
+
+  The cap is bounded by unv_xlat's parking places: one request in a walk that waits and
+  two parked ones of its context leave the place that other Reads need, and a fourth
+  waiting unit stops them. Streaming Reads, whose host writes lag behind their data under
+  load, count as waiting too and are paused, and the FTL model then spreads its packets
+  over more tags. Parking places for every context in unv_xlat, or a count of the units
+  still inside unv_xlat rather than those whose writes are not yet issued, are the next
+  steps; neither was tried.
 - In the reduced build the cap is one unit of a read quota of two, so a held Read whose
   late packet lands takes both chunks and the other Reads wait until one is freed. No
   top-level test runs the reduced build's buffer size.
-- A fourth packet of a held tag, started by an FTL that takes the pause late, can fill the
-  translation unit's parking places as a cap of four did. The FTL model takes pauses with
-  ready high half the time in ``sgl_segment_hold_read_first``; no test holds ready low for
-  long.
+- A late packet of a held tag, started by an FTL that takes the pause late, counts as one
+  more waiting unit. The FTL model takes pauses with ready high half the time in
+  ``sgl_segment_hold_read_first``; no test holds ready low for long.
 - The pause list keeps 16 tags. A tag that reaches the cap while all 16 are in use is not
   paused until its next packet finds a free entry. No test fills the list.
-- A tag that streams at the cap can get a pause and a resume for each packet. The message
-  rate was not measured in the throughput tests.
 - The command unit testbench ties ``ftl_rd_pause_ready`` high and leaves the messages
   unchecked, so the pause unit is checked only by the top-level tests and their checker.
 - The pause unit has not been through synthesis or layout. It adds the owner copy (32 tags

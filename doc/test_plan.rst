@@ -146,7 +146,9 @@ returns), ``sgl_loop`` (two
        also fails when the held command completes before its read returns.
        ``sgl_segment_hold_read_few`` and ``sgl_segment_hold_write_few`` do the same with
        Data Blocks of 400 to 600 bytes (about 8 to a unit), and ``sgl_segment_hold_cross``
-       holds a write's segment read beside background reads. ``sgl_segment_hold_read_first``
+       holds a write's segment read beside background reads. ``sgl_segment_hold_read_paused``
+       and ``sgl_segment_hold_read_few_paused`` run the two read tests in a build with read
+       pauses (``RD_PAUSE_UNITS`` 2). ``sgl_segment_hold_read_first``, in the same build,
        runs ``sgl_segment_hold_read`` with the FTL model sending the held Read's packets
        whenever it may and the other tags out of order, taking read pauses with ready high
        half the time and applying each resume 200 cycles after it takes it. It also fails
@@ -160,7 +162,8 @@ returns), ``sgl_loop`` (two
        test the checker ``rtl/chk/unv_top_pause_chk.sv`` fails the run when a packet of a
        tag starts after the FTL took its pause, when a message changes or is withdrawn before
        it is taken outside an abort, or when one is offered past the abort's first cycle.
-       ``sgl_segment_hold_read``, ``_read_few`` and ``_read_first`` rely on the pauses.
+       The pauses are sent only in a build with ``RD_PAUSE_UNITS`` above 0, which
+       ``sgl_segment_hold_read_paused``, ``_read_few_paused`` and ``_read_first`` use.
    * - rules without a test of their own
      - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
        EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets
@@ -375,7 +378,9 @@ on them in the simulator:
   read and ended at the cycle watchdog
 
 Two copies of the tree took the read pauses apart, and ``tests/sgl_segment_hold_read_first``
-ran on each in the simulator, seed 1:
+ran on each in the simulator, seed 1. They were made from an earlier form of the pause unit,
+which counted every chunk a tag holds with a cap of 2 and was always built; neither fault
+depends on the count:
 
 .. list-table::
    :header-rows: 1
