@@ -26,14 +26,16 @@ Failing tests and proofs
   the held command (simulator, seed 1, with SGL requests cut in pieces).
 - ``tests/sgl_segment_hold_read_few`` fails in the same way, 0 CQEs against 115. In it each
   unit needs about 8 descriptors.
+- The two read tests pass in a build with read pauses (``RD_PAUSE_UNITS`` 2), as
+  ``tests/sgl_segment_hold_read_paused`` and ``_read_few_paused``, and so does
+  ``tests/sgl_segment_hold_read_first`` (figures under Weaknesses, Read pauses). The
+  builds leave the pauses off because they take two throughput tests below target.
 - What holds the background commands, from the buffer allocator's chunk counts sampled every
   2,000 cycles in runs of ``_read_few`` and ``_write_few`` (the first two points):
 
-  - Reads: the held Read's units that the FTL has already sent fill every chunk of the read
-    quota (16 of 16 for the whole hold), because they cannot leave for the host before the
-    held segment returns. The FTL's read packets then wait for a chunk, and every later
-    read packet waits behind them on the one FTL read stream. A cap on the chunks of one
-    command would not help while the FTL sends that command's packets first.
+  - Reads: the held Read's units that the FTL had already sent filled every chunk of the
+    read quota (16 of 16 for the whole hold). Read pauses end this in a build that has
+    them.
   - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
     FTL in unit order, so every later Write waits behind the held Write's unit (see
     Weaknesses).
@@ -252,6 +254,62 @@ Features not built
 
 Weaknesses
 ----------
+
+Read pauses:
+
+- Every build leaves the read pauses off (``RD_PAUSE_UNITS`` 0), since no cap was found
+  that both frees the held-read tests and keeps the throughput tests at target. The
+  measurements, all in the simulator with seed 1 unless given:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 60
+
+     * - pause rule
+       - result
+     * - every chunk a tag holds, cap 2
+       - ``sgl_segment_hold_read`` 129 CQEs against 128 alone, ``_read_few`` 126 against
+         115, ``_read_first`` 130 against 129; ``throughput_nopi`` 15.73 and 13.47 GB/s,
+         ``throughput_pi_separate`` 15.14 and 13.39, ``throughput_pi_extended`` 12.98 and
+         13.43, ``throughput_sgl_pi_extended`` 10.77 and 10.93, ``throughput_sgl_pi_separate``
+         failed too
+     * - every chunk a tag holds, cap 4
+       - ``sgl_segment_hold_read_few`` 0 CQEs against 115, although the held Read was paused
+         at four chunks and the FTL sent 12 packets of other tags
+     * - units waiting for their host writes, cap 2 (the tests' build)
+       - ``sgl_segment_hold_read_paused`` 126 against 128 and 133 against 115 (seeds 1 and
+         2), ``_read_few_paused`` 130 against 115 and 129 against 128, ``_read_first`` 127
+         against 129 (19 pauses) and 128 against 131 (16 pauses);
+         ``throughput_pi_extended`` 12.32 and 12.42 GB/s
+     * - units waiting for their host writes, cap 3
+       - ``sgl_segment_hold_read_few`` 129 against 115, ``_read_first`` 120 against 129
+         (93 %, below 95 %); ``throughput_pi_extended`` 14.03 and 14.24, ``throughput_nopi``
+         18.22 and 14.96, ``throughput_pi_separate`` 17.91 and 14.03,
+         ``throughput_prp_many`` 17.87 and 14.33, ``throughput_sgl_pi_separate`` 18.22 and
+         13.21, ``throughput_sgl_pi_extended`` 12.39 and 12.16
+     * - units waiting for their host writes, cap 4
+       - ``sgl_segment_hold_read_few`` 0 against 115; ``throughput_sgl_pi_extended`` 13.13
+         and 12.34, ``throughput_sgl_pi_separate`` 18.23 and 14.34
+
+  The cap is bounded by unv_xlat's parking places: one request in a walk that waits and
+  two parked ones of its context leave the place that other Reads need, and a fourth
+  waiting unit stops them. Streaming Reads, whose host writes lag behind their data under
+  load, count as waiting too and are paused, and the FTL model then spreads its packets
+  over more tags. Parking places for every context in unv_xlat, or a count of the units
+  still inside unv_xlat rather than those whose writes are not yet issued, are the next
+  steps; neither was tried.
+- In the reduced build the cap is one unit of a read quota of two, so a held Read whose
+  late packet lands takes both chunks and the other Reads wait until one is freed. No
+  top-level test runs the reduced build's buffer size.
+- A late packet of a held tag, started by an FTL that takes the pause late, counts as one
+  more waiting unit. The FTL model takes pauses with ready high half the time in
+  ``sgl_segment_hold_read_first``; no test holds ready low for long.
+- The pause list keeps 16 tags. A tag that reaches the cap while all 16 are in use is not
+  paused until its next packet finds a free entry. No test fills the list.
+- The command unit testbench ties ``ftl_rd_pause_ready`` high and leaves the messages
+  unchecked, so the pause unit is checked only by the top-level tests and their checker.
+- The pause unit has not been through synthesis or layout. It adds the owner copy (32 tags
+  of 10 bits), three 32-way tag compares with their counts, and the 16-entry list.
 
 Performance:
 
@@ -610,8 +668,9 @@ Layout and gate-level checks:
 - ``make gates`` last ran on the netlist of the RTL of commit 9b51e0b, which was synthesized
   while every port still had a third of the period on either side, before the budgets were
   split by group.
-- ``make gates`` runs three tests with the cells untimed. The unknown-value check covers 24
-  handshake, interrupt and reset outputs, not data, IDs, ``last`` or responses.
+- ``make gates`` runs three tests with the cells untimed. The unknown-value check covers 25
+  handshake, interrupt and reset outputs (24 in its last run, before
+  ``ftl_rd_pause_valid``), not data, IDs, ``last`` or responses.
 - The unit equivalence check holds the other eleven units as black boxes, so it proves the
   routed unit and the top's own glue, compared at the boxes' pins, and nothing inside the
   other units. It runs in mode ``replace`` with registers free and the reference powering up

@@ -6,7 +6,8 @@ module unv_cmd
     parameter int unsigned NQ = 129,
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
-    parameter bit PI_EN = 1'b1
+    parameter bit PI_EN = 1'b1,
+    parameter int unsigned RD_PAUSE_UNITS = 0
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -36,7 +37,11 @@ module unv_cmd
     input  logic                               ftl_cpl_valid,
     output logic                               ftl_cpl_ready,
     input  logic               [    CTX_W-1:0] ftl_cpl_tag,
-    input  logic               [ STATUS_W-1:0] ftl_cpl_status
+    input  logic               [ STATUS_W-1:0] ftl_cpl_status,
+    output logic                               ftl_rd_pause_valid,
+    input  logic                               ftl_rd_pause_ready,
+    output logic               [    CTX_W-1:0] ftl_rd_pause_tag,
+    output logic                               ftl_rd_pause_on
 );
 
   localparam int unsigned WqDepth = 2;
@@ -385,6 +390,29 @@ module unv_cmd
       .decode_busy      (decode_busy),
       .cmd_busy         (ctrl.cmd_busy),
       .flush_done       (ctrl.flush_done)
+  );
+
+  // READ PAUSE
+  unv_cmd_pause #(
+      .CAP_MAX(RD_PAUSE_UNITS)
+  ) u_pause (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (ctrl.clear),
+      .ftl_discard       (ctrl.ftl_discard),
+      .rd_quota          (fwcfg.rd_quota),
+      .open_valid        (ing.open_valid),
+      .open_ctx          (ing.open_ctx),
+      .open_chunk        (ing.open_chunk),
+      .issued_valid      (xdone.issued_valid),
+      .issued_chunk      (xdone.issued_chunk),
+      .free_valid        (chunk.free_valid),
+      .free_dir          (chunk.free_dir),
+      .free_chunk        (chunk.free_chunk),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(ftl_rd_pause_ready),
+      .ftl_rd_pause_tag  (ftl_rd_pause_tag),
+      .ftl_rd_pause_on   (ftl_rd_pause_on)
   );
 
   // ERROR LOG

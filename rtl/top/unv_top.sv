@@ -10,7 +10,8 @@ module unv_top
     parameter int unsigned DSTRD = 0,
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter int unsigned RD_PAUSE_UNITS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -124,6 +125,12 @@ module unv_top
     input  logic [      CTX_W-1:0] ftl_rd_tid,
     input  logic [FTL_TUSER_W-1:0] ftl_rd_tuser,
     input  logic                   ftl_rd_tlast,
+
+    // FTL READ PAUSE
+    output logic             ftl_rd_pause_valid,
+    input  logic             ftl_rd_pause_ready,
+    output logic [CTX_W-1:0] ftl_rd_pause_tag,
+    output logic             ftl_rd_pause_on,
 
     // FTL ABORT
     output logic ftl_abort_req,
@@ -290,40 +297,45 @@ module unv_top
 
   // COMMAND CONTEXTS
   unv_cmd #(
-      .NQ     (NQ),
-      .NUM_CTX(NUM_CTX),
-      .SGL_EN (SGL_EN),
-      .PI_EN  (PI_EN)
+      .NQ            (NQ),
+      .NUM_CTX       (NUM_CTX),
+      .SGL_EN        (SGL_EN),
+      .PI_EN         (PI_EN),
+      .RD_PAUSE_UNITS(RD_PAUSE_UNITS)
   ) u_cmd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl          (ctrl.cmd),
-      .qstate        (qstate.reader),
-      .fwcfg         (fwcfg.unit),
-      .sqe           (sqe.cmd),
-      .mbox          (mbox.cmd),
-      .fwcpl         (fwcpl.cmd),
-      .fwxfer        (fwxfer.cmd),
-      .xreq          (xreq.cmd),
-      .xdone         (xdone.cmd),
-      .chunk         (cmd_chunk.client),
-      .egr           (egr.cmd),
-      .ing           (ing.cmd),
-      .cplreq        (cplreq.cmd),
-      .errlog        (errlog.cmd),
-      .ftl_cmd_valid (ftl_cmd_valid),
-      .ftl_cmd_ready (ftl_cmd_ready),
-      .ftl_cmd_tag   (ftl_cmd_tag),
-      .ftl_cmd_nsid  (ftl_cmd_nsid),
-      .ftl_cmd_slba  (ftl_cmd_slba),
-      .ftl_cmd_nlb   (ftl_cmd_nlb),
-      .ftl_cmd_opc   (ftl_cmd_opc),
-      .ftl_cmd_fua   (ftl_cmd_fua),
-      .ftl_cmd_pi    (ftl_cmd_pi),
-      .ftl_cpl_valid (ftl_cpl_valid),
-      .ftl_cpl_ready (ftl_cpl_ready),
-      .ftl_cpl_tag   (ftl_cpl_tag),
-      .ftl_cpl_status(ftl_cpl_status)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl.cmd),
+      .qstate            (qstate.reader),
+      .fwcfg             (fwcfg.unit),
+      .sqe               (sqe.cmd),
+      .mbox              (mbox.cmd),
+      .fwcpl             (fwcpl.cmd),
+      .fwxfer            (fwxfer.cmd),
+      .xreq              (xreq.cmd),
+      .xdone             (xdone.cmd),
+      .chunk             (cmd_chunk.client),
+      .egr               (egr.cmd),
+      .ing               (ing.cmd),
+      .cplreq            (cplreq.cmd),
+      .errlog            (errlog.cmd),
+      .ftl_cmd_valid     (ftl_cmd_valid),
+      .ftl_cmd_ready     (ftl_cmd_ready),
+      .ftl_cmd_tag       (ftl_cmd_tag),
+      .ftl_cmd_nsid      (ftl_cmd_nsid),
+      .ftl_cmd_slba      (ftl_cmd_slba),
+      .ftl_cmd_nlb       (ftl_cmd_nlb),
+      .ftl_cmd_opc       (ftl_cmd_opc),
+      .ftl_cmd_fua       (ftl_cmd_fua),
+      .ftl_cmd_pi        (ftl_cmd_pi),
+      .ftl_cpl_valid     (ftl_cpl_valid),
+      .ftl_cpl_ready     (ftl_cpl_ready),
+      .ftl_cpl_tag       (ftl_cpl_tag),
+      .ftl_cpl_status    (ftl_cpl_status),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_ready(ftl_rd_pause_ready),
+      .ftl_rd_pause_tag  (ftl_rd_pause_tag),
+      .ftl_rd_pause_on   (ftl_rd_pause_on)
   );
 
   // PRP AND SGL TRANSLATION
