@@ -269,34 +269,58 @@ module unv_cmd_gate
   assign fw_in_take = ev_take && (ev == EV_FW);
   assign fail_ready = ev_take && (ev == EV_FAIL);
 
-  // STATUS TABLES
+  // STATUS TABLE
   // The first data-path error of a context wins over the FTL status. A write that fails in
   // its data ends at the FTL through the abandon bit, so its FTL completion can overtake the
-  // report of the error that caused it.
+  // report of the error that caused it. The table holds the status the completion will carry:
+  // every event whose own status would win writes it at the take, and a context whose data
+  // error or FTL error is stored keeps that word.
+  status_source_e ev_source;
+  logic event_write;
+  unv_status_t event_status;
+  logic [NLB_W-1:0] event_pos;
   logic data_write;
-  logic ftl_write;
-  logic [CtxAddrW-1:0] read_addr;
   logic read_enable;
-  unv_status_t data_rdata;
-  logic [NLB_W-1:0] data_pos_rdata;
-  unv_status_t ftl_rdata;
+  unv_status_t status_rdata;
+  logic [NLB_W-1:0] pos_rdata;
   logic [QID_W+16-1:0] ident_rdata;
 
-  assign data_write  = ev_take && (ev == EV_RELEASE) && ev_err && !stored_q[ev_addr];
-  assign ftl_write   = ev_take && (ev == EV_FTL) && ev_err;
+  always_comb begin
+    ev_source = SRC_EVENT;
+    if (ev != EV_FW && ev != EV_FAIL) begin
+      if (stored_q[ev_addr]) begin
+        ev_source = SRC_DATA;
+      end else if (!(ev == EV_RELEASE && ev_err) && ftl_err_q[ev_addr]) begin
+        ev_source = SRC_FTL;
+      end
+    end
+  end
+
+  assign event_status = (ev == EV_FW || ev == EV_FAIL || ev_err) ? ev_status : STATUS_OK;
+  assign event_pos = ev_err ? ev_pos : '0;
+  assign event_write = ev_take && (ev_source == SRC_EVENT);
+  assign data_write = ev_take && (ev == EV_RELEASE) && ev_err && !stored_q[ev_addr];
   assign read_enable = ev_take && ev_open;
-  assign read_addr   = ev_addr;
 
-  // The tables are read on every take, opened or not, to keep the gate's lookup off the read
-  // enables. Stage one is then empty or moving, so the words it waits for are never lost.
+  // The tables are read as stage one moves, from its registered context, because the event
+  // choice can follow unv_cmd_data's inputs in the same cycle and must not reach the read
+  // address. Their read registers are the request's second stage and hold while it waits.
+  // Nothing is taken while stage one waits, so the only write between the take and the read
+  // is the take's own.
   logic table_read;
+  logic [CtxAddrW-1:0] table_addr;
+  logic p1_valid;
+  logic [CTX_W-1:0] p1_ctx;
+  logic p1_move;
 
-  assign table_read = ev_take;
+  assign table_read = p1_move;
+  assign table_addr = CtxAddrW'(p1_ctx);
 
   // A read whose FTL completion finds its data still leaving names its SQ to the CQ path,
   // which then fetches the CQ base while the last writes go out
   logic prep_read;
   logic prep_q;
+  logic [QID_W-1:0] hint_sqid;
 
   assign prep_read = ev_take && (ev == EV_FTL) && !ev_open && !ev_flush && is_read_q[ev_addr]
       && !ev_sent;
@@ -304,27 +328,14 @@ module unv_cmd_gate
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),
       .WIDTH(NLB_W + STATUS_W)
-  ) u_data_status (
+  ) u_status (
       .clk  (clk),
       .re   (table_read),
-      .raddr(read_addr),
-      .rdata({data_pos_rdata, data_rdata}),
-      .we   (data_write),
+      .raddr(table_addr),
+      .rdata({pos_rdata, status_rdata}),
+      .we   (event_write),
       .waddr(ev_addr),
-      .wdata({ev_pos, ev_status})
-  );
-
-  unv_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(STATUS_W)
-  ) u_ftl_status (
-      .clk  (clk),
-      .re   (table_read),
-      .raddr(read_addr),
-      .rdata(ftl_rdata),
-      .we   (ftl_write),
-      .waddr(ev_addr),
-      .wdata(ev_status)
+      .wdata({event_pos, event_status})
   );
 
   // CQE identity of each context
@@ -334,11 +345,26 @@ module unv_cmd_gate
   ) u_ident (
       .clk  (clk),
       .re   (table_read),
-      .raddr(read_addr),
+      .raddr(table_addr),
       .rdata(ident_rdata),
       .we   (alloc_valid),
       .waddr(CtxAddrW'(alloc_ctx)),
       .wdata({alloc_sqid, alloc_cid})
+  );
+
+  // SQ of each context for the hint, read from the FTL intake register while it holds a
+  // completion. The identity table's read register belongs to the waiting request.
+  unv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(QID_W)
+  ) u_hint_sqid (
+      .clk  (clk),
+      .re   (ftl_in_valid),
+      .raddr(CtxAddrW'(ftl_in_tag)),
+      .rdata(hint_sqid),
+      .we   (alloc_valid),
+      .waddr(CtxAddrW'(alloc_ctx)),
+      .wdata(alloc_sqid)
   );
 
   // FLAG UPDATES
@@ -404,15 +430,13 @@ module unv_cmd_gate
   end
 
   // COMPLETION PIPELINE
-  // Stage one waits for the tables; stage two is the request register.
-  logic p1_valid;
-  logic [CTX_W-1:0] p1_ctx;
-  status_source_e p1_source;
-  unv_status_t p1_status;
-  logic [NLB_W-1:0] p1_pos;
+  // Stage one holds the event; stage two is the request, whose identity and status come
+  // straight from the read registers.
   logic [31:0] p1_dw0;
   logic [31:0] p1_dw1;
-  logic p1_move;
+  logic [CTX_W-1:0] req_ctx;
+  logic [31:0] req_dw0;
+  logic [31:0] req_dw1;
 
   assign p1_move   = p1_valid && (!cplreq_valid || cplreq_ready);
   assign pipe_free = !p1_valid || p1_move;
@@ -435,49 +459,30 @@ module unv_cmd_gate
     end
   end
 
-  // Where the status comes from, decided while the tables are read
-  status_source_e ev_source;
-
-  always_comb begin
-    ev_source = SRC_EVENT;
-    if (ev != EV_FW && ev != EV_FAIL) begin
-      if (stored_q[ev_addr]) begin
-        ev_source = SRC_DATA;
-      end else if (!(ev == EV_RELEASE && ev_err) && ftl_err_q[ev_addr]) begin
-        ev_source = SRC_FTL;
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (table_read) begin
+    if (ev_take) begin
       p1_ctx <= ev_ctx;
-      p1_source <= ev_source;
-      p1_status <= (ev == EV_FW || ev == EV_FAIL || ev_err) ? ev_status : STATUS_OK;
-      p1_pos <= ev_err ? ev_pos : '0;
       p1_dw0 <= ev_dw0;
       p1_dw1 <= ev_dw1;
     end
     if (p1_move) begin
-      cplreq_req.ctx  <= p1_ctx;
-      cplreq_req.sqid <= ident_rdata[16+:QID_W];
-      cplreq_req.cid  <= ident_rdata[15:0];
-      unique case (p1_source)
-        SRC_DATA: cplreq_req.status <= data_rdata;
-        SRC_FTL:  cplreq_req.status <= ftl_rdata;
-        default:  cplreq_req.status <= p1_status;
-      endcase
-      unique case (p1_source)
-        SRC_DATA: cplreq_pos <= data_pos_rdata;
-        SRC_FTL:  cplreq_pos <= '0;
-        default:  cplreq_pos <= p1_pos;
-      endcase
-      cplreq_req.dw0 <= p1_dw0;
-      cplreq_req.dw1 <= p1_dw1;
+      req_ctx <= p1_ctx;
+      req_dw0 <= p1_dw0;
+      req_dw1 <= p1_dw1;
     end
   end
 
-  // The hint leaves straight from the RAM's output register
+  assign cplreq_req = '{
+          ctx: req_ctx,
+          sqid: ident_rdata[16+:QID_W],
+          cid: ident_rdata[15:0],
+          status: status_rdata,
+          dw0: req_dw0,
+          dw1: req_dw1
+      };
+  assign cplreq_pos = pos_rdata;
+
+  // The hint leaves straight from its table's read register
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       prep_q <= 1'b0;
@@ -487,7 +492,7 @@ module unv_cmd_gate
   end
 
   assign cplreq_pre_valid = prep_q;
-  assign cplreq_pre_sqid  = ident_rdata[16+:QID_W];
+  assign cplreq_pre_sqid  = hint_sqid;
 
   // CONTEXT RETURN
   // The CQE write pulse always wins; the flush context waits a cycle if both come together.
