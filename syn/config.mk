@@ -59,8 +59,11 @@ export PLACE_DENSITY = 0.55
 
 # Hold is repaired to 5 ps, because detailed routing took up to 2 ps of hold slack at BC from
 # paths that repair had left at zero after global routing. At 20 ps the repair of unv_irq
-# reached its limit of buffers, a fifth of the cells, and left more unrepaired.
-export HOLD_SLACK_MARGIN = 5
+# reached its limit of buffers, a fifth of the cells, and left more unrepaired. unv_cmd ended
+# 4.1 ps short at BC after repair to 5 ps, on an input path into its decode FIFO, so it is
+# repaired to 15 ps.
+HOLD_SLACK_MARGIN_unv_cmd = 15
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),5)
 
 # Slack of each corner, unrouted nets and size, for the layout check
 export POST_FINAL_REPORT_TCL = $(UNV_ROOT)/syn/corner_report.tcl
