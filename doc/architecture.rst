@@ -173,8 +173,8 @@ partners:
      - cmd to cpl
      - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
        ordered write queue, and the context is freed then. ``pre_valid`` with ``pre_sqid``
-       is a hint, taken from the RAM's output register, that a completion for that SQ will
-       follow. It may be dropped.
+       is a hint, taken from the read register of the gate's SQ table, that a completion for
+       that SQ will follow. It may be dropped.
    * - ``unv_hwr_if``
      - cpl, irq to dma
      - Single-beat writes accepted into the ordered write queue behind every data write
@@ -294,13 +294,20 @@ unv_cmd
   block, and chunks still being read out do not hold it. A unit that dropped writes or
   failed a check counts as pending until its chunk goes back, by which time its error is in
   the status table. The sent flag of a released context is set a cycle after the release,
-  from a register that the next event compares with its own context. The status and
-  identity tables are read on every event the gate takes, opened or not, so the open
-  decision drives neither their read enables nor the decode of the flags. The issue report
+  from a register that the next event compares with its own context. The issue report
   and the last block's report each go to the gate in the cycle they arrive when no other
   chunk event waits. A completion leaves three cycles after
-  the event that opens the gate. At a read's FTL completion that finds data still leaving, the gate reads the
-  context's SQ and gives cpl a hint.
+  the event that opens the gate.
+
+  The status table holds the status that each context's completion will carry. An event
+  whose own status would win writes it when it is taken. A context whose first data error
+  is stored, or whose FTL completion failed, keeps that word, and a later data error
+  replaces an FTL error. The status and identity tables are read as the first completion
+  stage moves, from that stage's context register, so neither the event choice (which can
+  follow an issue report in the same cycle) nor the open decision reaches their read address
+  or enable. Their read registers hold the request to cpl while it waits. At a read's FTL
+  completion that finds data still leaving, the gate gives cpl a hint with the context's SQ,
+  read from a table of its own that the FTL intake register addresses.
 
   Fused pairs are formed at the intake. A first half is parked with its SQE in one of four
   pairing entries. When the next SQE of its SQ reaches the intake head, the first half is
@@ -353,7 +360,7 @@ unv_cmd
   parameter error location of each command are written by context in a 1R1W RAM at delivery
   and read back when the gate releases a completion with a non-zero status. A PI or read
   packet error carries the failing block's index in the command from unv_pi through the
-  chunk table and the gate's data status RAM. The error log adds it to the low 16 bits of
+  chunk table and the gate's status RAM. The error log adds it to the low 16 bits of
   the SLBA and carries into the upper bits a cycle later.
 
 unv_xlat
