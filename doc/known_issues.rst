@@ -80,9 +80,11 @@ Missed targets
    * - worst setup and hold slack at WC and at BC, each unit laid out
      - 0 ps
      - unv_pi: hold -8.9 ps at BC. unv_fw (third layout): hold -0.5 ps at BC, the other
-       three met. unv_cmd (one layout): setup -51.7 ps at WC, hold -4.1 ps at BC. The seven
-       other units laid out meet all four (table in the README)
-     - ``make pnr UNIT=unv_pi`` (and ``unv_fw``, ``unv_cmd``)
+       three met. unv_cmd (second layout): setup -30.6 ps at WC, the other three met.
+       unv_xlat (one layout): setup -145.0 ps at WC and -97.8 ps at BC, hold -0.9 ps at WC
+       and -24.8 ps at BC, all four on one path. The seven other units laid out meet all four
+       (table in the README)
+     - ``make pnr UNIT=unv_pi`` (and ``unv_fw``, ``unv_cmd``, ``unv_xlat``)
 
 - Timing, after eight rounds of cuts. The last two rounds folded fetch's queue limits into
   its stage 2 and found a burst that reaches the queue's end by an equal compare, wrote the
@@ -141,10 +143,30 @@ Missed targets
   could not mend without taking setup slack. The first layout, with a third of the period on
   every input, also missed setup at WC by 156 ps from ``ctrl.ftl_discard`` to
   ``ftl_rd_tready``, which the sequencer's and the top's budgets since resolved.
-- Timing of unv_cmd, in its one layout (174,298 cells, 0 router violations). The worst setup
-  path at WC runs from the input ``xdone.issued_drained`` to the read register of the command
-  gate's identity RAM, -51.7 ps. The worst hold path at BC runs from the input
-  ``sqe.entry[95]`` to the decode stage's SQE FIFO, -4.1 ps. No second attempt was made.
+- Timing of unv_cmd, in two layouts. In the first (commit ab710b5, 174,298 cells) the worst
+  setup path at WC ran from the input ``xdone.issued_drained`` to the read register of the
+  command gate's identity RAM (-51.7 ps), and the worst hold path at BC from the input
+  ``sqe.entry[95]`` to the decode stage's SQE FIFO (-4.1 ps, hold repaired to 5 ps). The gate
+  now reads its status and identity tables from its first stage's context register, and
+  hold is repaired to 15 ps on this unit. The second layout (commit 3bbb49d, 185,895 cells)
+  meets hold at both corners (5.7 ps at BC) and setup at BC, and misses setup at WC by
+  30.6 ps, from the input ``ctrl.clear`` to the output ``sqe.ready``. The decode stage gates
+  that ready with the clear, which leaves the path about 150 ps between the sequencer's
+  budget of a fifth and the third within which an output must leave. The next worst setup
+  path at WC, -0.2 ps, runs from ``xdone.issued_drained`` through unv_cmd_data's query of
+  the event's context and the gate's open decision to stage one's valid flop. Every other
+  endpoint meets setup. Hold repair after the clock tree stopped at its buffer limit (27,221
+  buffers) 5.9 ps short, and the repair after global routing (27,719 more buffers) finished
+  it.
+- Timing of unv_xlat, in its one layout (commit c4fe8f4, 237,311 cells, 0 router
+  violations). Every miss is on one path, from the input ``xreq.dir`` to the output
+  ``xreq.ready``: setup -145.0 ps at WC and -97.8 ps at BC, hold -0.9 ps at WC and -24.8 ps
+  at BC. The dispatch stage picks the parking limit for the ready by the request's
+  direction, so the ready does not come from a flop, and the unit budgets give a path
+  through the unit no setup time. Its hold needs 24.8 ps more delay at BC, which would add
+  to the setup miss, so repair left it. Every other endpoint meets both (next worst setup
+  0.8 ps at WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). No second
+  attempt was made.
 - Timing of unv_fw, in three layouts. In the first two the worst setup path ran from the
   input ``dma_evt.valid`` through the event queue's round robin to the output
   ``fetch_evt.ready`` (best -327.6 ps at WC), a path through the unit that the unit budgets
@@ -184,9 +206,9 @@ Missed targets
 Features not built
 ------------------
 
-- The whole reduced build (640,057 cells) has not been laid out. Ten of its twelve units
-  have been through ``make pnr`` (figures in the README). unv_dma and unv_xlat (132,663 and
-  187,922 cells after synthesis) have not been laid out.
+- The whole reduced build (640,057 cells) has not been laid out. Eleven of its twelve units
+  have been through ``make pnr`` (figures in the README). unv_dma (132,663 cells after
+  synthesis) has not been laid out.
 - unv_pi and unv_dma count a buffer word as landed when unv_buf accepts it, not once its RAM
   write is done, as the plan's buffer rules ask. The buffer orders every later request to the
   word behind the queued write, so no read returns stale data, but the requesters get no
@@ -306,6 +328,12 @@ Function:
   ``a_head_moves`` allows a free queue head 32 cycles.
 - The ordering view of unv_buf keeps 32 bits for each of its 32 queue slots, most of which
   can never be set (slots of one queue, landing queues of different targets).
+- During an FTL abort the command gate's FTL completion port takes every beat, and its intake
+  register loads the dropped completion's tag and status over a completion it still holds.
+  The held completion is then lost and the dropped one stays in its place. The clear that
+  follows the abort resets the gate, and no completion leaves while the host writes are
+  quiesced, so we expect no effect, but this was found by reading the code and no test
+  aborts with a completion held there.
 - With the host AW channel stopped, the controller stops taking FTL completions. The wait
   bound of a fused pair in the interface specification does not cover a stalled completion
   path.
@@ -483,17 +511,20 @@ Layout and gate-level checks:
   valids with the controller's clear or FTL discard, which is why the reset sequencer's state
   has its own budget of a fifth, so unv_irq's ``msix.req_ready`` and ``irqev.ready`` pass
   straight from the input ``ctrl.clear``, and unv_pi's ``chunk.alloc_valid`` from
-  ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. The
-  specification names only the staging buffer's readies as
-  an exception. The unit budgets are not checked against the whole build.
+  ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. unv_cmd's
+  ``sqe.ready`` is gated by ``ctrl.clear`` too, and unv_xlat's ``xreq.ready`` depends on the
+  input ``xreq.dir``. The specification names only the staging buffer's readies as an
+  exception. The unit budgets are not checked against the whole build.
 - Hold is repaired with the 50 ps clock uncertainty of setup. Every unit input that reaches a
   flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after
   the clock tree stopped at its buffer limit (a fifth of the cells, 2,007 buffers). The repair
   after global routing finished the rest. Repair to 20 ps instead of 5 ps left unv_irq 1.3 ps
-  short of hold at BC.
-- The netlist that was laid out was synthesized on commit f3ba139. The constraint and layout
-  changes after it touch only the unit port budgets, which synthesis of the top does not
-  read, so it was kept rather than synthesized again. OpenSTA writes the same top-level
+  short of hold at BC. unv_cmd is repaired to 15 ps, and in its second layout both repairs
+  together added 54,940 hold buffers, some 30 % of its cells.
+- The netlist that was laid out was synthesized on commit f3ba139, except for unv_fw (commit
+  7e536fc), unv_xlat (c4fe8f4) and the second layout of unv_cmd (3bbb49d). The constraint
+  and layout changes after it touch only the unit port budgets, which synthesis of the top
+  does not read, so it was kept rather than synthesized again. OpenSTA writes the same top-level
   constraints from the old and the new file, and synthesis times a small stand-in top with
   the same port groups alike under both. ``make pnr`` remakes it whenever the
   constraints change, so a later run synthesizes anew.
