@@ -143,30 +143,29 @@ Missed targets
   could not mend without taking setup slack. The first layout, with a third of the period on
   every input, also missed setup at WC by 156 ps from ``ctrl.ftl_discard`` to
   ``ftl_rd_tready``, which the sequencer's and the top's budgets since resolved.
-- Timing of unv_cmd, in two layouts. In the first (commit ab710b5, 174,298 cells) the worst
-  setup path at WC ran from the input ``xdone.issued_drained`` to the read register of the
-  command gate's identity RAM (-51.7 ps), and the worst hold path at BC from the input
-  ``sqe.entry[95]`` to the decode stage's SQE FIFO (-4.1 ps, hold repaired to 5 ps). The gate
-  now reads its status and identity tables from its first stage's context register, and
-  hold is repaired to 15 ps on this unit. The second layout (commit 3bbb49d, 185,895 cells)
-  meets hold at both corners (5.7 ps at BC) and setup at BC, and misses setup at WC by
-  30.6 ps, from the input ``ctrl.clear`` to the output ``sqe.ready``. The decode stage gates
-  that ready with the clear, which leaves the path about 150 ps between the sequencer's
-  budget of a fifth and the third within which an output must leave. The next worst setup
-  path at WC, -0.2 ps, runs from ``xdone.issued_drained`` through unv_cmd_data's query of
-  the event's context and the gate's open decision to stage one's valid flop. Every other
-  endpoint meets setup. Hold repair after the clock tree stopped at its buffer limit (27,221
-  buffers) 5.9 ps short, and the repair after global routing (27,719 more buffers) finished
-  it.
-- Timing of unv_xlat, in its one layout (commit c4fe8f4, 237,311 cells, 0 router
-  violations). Every miss is on one path, from the input ``xreq.dir`` to the output
-  ``xreq.ready``: setup -145.0 ps at WC and -97.8 ps at BC, hold -0.9 ps at WC and -24.8 ps
-  at BC. The dispatch stage picks the parking limit for the ready by the request's
-  direction, so the ready does not come from a flop, and the unit budgets give a path
-  through the unit no setup time. Its hold needs 24.8 ps more delay at BC, which would add
-  to the setup miss, so repair left it. Every other endpoint meets both (next worst setup
-  0.8 ps at WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). No second
-  attempt was made.
+- Timing of unv_cmd, in two layouts (``make pnr UNIT=unv_cmd``). In the first (commit
+  ab710b5, 174,298 cells) the worst setup path at WC ran from the input
+  ``xdone.issued_drained`` to the read register of the command gate's identity RAM (-51.7
+  ps), and the worst hold path at BC from the input ``sqe.entry[95]`` to the decode stage's
+  SQE FIFO (-4.1 ps, hold repaired to 5 ps). The gate now reads its status and identity
+  tables from its first stage's context register, and hold is repaired to 15 ps on this unit.
+  The second layout (commit 3bbb49d, 185,895 cells) meets hold at both corners (5.7 ps at BC)
+  and setup at BC, and misses setup at WC by 30.6 ps, from the input ``ctrl.clear`` to the
+  output ``sqe.ready``. The decode stage gates that ready with the clear, which leaves the
+  path about 150 ps between the sequencer's budget of a fifth and the third within which an
+  output must leave. The next worst setup path at WC, -0.2 ps, runs from
+  ``xdone.issued_drained`` through unv_cmd_data's query of the event's context and the gate's
+  open decision to stage one's valid flop. Every other endpoint meets setup. Hold repair
+  after the clock tree stopped at its buffer limit (27,221 buffers) 5.9 ps short, and the
+  repair after global routing (27,719 more buffers) finished it.
+- Timing of unv_xlat, in its one layout (``make pnr UNIT=unv_xlat``, commit c4fe8f4, 237,311
+  cells, 0 router violations). Every miss is on one path, from the input ``xreq.dir`` to the
+  output ``xreq.ready``: setup -145.0 ps at WC and -97.8 ps at BC, hold -0.9 ps at WC and
+  -24.8 ps at BC. The dispatch stage picks the parking limit for the ready by the request's
+  direction, so the ready does not come from a flop, and the unit budgets give a path through
+  the unit no setup time. Its hold needs 24.8 ps more delay at BC, which would add to the
+  setup miss, so repair left it. Every other endpoint meets both (next worst setup 0.8 ps at
+  WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). No second attempt was made.
 - Timing of unv_fw, in three layouts. In the first two the worst setup path ran from the
   input ``dma_evt.valid`` through the event queue's round robin to the output
   ``fetch_evt.ready`` (best -327.6 ps at WC), a path through the unit that the unit budgets
