@@ -101,10 +101,11 @@ Missed targets
        ``seg.dir`` to ``seg.ready``. unv_pi: hold -8.9 ps at BC in the second layout, setup
        -20.5 ps at WC in the third, both from ``ctrl.clear`` to ``egr_pi_rd.req_valid``.
        unv_fw: hold -0.5 ps at BC in the third layout, -5.3 ps in the fourth (``ctrl.clear``
-       to ``mbox.ready``), the other three met in both. unv_cmd (one layout): setup -51.7 ps
-       at WC, hold -4.1 ps at BC. The seven other units laid out meet all four (table in the
-       README)
-     - ``make pnr UNIT=unv_dma`` (and ``unv_pi``, ``unv_fw``, ``unv_cmd``)
+       to ``mbox.ready``), the other three met in both. unv_cmd (second layout): setup
+       -30.6 ps at WC, the other three met. unv_xlat (one layout): setup -145.0 ps at WC and
+       -97.8 ps at BC, hold -0.9 ps at WC and -24.8 ps at BC, all four on one path. The seven
+       other units laid out meet all four (table in the README)
+     - ``make pnr UNIT=unv_dma`` (and ``unv_pi``, ``unv_fw``, ``unv_cmd``, ``unv_xlat``)
 
 - Timing, after eight rounds of cuts. The last two rounds folded fetch's queue limits into
   its stage 2 and found a burst that reaches the queue's end by an equal compare, wrote the
@@ -197,10 +198,29 @@ Missed targets
   repair after global routing added 14,062 more. The run came before the second hold repair, and
   no second attempt was made, because the path through the unit cannot meet under the budgets
   whatever the settings.
-- Timing of unv_cmd, in its one layout (174,298 cells, 0 router violations). The worst setup
-  path at WC runs from the input ``xdone.issued_drained`` to the read register of the command
-  gate's identity RAM, -51.7 ps. The worst hold path at BC runs from the input
-  ``sqe.entry[95]`` to the decode stage's SQE FIFO, -4.1 ps. No second attempt was made.
+- Timing of unv_cmd, in two layouts (``make pnr UNIT=unv_cmd``). In the first (commit
+  ab710b5, 174,298 cells) the worst setup path at WC ran from the input
+  ``xdone.issued_drained`` to the read register of the command gate's identity RAM (-51.7
+  ps), and the worst hold path at BC from the input ``sqe.entry[95]`` to the decode stage's
+  SQE FIFO (-4.1 ps, hold repaired to 5 ps). The gate now reads its status and identity
+  tables from its first stage's context register, and hold is repaired to 15 ps on this unit.
+  The second layout (commit 3bbb49d, 185,895 cells) meets hold at both corners (5.7 ps at BC)
+  and setup at BC, and misses setup at WC by 30.6 ps, from the input ``ctrl.clear`` to the
+  output ``sqe.ready``. The decode stage gates that ready with the clear, which leaves the
+  path about 150 ps between the sequencer's budget of a fifth and the third within which an
+  output must leave. The next worst setup path at WC, -0.2 ps, runs from
+  ``xdone.issued_drained`` through unv_cmd_data's query of the event's context and the gate's
+  open decision to stage one's valid flop. Every other endpoint meets setup. Hold repair
+  after the clock tree stopped at its buffer limit (27,221 buffers) 5.9 ps short, and the
+  repair after global routing (27,719 more buffers) finished it.
+- Timing of unv_xlat, in its one layout (``make pnr UNIT=unv_xlat``, commit c4fe8f4, 237,311
+  cells, 0 router violations). Every miss is on one path, from the input ``xreq.dir`` to the
+  output ``xreq.ready``: setup -145.0 ps at WC and -97.8 ps at BC, hold -0.9 ps at WC and
+  -24.8 ps at BC. The dispatch stage picks the parking limit for the ready by the request's
+  direction, so the ready does not come from a flop, and the unit budgets give a path through
+  the unit no setup time. Its hold needs 24.8 ps more delay at BC, which would add to the
+  setup miss, so repair left it. Every other endpoint meets both (next worst setup 0.8 ps at
+  WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). No second attempt was made.
 - Timing of unv_fw, in four layouts. In the first two the worst setup path ran from the input
   ``dma_evt.valid`` through the event queue's round robin to the output ``fetch_evt.ready``
   (best -327.6 ps at WC), a path through the unit that the unit budgets give no time. Each event
@@ -249,8 +269,8 @@ Features not built
 ------------------
 
 - The whole reduced build (642,025 cells in the synthesis of commit c4fe8f4) has not been laid
-  out. Eleven of its twelve units have been through ``make pnr`` (figures in the README).
-  unv_xlat (187,825 cells after synthesis) has not been laid out.
+  out as one. Each of its twelve units has been through ``make pnr`` on its own (figures in the
+  README).
 
 Weaknesses
 ----------
@@ -462,6 +482,12 @@ Function:
   ``a_head_moves`` allows a free queue head 32 cycles.
 - The ordering view of unv_buf keeps 32 bits for each of its 32 queue slots, most of which
   can never be set (slots of one queue, landing queues of different targets).
+- During an FTL abort the command gate's FTL completion port takes every beat, and its intake
+  register loads the dropped completion's tag and status over a completion it still holds.
+  The held completion is then lost and the dropped one stays in its place. The clear that
+  follows the abort resets the gate, and no completion leaves while the host writes are
+  quiesced, so we expect no effect, but this was found by reading the code and no test
+  aborts with a completion held there.
 - With the host AW channel stopped, the controller stops taking FTL completions. The wait
   bound of a fused pair in the interface specification does not cover a stalled completion
   path.
@@ -646,9 +672,10 @@ Layout and gate-level checks:
   has its own budget of a fifth, so unv_irq's ``msix.req_ready`` and ``irqev.ready`` pass
   straight from the input ``ctrl.clear``, and unv_pi's ``chunk.alloc_valid`` from
   ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. unv_dma gates
-  four readies with ``ctrl.clear`` as well, and unv_fw ``mbox.ready``, which the constraints do
-  not name. unv_dma's ``seg.ready`` comes from the input ``seg.dir``, a path through the unit
-  that the budgets give no time. The specification names only the staging buffer's readies as an
+  four readies with ``ctrl.clear`` as well, unv_fw ``mbox.ready`` and unv_cmd ``sqe.ready``,
+  which the constraints do not name. unv_dma's ``seg.ready`` comes from the input ``seg.dir``, a path through the unit
+  that the budgets give no time, and so does unv_xlat's ``xreq.ready`` from the input
+  ``xreq.dir``. The specification names only the staging buffer's readies as an
   exception. The unit budgets are not checked against the whole build.
 - Hold is repaired with the 50 ps clock uncertainty of setup. Every unit input that reaches a
   flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after the
@@ -656,9 +683,11 @@ Layout and gate-level checks:
   global routing finished the rest. Repair to 20 ps instead of 5 ps left unv_irq 1.3 ps short of
   hold at BC. unv_dma, unv_pi and unv_fw stopped at the same limit after the clock tree, and
   since commit 5849f3d hold repair runs once more there with the limit at half of the cells. The
-  layouts before that commit ran without it, and only unv_pi and unv_fw have run with it.
-- The netlist of the earlier layouts was synthesized on commit f3ba139, and that of unv_dma and
-  of the third unv_pi and fourth unv_fw layouts on commit c4fe8f4. Each unit row in the README
+  layouts before that commit ran without it, and only unv_pi and unv_fw have run with it. unv_cmd is repaired to 15 ps, and in its second
+  layout both repairs together added 54,940 hold buffers, some 30 % of its cells.
+- The netlist of the earlier layouts was synthesized on commit f3ba139, that of unv_dma, unv_xlat
+  and of the third unv_pi and fourth unv_fw layouts on commit c4fe8f4, and that of the second
+  unv_cmd layout on commit 3bbb49d. Each unit row in the README
   therefore stands for the RTL of its own netlist. For the earlier layouts, the constraint and
   layout changes after f3ba139 touch only the unit port budgets, which synthesis of the top does
   not read, so that netlist was kept rather than synthesized again. OpenSTA writes the same
