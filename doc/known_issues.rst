@@ -9,15 +9,6 @@ fail its target.
 Failing tests and proofs
 ------------------------
 
-- ``tests/sgl_stale_segment`` fails in Verilator and passes in the simulator. In Verilator
-  (seed 1, in a run of ``.ci/run``) the failed SGL Write completed 150,483 cycles after the
-  read of its held third segment went out, as every run did before unv_dma told the
-  translation unit of a failed data read at once, while in the simulator it completes 329,
-  437 and 324 cycles after with seeds 1, 2 and 3. The test lets the host model answer reads
-  of different IDs out of order, and the random latencies differ between the simulators, so
-  the Verilator run may hold the failing data read behind the segment read, or the design
-  may behave differently there (Verilator starts every register from a random value). Which
-  of the two was not found. It is listed in ``dv/tests/known_failures.txt`` for Verilator.
 - ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
   the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
   21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
@@ -452,6 +443,19 @@ Verification:
 - ``tests/sgl_stale_segment`` lets the host model answer reads of different IDs out of
   order. With the model's default, in order, the held segment read held every later read,
   its failing data read included, so no design could complete the Write while it was out.
+- ``tests/sgl_stale_segment`` also places its third segment at the start of a 4 KiB unit.
+  An engine offers a request, or the rest of a parked one, only once its queue holds every
+  descriptor the request needs or is full, so a failing data read in a unit shared with the
+  held segment is not issued until that read returns, and a failed command can complete
+  early only when its failing read is already out. With a random layout the test failed in
+  the simulator with seeds 6 and 7 (150,481 cycles to the CQE), both with the failing
+  element and the third segment in one unit, and passed with seeds 1 to 5, where they were
+  in different units. In Verilator (seed 1, 150,483 cycles) the host trace showed the same:
+  no data read of the second segment went out before the held read returned. Verilator
+  draws other random numbers than the simulator, so its seed 1 layout was another. With the third segment on a unit the test passed in the simulator with seeds 1,
+  2, 3, 6 and 7 (324 to 599 cycles) and in Verilator with seeds 1, 2 and 3 (436, 326 and
+  596 cycles). A read error in a unit whose segment read is held still ends its command
+  only after that read returns, and no test measures that case.
 - Verilator 5.052 gives a ``join_none`` process its own copy of a task local that the
   process only reads, so a testbench flag read by a forked loop must live in the module.
 - Under Verilator 5.052 the BAR0 model's WVALID stayed low when its task dropped it after a

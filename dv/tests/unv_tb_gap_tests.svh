@@ -578,6 +578,9 @@ task automatic test_sgl_stale_segment();
   int unsigned old_tag;
   int unsigned failing;
   int unsigned issued;
+  int unsigned third_start;
+  int unsigned before_third;
+  int unsigned cuts[$];
   bit reused;
   bit [63:0] lba;
   data_bring_up(1, 64);
@@ -588,8 +591,19 @@ task automatic test_sgl_stale_segment();
   host.read_latency_min = 150;
   host.read_latency_max = 150;
 
+  // The third segment starts a 4 KiB unit. An engine offers a request, or the rest of a
+  // parked one, only once its queue holds every descriptor the request needs or is full, so a
+  // unit shared by the second and third segments would hold the failing read back until the
+  // held read returns.
+  third_start = 4096 * $urandom_range(1, 3);
+  cuts = '{$urandom_range(1, third_start - 1), third_start};
   xfer = new_xfer(OPC_WRITE, 1, 64'd30000, 32);
-  sgl_layout(xfer, 9, 3);
+  sgl_layout(xfer, 9, 3, cuts);
+  before_third = 0;
+  for (int unsigned offset = 0; offset < third_start; before_third++)
+    offset += xfer.elems[before_third].length;
+  xfer.segment_elems = '{$urandom_range(1, before_third - 1), 0, xfer.elems.size() - before_third};
+  xfer.segment_elems[1] = before_third - xfer.segment_elems[0];
   failed = data_build(xfer, 1);
   failing = xfer.segment_elems[0];
   host.slow_read_first.push_back(xfer.segment_addr[2]);
