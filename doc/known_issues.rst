@@ -392,9 +392,21 @@ Verification:
   ``reset_load_nssr``, ``reset_load_flr``, ``reset_load_rst``, ``reset_rst_in_cc``,
   ``reset_flr_in_nssr`` and ``reset_cc_reenable``, with their usual ``+max_cycles`` of
   1,500,000, one run at a time through ``scripts/run_tests.py --no-verilator --seed N`` and a
-  test list whose lines carry ``random_start=unv_top``. Verilator's random initial values
-  were not tried, since that needs the top-level Verilator build. The cause is still not
-  known.
+  test list whose lines carry ``random_start=unv_top``.
+- The same tests then ran in Verilator from random initial values, 39 runs with seeds 1, 2
+  and 3, all passed with no assertion firing: ``tests/cc_disable_traffic`` at
+  ``+per_queue`` 8, 24 and 63, ``cc_disable_1000``, ``reset_load_cc``,
+  ``reset_load_shn_normal``, ``reset_load_shn_abrupt``, ``reset_load_nssr``,
+  ``reset_load_flr``, ``reset_load_rst``, ``reset_rst_in_cc``, ``reset_flr_in_nssr`` and
+  ``reset_cc_reenable``. The builds were those of ``scripts/run_tests.py`` (``--x-assign
+  unique --x-initial unique``), and every run had the runner's command line, with
+  ``+verilator+seed+N +verilator+rand+reset+2 +seed=N`` and ``+max_cycles=1500000``. Note
+  that Verilator has no unknown value and its ``$isunknown`` is always false (a small
+  Verilator 5.052 model confirmed it), so the RAM checker's unknown address and control
+  assertions cannot fire there. These runs show only that in them the random start of
+  registers without reset changed no outcome and tripped no range or other assertion. An
+  unknown RAM control can show only in the simulator's four-state runs, and the cause is
+  still not known.
 - ``tests/reset_cc_reenable`` cannot see RDY low for a single cycle, since it polls CSTS.
   The reset tests' drain figures include a few cycles of polling latency, and their
   first-cycle BAR0 and firmware reads are exact only for ``rst_n`` and FLR.
