@@ -9,15 +9,6 @@ fail its target.
 Failing tests and proofs
 ------------------------
 
-- ``tests/sgl_stale_segment`` fails in Verilator and passes in the simulator. In Verilator
-  (seed 1, in a run of ``.ci/run``) the failed SGL Write completed 150,483 cycles after the
-  read of its held third segment went out, as every run did before unv_dma told the
-  translation unit of a failed data read at once, while in the simulator it completes 329,
-  437 and 324 cycles after with seeds 1, 2 and 3. The test lets the host model answer reads
-  of different IDs out of order, and the random latencies differ between the simulators, so
-  the Verilator run may hold the failing data read behind the segment read, or the design
-  may behave differently there (Verilator starts every register from a random value). Which
-  of the two was not found. It is listed in ``dv/tests/known_failures.txt`` for Verilator.
 - ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
   the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
   21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
@@ -589,9 +580,21 @@ Verification:
   ``reset_load_nssr``, ``reset_load_flr``, ``reset_load_rst``, ``reset_rst_in_cc``,
   ``reset_flr_in_nssr`` and ``reset_cc_reenable``, with their usual ``+max_cycles`` of
   1,500,000, one run at a time through ``scripts/run_tests.py --no-verilator --seed N`` and a
-  test list whose lines carry ``random_start=unv_top``. Verilator's random initial values
-  were not tried, since that needs the top-level Verilator build. The cause is still not
-  known.
+  test list whose lines carry ``random_start=unv_top``.
+- The same tests then ran in Verilator from random initial values, 39 runs with seeds 1, 2
+  and 3, all passed with no assertion firing: ``tests/cc_disable_traffic`` at
+  ``+per_queue`` 8, 24 and 63, ``cc_disable_1000``, ``reset_load_cc``,
+  ``reset_load_shn_normal``, ``reset_load_shn_abrupt``, ``reset_load_nssr``,
+  ``reset_load_flr``, ``reset_load_rst``, ``reset_rst_in_cc``, ``reset_flr_in_nssr`` and
+  ``reset_cc_reenable``. The builds were those of ``scripts/run_tests.py`` (``--x-assign
+  unique --x-initial unique``), and every run had the runner's command line, with
+  ``+verilator+seed+N +verilator+rand+reset+2 +seed=N`` and ``+max_cycles=1500000``. Note
+  that Verilator has no unknown value and its ``$isunknown`` is always false (a small
+  Verilator 5.052 model confirmed it), so the RAM checker's unknown address and control
+  assertions cannot fire there. These runs show only that in them the random start of
+  registers without reset changed no outcome and tripped no range or other assertion. An
+  unknown RAM control can show only in the simulator's four-state runs, and the cause is
+  still not known.
 - ``tests/reset_cc_reenable`` cannot see RDY low for a single cycle, since it polls CSTS.
   The reset tests' drain figures include a few cycles of polling latency, and their
   first-cycle BAR0 and firmware reads are exact only for ``rst_n`` and FLR.
@@ -640,6 +643,19 @@ Verification:
 - ``tests/sgl_stale_segment`` lets the host model answer reads of different IDs out of
   order. With the model's default, in order, the held segment read held every later read,
   its failing data read included, so no design could complete the Write while it was out.
+- ``tests/sgl_stale_segment`` also places its third segment at the start of a 4 KiB unit.
+  An engine offers a request, or the rest of a parked one, only once its queue holds every
+  descriptor the request needs or is full, so a failing data read in a unit shared with the
+  held segment is not issued until that read returns, and a failed command can complete
+  early only when its failing read is already out. With a random layout the test failed in
+  the simulator with seeds 6 and 7 (150,481 cycles to the CQE), both with the failing
+  element and the third segment in one unit, and passed with seeds 1 to 5, where they were
+  in different units. In Verilator (seed 1, 150,483 cycles) the host trace showed the same:
+  no data read of the second segment went out before the held read returned. Verilator
+  draws other random numbers than the simulator, so its seed 1 layout was another. With the third segment on a unit the test passed in the simulator with seeds 1,
+  2, 3, 6 and 7 (324 to 599 cycles) and in Verilator with seeds 1, 2 and 3 (436, 326 and
+  596 cycles). A read error in a unit whose segment read is held still ends its command
+  only after that read returns, and no test measures that case.
 - Verilator 5.052 gives a ``join_none`` process its own copy of a task local that the
   process only reads, so a testbench flag read by a forked loop must live in the module.
 - Under Verilator 5.052 the BAR0 model's WVALID stayed low when its task dropped it after a
