@@ -66,7 +66,7 @@ module unv_dma_rel
     logic               more;
     logic               err;
     unv_status_t        status;
-    logic               free;    // firmware chunk, bit bucket or error: no block to wait for
+    logic               free;    // firmware chunk, empty or error: no block to wait for
     logic [CountW-1:0]  need;    // PI: pieces of the chunk taken before release
     logic               bytes;   // host bytes to write: not an error, bit bucket or empty
   } held_t;
@@ -105,7 +105,7 @@ module unv_dma_rel
     in_rec.more = in_more;
     in_rec.err = in_err;
     in_rec.status = in_status;
-    in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_target == SEG_DISCARD) || (in_len == '0);
+    in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_len == '0);
     in_rec.need = CountW'(pi_slot) + CountW'(1);
     in_rec.bytes = !in_err && (in_target != SEG_DISCARD) && (in_len != '0);
   end
@@ -255,6 +255,10 @@ module unv_dma_rel
       if (ready_end < head_end) begin
         part_end = ready_end;
       end
+    end else if (head.target == SEG_DISCARD) begin
+      // A bit bucket waits for its bytes, so that a PI segment behind it, whose unit's data
+      // all go to bit buckets, still waits for its block's last piece and the tuple with it
+      head_ready = ready_end >= head_end;
     end else begin
       head_ready = head_count >= head.need;
     end
