@@ -402,7 +402,7 @@ unv_cmd
   one, and an entry goes once both states say resumed and no message of it waits. The
   message register is loaded from the lowest entry whose two states differ, resumes first,
   so every message leaves from flops. The pause is offered in the sixth cycle after the
-  first beat that reached the cap. With ``RD_PAUSE_UNITS`` 0, the default, no entry is ever
+  first beat that reached the cap. With ``RD_PAUSE_UNITS`` 0 no entry is ever
   made and the outputs stay idle.
 
   Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and

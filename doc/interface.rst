@@ -46,7 +46,7 @@ Parameters
      - 1
      - SGL, protection information and weighted round robin are built
    * - ``RD_PAUSE_UNITS``
-     - 0
+     - 8
      - largest read pause cap in units, 0 for no read pauses (see FTL ports, Read pause)
 
 Builds: the full build uses the defaults. The reduced place-and-route build has 8 queue
@@ -1095,11 +1095,10 @@ until its chunk goes back without one (a failed unit). Such a unit holds its chu
 these are the chunks that a Read whose translation waits keeps from the other tags. A Read
 whose translation keeps up has its writes issued as its data lands, and is rarely paused.
 The controller pauses T when its count reaches the cap ``C`` and resumes T when the count
-falls below ``C`` again. With ``Q`` the read quota of BUF_QUOTA, ``C`` is ``Q`` / 4
-rounded down, at least 1 and at most ``RD_PAUSE_UNITS``. With ``RD_PAUSE_UNITS`` 0 no
-message is ever offered, and ``ftl_rd_pause_valid`` stays low. Every build of the table
-below leaves it at 0, because the pauses cost throughput (see below), and the caps given
-are those of a build with ``RD_PAUSE_UNITS`` 2, which the tests of the pauses use:
+falls below ``C`` again. With ``Q`` the read quota of BUF_QUOTA, ``C`` is ``Q`` / 2
+rounded down, at least 1 and at most ``RD_PAUSE_UNITS`` (8 by default). With
+``RD_PAUSE_UNITS`` 0 no message is ever offered, and ``ftl_rd_pause_valid`` stays low. The
+caps at the reset quota are:
 
 .. list-table::
    :header-rows: 1
@@ -1112,7 +1111,7 @@ are those of a build with ``RD_PAUSE_UNITS`` 2, which the tests of the pauses us
    * - full
      - 128 KiB
      - 16
-     - 2
+     - 8
    * - place and route
      - 16 KiB
      - 2
@@ -1128,22 +1127,20 @@ right length is at least 16 beats long, so an FTL that takes the pause within 9 
 starts no further packet of that tag, and a Read whose translation waits keeps ``C``
 waiting units. A packet of T that was begun before the pause was taken still gets a chunk
 while T holds fewer than ``Q`` chunks, since the cap leaves at least ``Q - C`` chunks to
-the other tags and to the empty chunk that ingress keeps for the next packet. The cap must
-stay at 3 or below, because the translation unit keeps one request in a walk that waits
-and parks two more of its context beside the place that the other Reads need. With a cap
-of 4 the held Read of ``tests/sgl_segment_hold_read_few`` stopped the other Reads, so a
-late packet of a held tag at a cap of 3 can do the same. With ``Q`` of 2, a held tag with
-one late packet takes both chunks, and the other tags wait until one of them is freed.
+the other tags and to the empty chunk that ingress keeps for the next packet. The translation
+unit holds a waiting context's later requests apart from its parking places (see Where
+requests meet), so the waiting units of a paused tag do not stop the requests of other
+Reads. With ``Q`` of 2, a held tag with one late packet takes both chunks, and the other
+tags wait until one of them is freed.
 
-The pauses also slow Reads whose host writes lag behind their data, since those units
-count as waiting too. With a cap of 3, ``tests/throughput_sgl_pi_extended`` moved 12.39
-and 12.16 GB/s and ``throughput_sgl_pi_separate`` 18.22 and 13.21 GB/s (simulator, seed
-1), against 15.06 and 15.75 and 18.16 and 14.15 GB/s without pauses, below the 13.5 GB/s
-target. That is why the builds leave them off.
+The pauses also slow Reads whose host writes lag behind their data, since those units count
+as waiting too. With a cap of a quarter of the quota (4), ``tests/throughput_sgl_pi_extended``
+moved 13.33 and 12.46 GB/s (simulator, seed 1), below the 13.5 GB/s target, and with half
+(8) it moves 15.52 and 16.23 GB/s, which is why the cap is half of the quota.
 
 The controller keeps at most 16 tags with a pause outstanding, counting those whose resume
 has not been taken yet. A tag that reaches the cap while all 16 are in use is not paused,
-and its next packet checks it again. With the reset quota and a cap of 2, at most 8 tags
+and its next packet checks it again. With the reset quota and a cap of 8, at most 2 tags
 can hold the cap at once.
 
 A Read completes only after the host writes of all its units are issued, so its resume is

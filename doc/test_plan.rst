@@ -147,8 +147,8 @@ held read returns, while the long command still waits), ``sgl_loop`` (two
        ``sgl_segment_hold_read_few`` and ``sgl_segment_hold_write_few`` do the same with
        Data Blocks of 400 to 600 bytes (about 8 to a unit), and ``sgl_segment_hold_cross``
        holds a write's segment read beside background reads. ``sgl_segment_hold_read_paused``
-       and ``sgl_segment_hold_read_few_paused`` run the two read tests in a build with read
-       pauses (``RD_PAUSE_UNITS`` 2). ``sgl_segment_hold_read_first``, in the same build,
+       and ``sgl_segment_hold_read_few_paused`` run the two read tests in a build with a read
+       pause cap of 2 (``RD_PAUSE_UNITS`` 2) instead of the default 8. ``sgl_segment_hold_read_first``, in the same build,
        runs ``sgl_segment_hold_read`` with the FTL model sending the held Read's packets
        whenever it may and the other tags out of order, taking read pauses with ready high
        half the time and applying each resume 200 cycles after it takes it. It also fails
@@ -162,8 +162,9 @@ held read returns, while the long command still waits), ``sgl_loop`` (two
        test the checker ``rtl/chk/unv_top_pause_chk.sv`` fails the run when a packet of a
        tag starts after the FTL took its pause, when a message changes or is withdrawn before
        it is taken outside an abort, or when one is offered past the abort's first cycle.
-       The pauses are sent only in a build with ``RD_PAUSE_UNITS`` above 0, which
-       ``sgl_segment_hold_read_paused``, ``_read_few_paused`` and ``_read_first`` use.
+       Every top-level build sends pauses, with a cap of 8 units at the reset quota, and
+       ``sgl_segment_hold_read_paused``, ``_read_few_paused`` and ``_read_first`` use a cap
+       of 2.
    * - rules without a test of their own
      - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
        EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets

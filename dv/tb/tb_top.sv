@@ -6,7 +6,7 @@ module tb_top
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
     parameter bit WRR_EN = 1'b1,
-    parameter int unsigned RD_PAUSE_UNITS = 0,
+    parameter int unsigned RD_PAUSE_UNITS = 8,
     parameter string TEST_GROUP = ""  // a Verilator build holds one test group, "" holds all
 );
 

@@ -7,7 +7,7 @@ module unv_cmd
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
-    parameter int unsigned RD_PAUSE_UNITS = 0
+    parameter int unsigned RD_PAUSE_UNITS = 8
 ) (
     input  logic                               clk,
     input  logic                               rst_n,

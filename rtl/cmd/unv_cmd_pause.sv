@@ -3,7 +3,7 @@ module unv_cmd_pause
   import unv_pkg::*;
 #(
     parameter int unsigned ENTRIES   = 16,
-    parameter int unsigned CAP_SHIFT = 2,   // the cap is the read quota over 2**CAP_SHIFT
+    parameter int unsigned CAP_SHIFT = 1,   // the cap is the read quota over 2**CAP_SHIFT
     parameter int unsigned CAP_MAX   = 3    // 0 builds no pauses
 ) (
     input logic clk,
@@ -35,9 +35,8 @@ module unv_cmd_pause
   localparam int unsigned Checks = 3;  // an open, an issue and a free in one cycle
 
   // CAP
-  // The translation unit keeps one request in a waiting walk and parks two more of its
-  // context beside the place other reads need, so a tag is held to three waiting units. A
-  // fourth filled the parking places and stopped every other read's requests.
+  // Half of the read quota by default. A quarter held the extended-LBA SGL reads below their
+  // rate, since they issue their host writes in pieces and keep more units waiting.
   logic [CountW-1:0] cap;
   logic [CountW-1:0] quota_part;
 

@@ -11,7 +11,7 @@ module unv_top
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,
     parameter bit WRR_EN = 1'b1,
-    parameter int unsigned RD_PAUSE_UNITS = 0
+    parameter int unsigned RD_PAUSE_UNITS = 8
 ) (
     input logic clk,
     input logic rst_n,
