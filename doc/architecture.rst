@@ -483,7 +483,9 @@ unv_dma
   link already looked up, one cycle after the 8-beat landing FIFO. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h. Up to 63 writes
   may await their B response. The read address channel and the client responses are in
-  ``unv_dma_ar``, the read splitter's piece lengths in ``unv_dma_rd_piece``, the W beats in
+  ``unv_dma_ar``, the read splitter's piece lengths in ``unv_dma_rd_piece``, the landing FIFO
+  and the head register that hands each beat to its pieces in ``unv_dma_rd_data``, the write
+  side's buffer reads and request reports in ``unv_dma_wr_src``, the W beats in
   ``unv_dma_wbeat`` and the write responses in ``unv_dma_bresp``.
 
   The splitter joins host-contiguous pieces of one read unit into one write. A write may run

@@ -67,7 +67,6 @@ module unv_dma_rd
 
   localparam int unsigned TagW = (NUM_RTAGS > 1) ? $clog2(NUM_RTAGS) : 1;
   localparam int unsigned SlotW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
-  localparam int unsigned LandDepth = 8;
   localparam int unsigned JoinMax = 4;  // pieces in one read
 
   // REQUEST RING
@@ -596,37 +595,10 @@ module unv_dma_rd
     end
   end
 
-  // PIECES OF A READ: links and beat spans by tag
-  logic [TagW-1:0] link_next[NUM_RTAGS];
-  logic [NUM_RTAGS-1:0] link_valid;
-  logic [7:0] span_start[NUM_RTAGS];
-  logic [7:0] span_end[NUM_RTAGS];
-  logic [TagW-1:0] read_piece[NUM_RTAGS];  // by read ID: the piece now landing
-  logic [7:0] read_beat[NUM_RTAGS];
+  // PIECES OF A READ
   logic [12:0] span_base;
 
   assign span_base = can_join ? acc_tail + 13'd1 : 13'(cur_haddr[4:0]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      link_valid <= '0;
-    end else if (issue) begin
-      link_valid[tag_next] <= 1'b0;
-      if (can_join) begin
-        link_valid[acc_last] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      span_start[tag_next] <= 8'(span_base >> 5);
-      span_end[tag_next]   <= 8'(piece_last >> 5);
-      if (can_join) begin
-        link_next[acc_last] <= tag_next;
-      end
-    end
-  end
 
   unv_fifo #(
       .WIDTH($bits(ar_entry_t)),
@@ -646,166 +618,46 @@ module unv_dma_rd
       .entry_valid()
   );
 
-  // LANDING
-  typedef struct packed {
-    logic [TagW-1:0]    tag;
-    logic [HDATA_W-1:0] data;
-    logic               err;
-  } beat_t;
-
+  // READ DATA ROUTING
+  // SLVERR and DECERR both fail the read
   logic r_take;
   logic r_data;
-  logic land_fifo_full;
-  logic land_fifo_empty;
-  logic land_fifo_valid;
-  logic land_fifo_pop;
-  beat_t land_in;
-  beat_t land_head;
-  logic [TagW-1:0] land_head_tag;
-  logic [HDATA_W-1:0] land_head_data;
-  logic land_head_err;
-  logic land_busy;
+  logic beat_ready;
+  logic data_busy;
+  logic unused_rresp;
 
-  // LANDING HEAD
-  // The oldest beat waits here with its piece, its beat number and its piece's link already
-  // looked up, so the landing FIFO's read pointer reaches the piece and beat tables through
-  // one lookup a cycle. The beat loaded behind a beat of the same read takes the values the
-  // tables are written with in that cycle.
-  logic land_take;
-  logic head_valid;
-  logic [TagW-1:0] head_tag;
-  logic [HDATA_W-1:0] head_data;
-  logic head_err;
-  logic [TagW-1:0] head_piece;
-  logic [7:0] head_beat;
-  logic head_link;  // the piece continues in another tag
-  logic [TagW-1:0] head_next;
-  logic head_consume;
-  logic head_load;
-  logic head_forward;
-  logic [TagW-1:0] load_piece;
-  logic [7:0] load_beat;
-  logic [TagW-1:0] after_piece;
-  logic [7:0] after_beat;
+  assign unused_rresp = rresp[0];
+  assign rready = beat_ready;
+  assign r_take = rvalid && rready;
+  assign r_data = (rid[HID_W-1] == 1'b0);
 
-  // Each piece of a read sees exactly the beats it overlaps; a beat shared by pieces is
-  // handed to them one after the other
-  logic piece_ends;
-  logic next_same_beat;
-
-  assign piece_ends = (span_end[head_piece] == head_beat);
-  assign next_same_beat = piece_ends && head_link && (span_start[head_next] == head_beat);
-  assign head_consume = head_valid && land_take;
-  assign after_piece = (piece_ends && head_link) ? head_next : head_piece;
-  assign after_beat = (piece_ends && !head_link) ? 8'd0 : head_beat + 8'd1;
-
-  assign head_load = land_fifo_valid && (!head_valid || (head_consume && !next_same_beat));
-  assign head_forward = head_valid && (head_tag == land_head_tag);
-  assign load_piece = head_forward ? after_piece : read_piece[land_head_tag];
-  assign load_beat = head_forward ? after_beat : read_beat[land_head_tag];
-  assign land_fifo_pop = head_load;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      head_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= 1'b1;
-    end else if (head_consume && !next_same_beat) begin
-      head_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_tag   <= land_head_tag;
-      head_data  <= land_head_data;
-      head_err   <= land_head_err;
-      head_piece <= load_piece;
-      head_beat  <= load_beat;
-      head_link  <= link_valid[load_piece];
-      head_next  <= link_next[load_piece];
-    end else if (head_consume && next_same_beat) begin
-      head_piece <= head_next;
-      head_link  <= link_valid[head_next];
-      head_next  <= link_next[head_next];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int t = 0; t < NUM_RTAGS; t++) begin
-        read_beat[t] <= '0;
-      end
-    end else begin
-      if (ar_push) begin
-        read_beat[acc_last] <= '0;
-      end
-      if (head_consume && !next_same_beat) begin
-        read_beat[head_tag] <= after_beat;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_push) begin
-      read_piece[acc_last] <= acc_first;
-    end
-    if (head_consume && piece_ends && head_link) begin
-      read_piece[head_tag] <= head_next;
-    end
-  end
-
-  // The landing descriptor is written a cycle after the issue, which keeps the piece's length off
-  // the descriptor RAM's input. Its first beat cannot land before the read has left the AR FIFO.
-  logic desc_we;
-  logic [TagW-1:0] desc_tag;
-  logic desc_pi;
-  logic [CHUNK_W-1:0] desc_chunk;
-  logic [11:0] desc_boff;
-  logic [4:0] desc_hlane;
-  logic [XLEN_W-1:0] desc_len;
-  logic [SlotW-1:0] desc_slot;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      desc_we <= 1'b0;
-    end else begin
-      desc_we <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      desc_tag   <= tag_next;
-      desc_pi    <= cur_pi;
-      desc_chunk <= cur_chunk;
-      desc_boff  <= cur_boff;
-      desc_hlane <= cur_haddr[4:0];
-      desc_len   <= piece_len;
-      desc_slot  <= ring_tail;
-    end
-  end
-
-  unv_dma_land #(
+  unv_dma_rd_data #(
       .NUM_RTAGS(NUM_RTAGS),
+      .TAG_W    (TagW),
       .SLOT_W   (SlotW)
-  ) u_land (
+  ) u_data (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .desc_we   (desc_we),
-      .desc_tag  (desc_tag),
-      .desc_pi   (desc_pi),
-      .desc_chunk(desc_chunk),
-      .desc_boff (desc_boff),
-      .desc_hlane(desc_hlane),
-      .desc_len  (desc_len),
-      .desc_slot (desc_slot),
-      .in_valid  (head_valid),
-      .in_ready  (land_take),
-      .in_tag    (head_piece),
-      .in_data   (head_data),
-      .in_err    (head_err),
+      .tag_next  (tag_next),
+      .issue     (issue),
+      .can_join  (can_join),
+      .acc_last  (acc_last),
+      .first_beat(8'(span_base >> 5)),
+      .last_beat (8'(piece_last >> 5)),
+      .cur_pi    (cur_pi),
+      .cur_chunk (cur_chunk),
+      .cur_boff  (cur_boff),
+      .cur_hlane (cur_haddr[4:0]),
+      .piece_len (piece_len),
+      .ring_tail (ring_tail),
+      .ar_push   (ar_push),
+      .acc_first (acc_first),
+      .beat_valid(r_take && r_data),
+      .beat_ready(beat_ready),
+      .beat_tag  (TagW'(rid)),
+      .beat_data (rdata),
+      .beat_err  (rresp[1]),
       .land_valid(land_valid),
       .land_ready(land_ready),
       .land_done (land_done),
@@ -817,7 +669,7 @@ module unv_dma_rd
       .done_tag  (tag_done_id),
       .done_slot (tag_done_slot),
       .done_err  (tag_done_err),
-      .busy      (land_busy)
+      .busy      (data_busy)
   );
 
   // AR CHANNEL: fetch, then list, then data
@@ -845,37 +697,6 @@ module unv_dma_rd
       .rlast     (rlast)
   );
 
-  // READ DATA ROUTING
-  // SLVERR and DECERR both fail the read
-  logic unused_rresp;
-  assign unused_rresp = rresp[0];
-  assign rready = !land_fifo_full;
-  assign r_take = rvalid && rready;
-  assign r_data = (rid[HID_W-1] == 1'b0);
-  assign land_in = '{tag: TagW'(rid), data: rdata, err: rresp[1]};
-  assign land_fifo_valid = !land_fifo_empty;
-  assign land_head_tag = land_head.tag;
-  assign land_head_data = land_head.data;
-  assign land_head_err = land_head.err;
-
-  unv_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(LandDepth)
-  ) u_land_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(clear),
-      .push(r_take && r_data),
-      .push_data(land_in),
-      .pop(land_fifo_pop),
-      .head(land_head),
-      .empty(land_fifo_empty),
-      .full(land_fifo_full),
-      .count(),
-      .entries(),
-      .entry_valid()
-  );
-
   // OUTSTANDING READS
   logic [8:0] reads_out;
 
@@ -890,6 +711,6 @@ module unv_dma_rd
   // Only reads whose address has been offered, and their data still landing, count for the
   // reset drain: requests still queued or held for a client are never started while new
   // requests are held, and the clear drops them.
-  assign busy = (reads_out != '0) || arvalid || !land_fifo_empty || head_valid || land_busy;
+  assign busy = (reads_out != '0) || arvalid || data_busy;
 
 endmodule
