@@ -593,8 +593,9 @@ unv_buf
   into an empty queue is reported two cycles after its acceptance. The landing words leave
   the five target queues in no common order, so each target counts its own writes and a
   32-entry queue of targets, in landing order, hands the counts back to the port one word a
-  cycle. The landing port's ready also falls while that queue is full. The firmware window's
-  writes are not reported, because firmware counts no landed words.
+  cycle (``unv_buf_land_done``). The landing port's ready also falls while that queue is
+  full. The firmware window's writes are not reported, because firmware counts no landed
+  words.
 
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
   interleaved 16-word runs against the three other streams, all four busy every cycle. It

@@ -87,6 +87,7 @@ rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv
 rtl/buf/unv_buf_order.sv
 rtl/buf/unv_buf_done.sv
+rtl/buf/unv_buf_land_done.sv
 rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv

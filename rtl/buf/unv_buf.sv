@@ -33,8 +33,6 @@ module unv_buf
   localparam int unsigned PortDepth = 2;
   localparam int unsigned LandDepth = 4;  // landing words queued per target
   localparam int unsigned LandOrderDepth = 32;  // landing words taken and not yet reported
-  localparam int unsigned LandOrderW = $clog2(LandOrderDepth + 1);
-  localparam int unsigned CreditW = $clog2(LandOrderDepth + 1);
   localparam int unsigned NumSlots = NumQueued * PortDepth + NumTargets * LandDepth;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned KeyW = BUF_WADDR_W + 1;
@@ -633,74 +631,30 @@ module unv_buf
       .done   (ing_pi_wr.done)
   );
 
-  // Landing words leave their target queues out of order, so each target counts its own
-  // writes and a queue of targets in landing order hands those counts back one word a cycle
-  logic [    BUF_DONE_W-1:0] land_target_done         [    NumTargets];
-  logic [       CreditW-1:0] land_credit              [    NumTargets];
-  logic [       CreditW-1:0] land_credit_now          [    NumTargets];
-  logic                      order_pop;
-  logic                      order_empty;
-  logic                      order_full_unused;
-  logic [               2:0] order_entries_unused     [LandOrderDepth];
-  logic [LandOrderDepth-1:0] order_entry_valid_unused;
-  logic [               2:0] order_head;
-  logic [    LandOrderW-1:0] order_count;
-  logic                      land_done_q;
-
-  for (genvar target = 0; target < NumTargets; target++) begin : g_land_done
-    unv_buf_done u_done (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .pop    (land_pop[target]),
-        .partial(land_head[target].partial),
-        .done   (land_target_done[target])
-    );
-
-    assign land_credit_now[target] = land_credit[target] + CreditW'(land_target_done[target]);
-  end
-
-  unv_fifo #(
-      .WIDTH($bits(land_target)),
-      .DEPTH(LandOrderDepth)
-  ) u_land_order (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (1'b0),
-      .push       (accept[PortLand]),
-      .push_data  (land_target),
-      .pop        (order_pop),
-      .head       (order_head),
-      .empty      (order_empty),
-      .full       (order_full_unused),
-      .count      (order_count),
-      .entries    (order_entries_unused),
-      .entry_valid(order_entry_valid_unused)
-  );
+  // Landing words leave their target queues out of order, so they are reported through a
+  // queue of targets in landing order
+  logic [NumTargets-1:0] land_partial;
 
   always_comb begin
-    order_pop = 1'b0;
     for (int target = 0; target < NumTargets; target++) begin
-      if ((order_head == 3'(target)) && (land_credit_now[target] != '0)) order_pop = !order_empty;
+      land_partial[target] = land_head[target].partial;
     end
   end
 
-  assign order_room_next = (order_count + LandOrderW'(accept[PortLand]) - LandOrderW'(order_pop))
-      < LandOrderW'(LandOrderDepth);
+  unv_buf_land_done #(
+      .NUM_TARGETS(NumTargets),
+      .DEPTH      (LandOrderDepth)
+  ) u_land_done (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (accept[PortLand]),
+      .push_target(land_target),
+      .pop        (land_pop),
+      .partial    (land_partial),
+      .room_next  (order_room_next),
+      .done       (land_wr.done)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int target = 0; target < NumTargets; target++) land_credit[target] <= '0;
-      land_done_q <= 1'b0;
-    end else begin
-      for (int target = 0; target < NumTargets; target++) begin
-        land_credit[target] <= land_credit_now[target] -
-            CreditW'(order_pop && (order_head == 3'(target)));
-      end
-      land_done_q <= order_pop;
-    end
-  end
-
-  assign land_wr.done = BUF_DONE_W'(land_done_q);
 
   // CHUNK ALLOCATION
   unv_buf_alloc #(

@@ -17,6 +17,7 @@ rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv
 rtl/buf/unv_buf_order.sv
 rtl/buf/unv_buf_done.sv
+rtl/buf/unv_buf_land_done.sv
 rtl/buf/unv_buf_alloc.sv
 rtl/buf/unv_buf.sv
 rtl/chk/unv_ram_chk.sv
