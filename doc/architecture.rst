@@ -441,6 +441,7 @@ unv_xlat
   the tag takes its next read only after that read's last beat, since a list ARID is never
   reused while outstanding. A second restart waits until the stale read has returned, so
   two generations are enough. Engines with a stale read out are neither free nor evictable.
+  The generations and the round robin of the list read port are kept in ``unv_xlat_list``.
 
   The walker position of every context is kept in a 1R1W RAM indexed by context, one for
   PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor

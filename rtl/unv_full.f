@@ -65,6 +65,7 @@ rtl/cmd/unv_cmd_xreq.sv
 rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
 rtl/xlat/unv_xlat_dispatch.sv
+rtl/xlat/unv_xlat_list.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv

@@ -1,5 +1,5 @@
 bind unv_xlat unv_xlat_chk #(
-    .TAG_W (LTAG_W),
+    .TAG_W (unv_pkg::LTAG_W),
     .PARKED(NUM_PARKED),
     .PICK_W($clog2(NUM_PARKED + 1)),
     .HELD  (NUM_HELD)
@@ -38,9 +38,9 @@ bind unv_xlat unv_xlat_chk #(
     .rd_rsp_valid(rd.rsp_valid),
     .rd_rsp_tag  (rd.rsp_tag),
     .rd_rsp_last (rd.rsp_last),
-    .tag_grant   ((1 << LTAG_W)'(list_grant)),
-    .tag_restart ((1 << LTAG_W)'(tag_restart)),
-    .tag_pass    ((1 << LTAG_W)'(rsp_hit)),
+    .tag_grant   ((1 << unv_pkg::LTAG_W)'(list_grant)),
+    .tag_restart ((1 << unv_pkg::LTAG_W)'(tag_restart)),
+    .tag_pass    ((1 << unv_pkg::LTAG_W)'(rsp_hit)),
     .gen_owns    (gen_owns),
     .gen_engine_0(4'(gen_engine[0])),
     .gen_engine_1(4'(gen_engine[1]))

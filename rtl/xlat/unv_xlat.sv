@@ -26,7 +26,6 @@ module unv_xlat
       STATUS_W;
   localparam int unsigned EngineW = (NumAll > 1) ? $clog2(NumAll) : 1;
   localparam int unsigned SglW = (NumSgl > 1) ? $clog2(NumSgl) : 1;
-  localparam int unsigned ReqW = (NumReq > 1) ? $clog2(NumReq) : 1;
   localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned FrameW = HADDR_W - 12;
 
@@ -95,6 +94,20 @@ module unv_xlat
     engine_start[disp_target] = disp_go;
   end
 
+  // A walker's list tags start a new generation with each new command
+  logic [NumReq-1:0] tag_restart;
+
+  always_comb begin
+    for (int e = 0; e < NumAll; e++) begin
+      if (e < NUM_ENGINES) begin
+        tag_restart[e] = engine_start[e] && disp_req.first;
+      end else begin
+        tag_restart[2*e-NUM_ENGINES]   = engine_start[e] && disp_req.first;
+        tag_restart[2*e-NUM_ENGINES+1] = engine_start[e] && disp_req.first;
+      end
+    end
+  end
+
   // CONTEXT POSITION RAMS
   logic [SaveW-1:0] prp_rdata;
   logic [SaveW-1:0] prp_save[NUM_ENGINES];
@@ -142,130 +155,29 @@ module unv_xlat
   logic [NumReq-1:0] list_grant;
   logic [HADDR_W-1:0] list_addr[NumReq];
   logic [XLEN_W-1:0] list_len[NumReq];
-  logic rd_slot;
-  logic rd_free;
-  logic [ReqW-1:0] rd_pointer;
-
-  // No list or segment read starts during a reset drain, which waits for the reads it has
-  // taken but does not issue new ones.
-  assign rd_slot = !rd.req_valid || rd.req_ready;
-  assign rd_free = rd_slot && !ctrl.quiesce;
-
-  // LIST READ GENERATIONS
-  // A walk restarted for a new command does not wait for the reads of the old one. Each tag
-  // keeps the generation of the walk that owns it and of its read in flight, and beats of a
-  // read from an older generation are dropped here. A tag takes its next read only after the
-  // last beat of the one in flight, because a list ARID is never reused while outstanding.
-  logic [NumReq-1:0] tag_gen;
-  logic [NumReq-1:0] fly;
-  logic [NumReq-1:0] fly_gen;
-  logic [NumReq-1:0] tag_restart;
-  logic [NumReq-1:0] rsp_fresh;
   logic [NumReq-1:0] rsp_hit;
 
-  always_comb begin
-    for (int e = 0; e < NumAll; e++) begin
-      if (e < NUM_ENGINES) begin
-        tag_restart[e] = engine_start[e] && disp_req.first;
-      end else begin
-        tag_restart[2*e-NUM_ENGINES] = engine_start[e] && disp_req.first;
-        tag_restart[2*e-NUM_ENGINES+1] = engine_start[e] && disp_req.first;
-      end
-    end
-    for (int r = 0; r < NumReq; r++) begin
-      rsp_fresh[r] = fly[r] && (fly_gen[r] == tag_gen[r]);
-      rsp_hit[r] = rd.rsp_valid && (rd.rsp_tag == LTAG_W'(r)) && rsp_fresh[r];
-    end
-    for (int e = 0; e < NumAll; e++) begin
-      if (e < NUM_ENGINES) begin
-        engine_stale[e] = fly[e] && !rsp_fresh[e];
-      end else begin
-        engine_stale[e] = (fly[2*e-NUM_ENGINES] && !rsp_fresh[2*e-NUM_ENGINES]) ||
-            (fly[2*e-NUM_ENGINES+1] && !rsp_fresh[2*e-NUM_ENGINES+1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      tag_gen <= '0;
-      fly <= '0;
-      fly_gen <= '0;
-    end else begin
-      for (int r = 0; r < NumReq; r++) begin
-        if (tag_restart[r]) begin
-          tag_gen[r] <= !tag_gen[r];
-        end
-        if (rd.rsp_valid && rd.rsp_last && rd.rsp_tag == LTAG_W'(r)) begin
-          fly[r] <= 1'b0;
-        end
-        if (list_grant[r]) begin
-          fly[r] <= 1'b1;
-          fly_gen[r] <= tag_gen[r];
-        end
-      end
-    end
-  end
-
-  // An engine sees its start a cycle after the choice, so a read it has made ready in that
-  // cycle belongs to its previous request. Such a read is not granted, and the start clears it.
-  logic [NumReq-1:0] list_open;
-
-  always_comb begin
-    list_open = list_req & ~fly;
-    for (int e = 0; e < NumAll; e++) begin
-      if (disp_valid && disp_target == EngineW'(e)) begin
-        if (e < NUM_ENGINES) begin
-          list_open[e] = 1'b0;
-        end else begin
-          list_open[2*e-NUM_ENGINES] = 1'b0;
-          list_open[2*e-NUM_ENGINES+1] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Round robin: the lowest request at or above the pointer, else the lowest of all
-  always_comb begin
-    logic [NumReq-1:0] upper;
-    for (int k = 0; k < NumReq; k++) begin
-      upper[k] = list_open[k] && (ReqW'(k) >= rd_pointer);
-    end
-    list_grant = '0;
-    for (int k = NumReq - 1; k >= 0; k--) begin
-      if ((|upper) ? upper[k] : list_open[k]) begin
-        list_grant = '0;
-        list_grant[k] = 1'b1;
-      end
-    end
-    if (!rd_free || clear) begin
-      list_grant = '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      rd.req_valid <= 1'b0;
-      rd_pointer   <= '0;
-    end else if (rd_slot) begin
-      rd.req_valid <= |list_grant;
-      for (int r = 0; r < NumReq; r++) begin
-        if (list_grant[r]) begin
-          rd_pointer <= (r + 1 == NumReq) ? '0 : ReqW'(r + 1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < NumReq; r++) begin
-      if (rd_free && list_grant[r]) begin
-        rd.req_addr <= list_addr[r];
-        rd.req_len  <= list_len[r];
-        rd.req_tag  <= LTAG_W'(r);
-      end
-    end
-  end
+  unv_xlat_list #(
+      .NUM_ENGINES(NUM_ENGINES),
+      .NUM_ALL    (NumAll),
+      .NUM_REQ    (NumReq),
+      .ENGINE_W   (EngineW)
+  ) u_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .quiesce     (ctrl.quiesce),
+      .disp_valid  (disp_valid),
+      .disp_target (disp_target),
+      .tag_restart (tag_restart),
+      .list_req    (list_req),
+      .list_grant  (list_grant),
+      .list_addr   (list_addr),
+      .list_len    (list_len),
+      .rsp_hit     (rsp_hit),
+      .engine_stale(engine_stale),
+      .rd          (rd)
+  );
 
   // JOBS
   logic [NumAll-1:0] job_valid;
@@ -296,56 +208,56 @@ module unv_xlat
     unv_xlat_walk #(
         .PAGE_W(PageW)
     ) u_walk (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (clear),
-        .start          (engine_start[e]),
-        .start_first    (disp_req.first),
-        .start_reload   (disp_reload),
-        .req_ctx        (disp_req.ctx),
-        .req_dir        (disp_req.dir),
-        .req_chunk      (disp_req.chunk),
-        .req_byte_off   (disp_req.byte_off),
-        .req_blk_first  (disp_req.blk_first),
-        .req_lin        (disp_req.lin),
-        .req_host_len   (disp_req.host_len),
-        .req_total_host (disp_req.total_host),
-        .req_pi_low     (disp_req.pi_low),
-        .req_nbytes     (disp_req.nbytes),
-        .req_prp1       (disp_req.prp1),
-        .req_prp2       (disp_req.prp2),
-        .req_layout     (disp_req.layout),
-        .reload_state   (prp_rdata),
-        .busy           (engine_busy[e]),
-        .bound          (engine_bound[e]),
-        .bound_ctx      (engine_ctx[e]),
-        .read_pending   (engine_pending[e]),
-        .save_state     (prp_save[e]),
-        .list_req       (list_req[e]),
-        .list_grant     (list_grant[e]),
-        .list_addr      (list_addr[e]),
-        .list_len       (list_len[e]),
-        .list_rsp_valid (rsp_hit[e]),
-        .list_rsp_data  (rd.rsp_data),
-        .list_rsp_last  (rd.rsp_last),
-        .list_rsp_err   (rd.rsp_err),
-        .job_valid      (job_valid[e]),
-        .job_ready      (job_ready[e]),
-        .job_ctx        (job_ctx[e]),
-        .job_dir        (job_dir[e]),
-        .job_chunk      (job_chunk[e]),
-        .job_err        (job_err[e]),
-        .job_status     (job_status[e]),
-        .job_frames     (job_frames[e]),
-        .job_page_off   (job_page_off[e]),
-        .job_data_boff  (job_data_boff[e]),
-        .job_pi_boff    (job_pi_boff[e]),
-        .job_nbytes     (job_nbytes[e]),
-        .job_nblocks    (job_nblocks[e]),
-        .job_lba4k      (job_lba4k[e]),
-        .job_ext_pi     (job_ext_pi[e]),
-        .job_sep_pi     (job_sep_pi[e]),
-        .job_pi_addr    (job_pi_addr[e])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .start         (engine_start[e]),
+        .start_first   (disp_req.first),
+        .start_reload  (disp_reload),
+        .req_ctx       (disp_req.ctx),
+        .req_dir       (disp_req.dir),
+        .req_chunk     (disp_req.chunk),
+        .req_byte_off  (disp_req.byte_off),
+        .req_blk_first (disp_req.blk_first),
+        .req_lin       (disp_req.lin),
+        .req_host_len  (disp_req.host_len),
+        .req_total_host(disp_req.total_host),
+        .req_pi_low    (disp_req.pi_low),
+        .req_nbytes    (disp_req.nbytes),
+        .req_prp1      (disp_req.prp1),
+        .req_prp2      (disp_req.prp2),
+        .req_layout    (disp_req.layout),
+        .reload_state  (prp_rdata),
+        .busy          (engine_busy[e]),
+        .bound         (engine_bound[e]),
+        .bound_ctx     (engine_ctx[e]),
+        .read_pending  (engine_pending[e]),
+        .save_state    (prp_save[e]),
+        .list_req      (list_req[e]),
+        .list_grant    (list_grant[e]),
+        .list_addr     (list_addr[e]),
+        .list_len      (list_len[e]),
+        .list_rsp_valid(rsp_hit[e]),
+        .list_rsp_data (rd.rsp_data),
+        .list_rsp_last (rd.rsp_last),
+        .list_rsp_err  (rd.rsp_err),
+        .job_valid     (job_valid[e]),
+        .job_ready     (job_ready[e]),
+        .job_ctx       (job_ctx[e]),
+        .job_dir       (job_dir[e]),
+        .job_chunk     (job_chunk[e]),
+        .job_err       (job_err[e]),
+        .job_status    (job_status[e]),
+        .job_frames    (job_frames[e]),
+        .job_page_off  (job_page_off[e]),
+        .job_data_boff (job_data_boff[e]),
+        .job_pi_boff   (job_pi_boff[e]),
+        .job_nbytes    (job_nbytes[e]),
+        .job_nblocks   (job_nblocks[e]),
+        .job_lba4k     (job_lba4k[e]),
+        .job_ext_pi    (job_ext_pi[e]),
+        .job_sep_pi    (job_sep_pi[e]),
+        .job_pi_addr   (job_pi_addr[e])
     );
     assign job_msgl[e] = 1'b0;
     assign job_cont[e] = 1'b0;
@@ -470,7 +382,7 @@ module unv_xlat
         .park_pi_boff  (gen_park_pi_boff[side]),
         .park_pi_addr  (gen_park_pi_addr[side])
     );
-    assign job_frames[E] = '0;
+    assign job_frames[E]   = '0;
     assign job_page_off[E] = '0;
   end
 
@@ -491,7 +403,7 @@ module unv_xlat
     for (genvar k = 0; k < 2; k++) begin : g_walk
       assign walk_head_kind[0][k] = XD_DATA;
       assign walk_head_addr[0][k] = '0;
-      assign walk_head_len[0][k] = '0;
+      assign walk_head_len[0][k]  = '0;
     end
   end
 

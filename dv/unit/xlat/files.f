@@ -15,6 +15,7 @@ rtl/xlat/unv_xlat_desc.sv
 rtl/xlat/unv_xlat_sgl.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_dispatch.sv
+rtl/xlat/unv_xlat_list.sv
 rtl/xlat/unv_xlat.sv
 rtl/chk/unv_xlat_chk.sv
 rtl/chk/unv_xlat_desc_chk.sv
