@@ -484,6 +484,7 @@ unv_xlat
   the tag takes its next read only after that read's last beat, since a list ARID is never
   reused while outstanding. A second restart waits until the stale read has returned, so
   two generations are enough. Engines with a stale read out are neither free nor evictable.
+  The generations and the round robin of the list read port are kept in ``unv_xlat_list``.
 
   The walker position of every context is kept in a 1R1W RAM indexed by context, one for
   PRP engines and one for SGL engines. An SGL engine saves the data walk's head descriptor
@@ -526,7 +527,9 @@ unv_dma
   link already looked up, one cycle after the 8-beat landing FIFO. The
   write side is one ordered queue for data, CQEs and interrupts on AWID 00h. Up to 63 writes
   may await their B response. The read address channel and the client responses are in
-  ``unv_dma_ar``, the read splitter's piece lengths in ``unv_dma_rd_piece``, the W beats in
+  ``unv_dma_ar``, the read splitter's piece lengths in ``unv_dma_rd_piece``, the landing FIFO
+  and the head register that hands each beat to its pieces in ``unv_dma_rd_data``, the write
+  side's buffer reads and request reports in ``unv_dma_wr_src``, the W beats in
   ``unv_dma_wbeat`` and the write responses in ``unv_dma_bresp``.
 
   The splitter joins host-contiguous pieces of one read unit into one write. A write may run
@@ -634,8 +637,9 @@ unv_buf
   into an empty queue is reported two cycles after its acceptance. The landing words leave
   the five target queues in no common order, so each target counts its own writes and a
   32-entry queue of targets, in landing order, hands the counts back to the port one word a
-  cycle. The landing port's ready also falls while that queue is full. The firmware window's
-  writes are not reported, because firmware counts no landed words.
+  cycle (``unv_buf_land_done``). The landing port's ready also falls while that queue is
+  full. The firmware window's writes are not reported, because firmware counts no landed
+  words.
 
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
   interleaved 16-word runs against the three other streams, all four busy every cycle. It

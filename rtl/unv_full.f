@@ -67,6 +67,7 @@ rtl/cmd/unv_cmd_runit.sv
 rtl/cmd/unv_cmd_wunit.sv
 rtl/cmd/unv_cmd_order.sv
 rtl/xlat/unv_xlat_dispatch.sv
+rtl/xlat/unv_xlat_list.sv
 rtl/xlat/unv_xlat.sv
 rtl/xlat/unv_xlat_gen.sv
 rtl/xlat/unv_xlat_walk.sv
@@ -76,10 +77,12 @@ rtl/dma/unv_dma.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_ar.sv
 rtl/dma/unv_dma_rd_piece.sv
+rtl/dma/unv_dma_rd_data.sv
 rtl/dma/unv_dma_rd.sv
 rtl/dma/unv_dma_rel.sv
 rtl/dma/unv_dma_bresp.sv
 rtl/dma/unv_dma_wbeat.sv
+rtl/dma/unv_dma_wr_src.sv
 rtl/dma/unv_dma_wr.sv
 rtl/buf/unv_buf.sv
 rtl/buf/unv_buf_alloc.sv
@@ -87,6 +90,7 @@ rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv
 rtl/buf/unv_buf_order.sv
 rtl/buf/unv_buf_done.sv
+rtl/buf/unv_buf_land_done.sv
 rtl/pi/unv_pi.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv
