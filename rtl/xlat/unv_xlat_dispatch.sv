@@ -19,7 +19,7 @@ module unv_xlat_dispatch
     input logic [NUM_ENGINES-1:0] engine_busy,
     input logic [NUM_ENGINES-1:0] engine_bound,
     input logic [NUM_ENGINES-1:0] engine_pending,
-    input logic [NUM_ENGINES-1:0] engine_stale,    // a read of an older command is out
+    input logic [NUM_ENGINES-1:0] engine_stale,                // a read of an older command is out
     input logic [NUM_ENGINES-1:0] engine_sgl,
     input logic [      CTX_W-1:0] engine_ctx    [NUM_ENGINES],
 
@@ -111,19 +111,24 @@ module unv_xlat_dispatch
 
   // PORT
   // The last parked place is kept for host reads, which controller-to-host requests would fill.
-  // A returning held request goes first, and the port waits for that cycle.
+  // A returning held request goes first, and the port waits for that cycle. The ready comes
+  // from registers alone, so a controller-to-host request that finds only the last place free
+  // goes to the held store and returns once a place below it is free.
   function automatic logic park_room(unv_dir_e dir, logic [ParkW-1:0] count);
     return (dir == DIR_H2C) ? (count != ParkW'(NUM_PARKED)) : (count < ParkW'(NUM_PARKED - 1));
   endfunction
 
-  assign xreq.ready = !clear && !release_valid && !held_full && park_room(xreq.dir, parked_count);
+  logic port_divert;
+
+  assign xreq.ready = !clear && !release_valid && !held_full && (parked_count != ParkW'(NUM_PARKED));
   assign port_take = xreq.valid && xreq.ready;
+  assign port_divert = !park_room(xreq.dir, parked_count);
   assign release_take = release_valid && !clear && park_room(release_word.dir, parked_count);
 
   // The port's context is held when it has a request parked or held. The port is closed while
   // a held request is on its way back.
   always_comb begin
-    port_hold = 1'b0;
+    port_hold = port_divert;
     for (int c = 0; c < NUM_PARKED; c++) begin
       if (parked_valid[c] && parked[c].ctx == xreq.ctx) begin
         port_hold = 1'b1;
@@ -234,13 +239,13 @@ module unv_xlat_dispatch
         for (int h = 0; h < NUM_HELD; h++) begin
           if (held_tail[h]) begin
             held_linked[h] <= 1'b1;
-            held_next[h] <= held_free;
+            held_next[h]   <= held_free;
           end
         end
       end
       if (held_release) begin
         release_valid <= 1'b1;
-        release_ctx <= held_ctx[held_pick];
+        release_ctx   <= held_ctx[held_pick];
       end else if (release_take) begin
         release_valid <= 1'b0;
       end
@@ -266,7 +271,7 @@ module unv_xlat_dispatch
   logic [EngineW-1:0] evict_engine[2];
 
   always_comb begin
-    free_found = '0;
+    free_found  = '0;
     evict_found = '0;
     for (int k = 0; k < 2; k++) begin
       free_engine[k]  = '0;
@@ -274,11 +279,11 @@ module unv_xlat_dispatch
     end
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
       if (!engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
-        free_found[engine_sgl[e]] = 1'b1;
+        free_found[engine_sgl[e]]  = 1'b1;
         free_engine[engine_sgl[e]] = EngineW'(e);
       end
       if (engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
-        evict_found[engine_sgl[e]] = 1'b1;
+        evict_found[engine_sgl[e]]  = 1'b1;
         evict_engine[engine_sgl[e]] = EngineW'(e);
       end
     end
