@@ -67,6 +67,9 @@ module unv_landed_chk
     return (slot_older[slot] & slot_write) != '0;
   endfunction
 
+  // PI words are written whole, with the tuples of the earlier blocks that share them, so a
+  // read of a tuple that is in the RAM can be ordered behind the next block's write of its
+  // word. The queued-write check therefore covers data words only.
   logic [      2:0] read_taken;
   logic [SlotW-1:0] read_slot  [3];
 
@@ -74,7 +77,7 @@ module unv_landed_chk
     if (!rst_n) begin
       read_taken <= '0;
     end else begin
-      read_taken <= {egr_pi_valid && egr_pi_ready, egr_valid && egr_ready, src_valid && src_ready};
+      read_taken <= {1'b0, egr_valid && egr_ready && !egr_pi, src_valid && src_ready && !src_pi};
     end
     read_slot[PortSrc]   <= push_slot[PortSrc];
     read_slot[PortEgr]   <= push_slot[PortEgr];
