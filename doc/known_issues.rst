@@ -9,56 +9,27 @@ fail its target.
 Failing tests and proofs
 ------------------------
 
-- ``tests/sgl_segment_hold_read`` and ``_write`` fail. The host holds the first read of
-  the middle segment of a 128 KiB command, whose Data Blocks of 160 to 224 bytes put about
-  21 descriptors in each 4 KiB unit, for 30,000 cycles. Background 4 KiB commands of the
-  same direction on two other SQs completed 0 CQEs in the 20,000 cycles from 1,000 cycles
-  after the held read went out, against 128 reads and 141 writes in the same window before
-  the held command (simulator, seed 1, with SGL requests cut in pieces).
-- ``tests/sgl_segment_hold_read_few`` fails in the same way, 0 CQEs against 115. In it each
-  unit needs about 8 descriptors.
-- The two read tests pass in a build with read pauses (``RD_PAUSE_UNITS`` 2), as
-  ``tests/sgl_segment_hold_read_paused`` and ``_read_few_paused``, and so does
-  ``tests/sgl_segment_hold_read_first`` (figures under Weaknesses, Read pauses). The
-  builds leave the pauses off because they take two throughput tests below target.
-- What holds the background commands, from the buffer allocator's chunk counts sampled every
-  2,000 cycles in runs of ``_read_few`` and ``_write_few`` (the first two points):
+- ``tests/sgl_small_descriptors_cross`` is listed. Background reads beside two 128 KiB
+  writes at a time with Data Blocks of 160 to 224 bytes, none held, must complete 95 % of
+  the CQEs they complete alone. With write units leaving oldest landed first, each Write held
+  to half of the write quota, the translation unit's held store and read pauses, it
+  completed 111 CQEs against 114 (97 %) with seed 1 in the simulator, SEEDS_LINE. Before
+  those changes it completed 89 (78 %). What the reads meet beside the writes is the staging
+  buffer: in a probe run before the read pauses, over 10,000 cycles inside the window, the
+  buffer refused the FTL read stream's landing words in 891 cycles and unv_dma's buffer
+  reads for host writes in 1,385 cycles, against 20 and 291 alone, while the writes landed
+  8,446 words from the host (2,420 of them partial, since the Data Blocks do not end on
+  32-byte boundaries). Whether the partial landing words or the banks' total load hold the
+  reads back was not separated.
 
-  - Reads: the held Read's units that the FTL had already sent filled every chunk of the
-    read quota (16 of 16 for the whole hold). Read pauses end this in a build that has
-    them.
-  - Writes: the write quota is not used up (8 of 15 held). unv_cmd hands write units to the
-    FTL in unit order, so every later Write waits behind the held Write's unit (see
-    Weaknesses).
-  - Writes, once the translation unit held a waiting context's later requests apart: the
-    request port no longer stops, and the held Write's later units all take write chunks.
-    In a probe run of ``_write_few`` (seed 1) the port refused no request over the hold,
-    one of the held Write's requests was parked and 12 on average waited in the held store,
-    so with the one in its walker the held Write kept some 14 of the 15 write chunks
-    (counted from its requests, not read from the allocator). Background Writes then wait
-    for a chunk as well as for the FTL write order, so a cap on the write chunks of one
-    command is needed besides an FTL write order that lets later Writes pass.
-
-  The chunk counts of the first two points were taken before the held store. Until then the
-  held Write's later units also filled the four parking places and stopped the segment
-  request port for every context, which is what failed ``tests/sgl_segment_hold_cross``.
-  That test now passes, with 128 and 131 background CQEs beside the held Write against 114
-  and 130 alone (simulator, seeds 1 and 2). The four tests above still complete 0
-  background CQEs in the window (simulator, seed 1).
-- ``tests/sgl_small_descriptors_cross`` fails. Background reads beside two 128 KiB writes at
-  a time with Data Blocks of 160 to 224 bytes, none held, completed 99 and 100 CQEs against
-  114 alone (86 % and 87 %, against 95 %; simulator, seeds 1 and 2), up from 89 (78 %)
-  while the writes' later requests still filled the parking places. The segment request
-  port no longer stops: in a probe run of seed 1 it refused a request in one cycle of
-  20,000, and the parking places held one request (a write's) most of the time. What the
-  reads meet now is the staging buffer. In the same run, over 10,000 cycles inside the
-  window beside the writes, the buffer refused the FTL read stream's landing words in 891
-  cycles and unv_dma's buffer reads for host writes in 1,385 cycles, against 20 and 291
-  alone, while the writes landed 8,446 words from the host (2,420 of them partial, since the
-  Data Blocks do not end on 32-byte boundaries) and the FTL write stream read 7,137. The
-  host offered read data in 96 % of the cycles, but a segment read's latency rose only from
-  4 to 46 cycles. Whether the partial landing words or the banks' total load hold the reads
-  back was not separated.
+The held-segment tests (``tests/sgl_segment_hold_read``, ``_write``, ``_read_few``,
+``_write_few`` and ``_cross``) now pass: in the simulator with seed 1 the background
+commands completed 126, 144, 115, 144 and 128 CQEs beside the held command against 128,
+144, 115, 144 and 114 alone. Three changes took them there: unv_xlat holds a waiting
+context's later requests in a store of their own, so its request port no longer stops;
+unv_cmd hands write units to the FTL oldest landed first and holds each Write to half of
+the write quota; and a Read with half of the read quota in units waiting for their host
+writes is paused at the FTL.
 
 Missed targets
 --------------
