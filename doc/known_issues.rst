@@ -13,7 +13,8 @@ Failing tests and proofs
   writes at a time with Data Blocks of 160 to 224 bytes, none held, must complete 95 % of
   the CQEs they complete alone. With write units leaving oldest landed first, each Write held
   to half of the write quota, the translation unit's held store and read pauses, it
-  completed 111 CQEs against 114 (97 %) with seed 1 in the simulator, SEEDS_LINE. Before
+  completed 111 CQEs against 114 (97 %) with seed 1 in the simulator, 108 (94 %) with seed 2 and 103 against 130 (79 %) with seed
+  3. Before
   those changes it completed 89 (78 %). What the reads meet beside the writes is the staging
   buffer: in a probe run before the read pauses, over 10,000 cycles inside the window, the
   buffer refused the FTL read stream's landing words in 891 cycles and unv_dma's buffer
@@ -22,8 +23,13 @@ Failing tests and proofs
   32-byte boundaries). Whether the partial landing words or the banks' total load hold the
   reads back was not separated.
 
+- ``tests/sgl_segment_hold_read`` is listed. It passes with seeds 1 and 2 in the simulator
+  (126 against 128 and 114 against 115 background CQEs), but with seed 3 the background
+  reads completed 116 against 123 (94 %, against 95 %). Which of the held Read's pauses or
+  the buffer load costs the last percent was not looked into.
+
 The held-segment tests (``tests/sgl_segment_hold_read``, ``_write``, ``_read_few``,
-``_write_few`` and ``_cross``) now pass: in the simulator with seed 1 the background
+``_write_few`` and ``_cross``) pass with seed 1: in the simulator with seed 1 the background
 commands completed 126, 144, 115, 144 and 128 CQEs beside the held command against 128,
 144, 115, 144 and 114 alone. Three changes took them there: unv_xlat holds a waiting
 context's later requests in a store of their own, so its request port no longer stops;
