@@ -65,8 +65,9 @@ Missed targets
      - ``.ci/run``
    * - worst setup and hold slack at WC and at BC, each unit laid out
      - 0 ps
-     - unv_dma (one layout): setup -184.1 ps at WC and hold -28.1 ps at BC, both from
-       ``seg.dir`` to ``seg.ready``. unv_pi: hold -8.9 ps at BC in the second layout, setup
+     - unv_dma: setup -184.1 ps at WC and hold -28.1 ps at BC in the first layout, both
+       from ``seg.dir`` to ``seg.ready``, and setup -56.2 ps at WC in the second (``ctrl.clear``
+       to ``fetch_rd.req_ready``), the other three met. unv_pi: hold -8.9 ps at BC in the second layout, setup
        -20.5 ps at WC in the third, both from ``ctrl.clear`` to ``egr_pi_rd.req_valid``.
        unv_fw: hold -0.5 ps at BC in the third layout, -5.3 ps in the fourth (``ctrl.clear``
        to ``mbox.ready``), the other three met in both. unv_cmd (second layout): setup
@@ -151,8 +152,9 @@ Missed targets
   The first layout, with a third of the period on every input, also missed setup at WC by 156 ps
   from ``ctrl.ftl_discard`` to ``ftl_rd_tready``, which the sequencer's and the top's budgets
   since resolved.
-- Timing of unv_dma, in its one layout (commit c4fe8f4, 186,181 cells, 0 router violations,
-  proved equal to its RTL). The segment port's ready picks the full flag of the direction that
+- Timing of unv_dma, in two layouts. The first (commit c4fe8f4, 186,181 cells, 0 router
+  violations, proved equal to its RTL) missed on a path through the unit. The segment port's
+  ready picked the full flag of the direction that
   the offered segment names, so the input ``seg.dir`` reaches the output ``seg.ready`` through
   two gates. The unit budgets give that path no time (a third of the period before the input and
   two thirds after the output), and it misses setup by 184.1 ps at WC and 118.5 ps at BC and
@@ -163,9 +165,16 @@ Missed targets
   write splitter's data FIFO (``u_wr.u_data.mem``): the repair after global routing had left no
   end but ``seg.ready`` below zero, and the routed wires took the rest. Hold repair after the
   clock tree stopped at its cap (29,793 buffers, with 32,150 ends short at its start), and the
-  repair after global routing added 14,062 more. The run came before the second hold repair, and
-  no second attempt was made, because the path through the unit cannot meet under the budgets
-  whatever the settings.
+  repair after global routing added 14,062 more. The run came before the second hold repair.
+  The segment port's ready now comes from a register that covers both direction queues
+  (commit 7e16874), so a queue that fills holds both directions until it takes a segment out.
+  The second layout (``make pnr UNIT=unv_dma``, commit 8085d63, 191,203 cells, 0 router
+  violations, proved equal to its RTL, with the second hold repair) meets hold at both corners
+  (1.6 ps at BC) and setup at BC, and misses setup at WC by 56.2 ps from the input
+  ``ctrl.clear`` to the output ``fetch_rd.req_ready``, a path through the unit that only the
+  sequencer's budget of a fifth covers. The readies that unv_dma gates with the clear must stay
+  low in the clear's first cycle, since no port accepts a transfer while the logic behind it is
+  cleared, so the cut needs the clear a cycle ahead from the sequencer. That was not made.
 - Timing of unv_cmd, in two layouts (``make pnr UNIT=unv_cmd``). In the first (commit
   ab710b5, 174,298 cells) the worst setup path at WC ran from the input
   ``xdone.issued_drained`` to the read register of the command gate's identity RAM (-51.7
@@ -188,7 +197,10 @@ Missed targets
   direction, so the ready does not come from a flop, and the unit budgets give a path through
   the unit no setup time. Its hold needs 24.8 ps more delay at BC, which would add to the
   setup miss, so repair left it. Every other endpoint meets both (next worst setup 0.8 ps at
-  WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). No second attempt was made.
+  WC at the output ``seg.ctx[9]``, next worst hold 5.1 ps at BC). The ready now comes from
+  registers (commit bb39ffb): a controller-to-host request that finds only the place kept for
+  host reads goes to the held store and comes back once a lower place frees. No second layout
+  was run on it.
 - Timing of unv_fw, in four layouts. In the first two the worst setup path ran from the input
   ``dma_evt.valid`` through the event queue's round robin to the output ``fetch_evt.ready``
   (best -327.6 ps at WC), a path through the unit that the unit budgets give no time. Each event
@@ -666,9 +678,10 @@ Layout and gate-level checks:
   straight from the input ``ctrl.clear``, and unv_pi's ``chunk.alloc_valid`` from
   ``ctrl.ftl_discard``. unv_pi's ``ftl_rd_tready`` is also gated by ``rst_n``. unv_dma gates
   four readies with ``ctrl.clear`` as well, unv_fw ``mbox.ready`` and unv_cmd ``sqe.ready``,
-  which the constraints do not name. unv_dma's ``seg.ready`` comes from the input ``seg.dir``, a path through the unit
-  that the budgets give no time, and so does unv_xlat's ``xreq.ready`` from the input
-  ``xreq.dir``. The specification names only the staging buffer's readies as an
+  which the constraints do not name. In the first layouts of unv_dma and unv_xlat,
+  ``seg.ready`` came from the input ``seg.dir`` and ``xreq.ready`` from ``xreq.dir``, paths
+  through the unit that the budgets give no time; both readies now come from registers. The
+  specification names only the staging buffer's readies as an
   exception. The unit budgets are not checked against the whole build.
 - Hold is repaired with the 50 ps clock uncertainty of setup. Every unit input that reaches a
   flip-flop directly needs some 35 ps of added delay at BC, and on unv_irq the repair after the
