@@ -276,7 +276,8 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
        ``a_stale_dropped`` and ``a_one_stale`` assertions of the translation checker in every
        run. ``tests/sgl_stale_segment`` fails a data read with a segment read held by the
        host model, reuses the context and checks the new command against the model. The
-       failed command completes 329 cycles after the held read went out (seed 1), because
+       failed command completes 324 cycles after the held read went out (simulator, seed 1;
+       436 in Verilator), because
        unv_dma tells unv_xlat of the failed read and the requests waiting on the segment
        read end at once.
    * - DR-18
