@@ -257,9 +257,10 @@ Weaknesses
 
 Read pauses:
 
-- Every build leaves the read pauses off (``RD_PAUSE_UNITS`` 0), since no cap was found
-  that both frees the held-read tests and keeps the throughput tests at target. The
-  measurements, all in the simulator with seed 1 unless given:
+- The cap is half of the read quota (8 units at the reset quota). Pauses cost throughput,
+  because streaming Reads whose host writes lag behind their data count as waiting too. The
+  first rows below were measured before unv_xlat held a waiting context's later requests
+  apart, the last two after it, all in the simulator with seed 1 unless given:
 
   .. list-table::
      :header-rows: 1
@@ -290,14 +291,17 @@ Read pauses:
      * - units waiting for their host writes, cap 4
        - ``sgl_segment_hold_read_few`` 0 against 115; ``throughput_sgl_pi_extended`` 13.13
          and 12.34, ``throughput_sgl_pi_separate`` 18.23 and 14.34
+     * - the same, cap 4, with the held store in unv_xlat
+       - ``sgl_segment_hold_read`` 126 against 128, ``_read_few`` 119 against 115;
+         ``throughput_sgl_pi_extended`` 13.33 and 12.46 (below target)
+     * - the same, cap 8 (the default), with the held store
+       - ``sgl_segment_hold_read`` 127 against 128, ``_read_few`` 115 against 115; every
+         throughput test at 14.9 GB/s or more each way
 
-  The cap is bounded by unv_xlat's parking places: one request in a walk that waits and
-  two parked ones of its context leave the place that other Reads need, and a fourth
-  waiting unit stops them. Streaming Reads, whose host writes lag behind their data under
-  load, count as waiting too and are paused, and the FTL model then spreads its packets
-  over more tags. Parking places for every context in unv_xlat, or a count of the units
-  still inside unv_xlat rather than those whose writes are not yet issued, are the next
-  steps; neither was tried.
+  Before the held store, a fourth waiting unit of one context filled unv_xlat's parking
+  places and stopped the other Reads, so no cap both freed the held-read tests and kept the
+  throughput tests at target. A count of the units still inside unv_xlat, rather than those
+  whose writes are not yet issued, would pause streaming Reads less; it was not tried.
 - In the reduced build the cap is one unit of a read quota of two, so a held Read whose
   late packet lands takes both chunks and the other Reads wait until one is freed. No
   top-level test runs the reduced build's buffer size.
