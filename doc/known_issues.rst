@@ -296,7 +296,7 @@ Read pauses:
          ``throughput_sgl_pi_extended`` 13.33 and 12.46 (below target)
      * - the same, cap 8 (the default), with the held store
        - ``sgl_segment_hold_read`` 127 against 128, ``_read_few`` 115 against 115; every
-         throughput test at 14.9 GB/s or more each way
+         throughput test at 15.2 GB/s or more each way
 
   Before the held store, a fourth waiting unit of one context filled unv_xlat's parking
   places and stopped the other Reads, so no cap both freed the held-read tests and kept the
