@@ -50,12 +50,14 @@ Missed targets
      - measured by
    * - whole-design slack against the bare 1,667 ps clock, every unit
      - 0 ps
-     - unv_fetch -40 ps in the last run, on the RTL as it stands; every other unit met it
+     - unv_dma -75 ps and unv_fetch -9 ps in the last run, on the RTL as it stands (the run
+       before, on the RTL before the landing reports, the held store, the write order and
+       the read pauses: unv_fetch -40 ps and every other unit met it)
      - ``make synth``
    * - 10 % of the clock period left as margin on every unit's worst path after synthesis
      - 0 ps with the margin held back
-     - unv_regs, unv_arb, unv_irq and unv_fw meet it; the other eight miss by 10 to 207 ps
-       on the whole-design figure in the last run (table in the README)
+     - unv_regs, unv_doorbell, unv_arb, unv_irq and unv_fw meet it; the other seven miss by
+       26 to 242 ps on the whole-design figure in the last run (table in the README)
      - ``make synth``
    * - CI within about half an hour on 8 cores
      - 30 minutes
@@ -82,27 +84,27 @@ Missed targets
   piece for each of its four length sources before the pick (``unv_dma_rd_piece``), stepped
   the write splitter's new-burst room in a register, counted a PRP walker's pages left with
   one subtraction and summed a descriptor pair's lengths on 29 bits. The last ``make synth``
-  ran on the RTL of commit c349bc0, the RTL as it stands, and gives these worst whole-design
+  ran on the RTL of commit 81e0787, the RTL as it stands, and gives these worst whole-design
   paths with the margin held back (add 167 ps for the bare clock):
 
-  - unv_fetch -207 ps, the context credit count to itself (``ctx_credit``). The runs of the
-    two rounds before put its worst path at -172 ps (the landing count through the commit
-    stage's burst count to the tag table) and -179 ps (stage 2's fetch head to stage 3's
-    available count), each on RTL that differed from this one in other units only, so the
-    unit's paths sit within some 40 ps of each other and move with the rest of the design.
-    Writing the fetch head a cycle late, with the delivery's done a cycle later too, is the
-    next cut.
-  - unv_xlat -152 ps, a PRP walker's entry count (``u_walk.count``) to its error page.
-  - unv_dma -147 ps, the read splitter's host address (``u_rd.cur_haddr``) to the open read's
-    cut budget (``u_rd.acc_cut``). A new read's cut budget equals its budget, so the
-    difference could come from two registers; that cut is not made.
-  - unv_cpl -141 ps, fetch's granted CQ (``u_fetch/qstate.grant_cqid``) to the credit unit's
-    pending count (``u_credit.pending``).
-  - unv_pi -74 ps, a block's reference tag increment in the egress stage.
-  - unv_buf -72 ps, the chunk allocator's free map to its read-direction count.
-  - unv_doorbell -20 ps, the controller's clear (``u_regs/u_ctrl.ctrl.clear``) to the CQ
-    head flops.
-  - unv_cmd -10 ps, the write order's head context (``u_data.head_ctx``) to its PI flags.
+  - unv_dma -242 ps, the read splitter's host address (``u_rd.cur_haddr``) to the open read's
+    cut budget (``u_rd.acc_cut``), the same path as the run before (-147 ps). A new read's
+    cut budget equals its budget, so the difference could come from two registers; that cut
+    is not made. The run before came ahead of the buffer's write reports, which added logic
+    to the read and write sides.
+  - unv_fetch -176 ps, the context credit count to the delivery's tag table. The runs before
+    put its worst paths between -172 ps and -207 ps on RTL that differed in other units, so
+    the unit's paths sit within some 40 ps of each other and move with the rest of the
+    design. Writing the fetch head a cycle late, with the delivery's done a cycle later too,
+    is the next cut.
+  - unv_xlat -125 ps, a parked request's fields (``u_dispatch.parked``) to the held store's
+    list heads (``u_dispatch.held_head``), which compare the parked contexts with every held
+    one.
+  - unv_cpl -105 ps, a CQ tail to the credit unit's free count (``u_credit.free_q``).
+  - unv_buf -94 ps, a port queue's empty flag to the registered readies (``ready_q``).
+  - unv_pi -63 ps, a block's reference tag increment in the egress stage.
+  - unv_cmd -26 ps, the write order's head context (``u_data.head_ctx``) to the new egress
+    order's chain flags (``u_order.behind``).
 
   In a synthesis of unv_dma and unv_xlat alone (the other units as black boxes, on earlier
   RTL), unv_dma's next paths were the landing head's piece to its link (-155 ps) and the
