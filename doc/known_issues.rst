@@ -399,6 +399,13 @@ Performance:
   was split over two stages, and a CQ whose list head was written in the two cycles before
   waits for the next pick.
 - A write unit leaves unv_cmd's egress order at most every third cycle.
+- unv_dma's segment port takes its ready from a register that covers both direction
+  queues, so a queue that fills holds the other direction's segments until it takes one
+  out. The translation unit starts a request only while its direction's queue has room for a
+  whole unit, so a queue fills only when both generators start units of one direction
+  together. Not measured.
+- A controller-to-host request that reaches unv_xlat while only the parking place kept for
+  host reads is free goes through the held store, which costs it a few cycles. Not measured.
 - unv_dma stops issuing writes once 63 await their B response, and lowers RREADY when its
   8-beat landing FIFO is full.
 - A read's last block is reported to unv_cmd only once it has landed, a cycle after its
