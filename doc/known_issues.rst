@@ -231,9 +231,10 @@ Missed targets
   took 2,351 s. Two attempts at the half hour were made (the test groups in separate
   Verilator builds, then the testbench's Verilator hot spots), and the 200 Verilator runs
   with coverage at ``-O0`` still set the time.
-- ``make coverage`` in that CI run gave 98.3 % of lines and 98.0 % of branches for the design,
-  every unit at 90 % or more (unv_regs lines exactly 90.0 %, unv_arb branches 93.9 %), and
-  hit all of the cover points, over 200 runs of the unit and top-level tests.
+- ``make coverage`` in the last ``.ci/run`` here, on the design as it stands, gave 98.4 % of
+  lines and 98.2 % of branches for the design, every unit at 90 % or more (unv_regs lines
+  exactly 90.0 %, unv_arb branches 93.9 %), and hit all of the cover points, over 247 runs of
+  the unit and top-level tests.
 - The cover points are observed at the top's ports, so a test plan area that shows only
   inside the design (a full CQ, a full fused lock table) has no cover point of its own and
   rests on its test's checks.
