@@ -61,9 +61,9 @@ Missed targets
      - ``make synth``
    * - CI within about half an hour on 8 cores
      - 30 minutes
-     - 39 minutes (2,351 s) in the CI run of an earlier landing attempt, 47 minutes
-       (2,833 s) in the last run here on a machine that a synthesis run shared; set by the
-       Verilator coverage runs
+     - 39 minutes (2,351 s) in the CI run of an earlier landing attempt, 66 minutes
+       (3,972 s) in the last run here on a machine that a synthesis run and a layout
+       shared; set by the Verilator coverage runs
      - ``.ci/run``
    * - worst setup and hold slack at WC and at BC, each unit laid out
      - 0 ps
@@ -228,7 +228,9 @@ Missed targets
   with coverage, 10,745 s of runs in all, of which ``cc_disable_traffic``,
   ``cc_disable_1000``, ``sgl_128k``, the urgent bound and throughput tests take several
   minutes each. The CI run of an earlier landing attempt, on the design before this round,
-  took 2,351 s. Two attempts at the half hour were made (the test groups in separate
+  took 2,351 s. The last ``.ci/run`` here, on the design as it stands, took 3,972 s on a
+  machine that a synthesis run and a layout shared (load average about 20 to 27), with the
+  coverage runs (3,593 s) setting the time again. Two attempts at the half hour were made (the test groups in separate
   Verilator builds, then the testbench's Verilator hot spots), and the 200 Verilator runs
   with coverage at ``-O0`` still set the time.
 - ``make coverage`` in the last ``.ci/run`` here, on the design as it stands, gave 98.4 % of
