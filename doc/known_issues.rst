@@ -219,8 +219,8 @@ Missed targets
   5.3 ps and meets setup on it by 27.7 ps at WC (its worst setup path), with the other three
   slacks met. The reference pin's early and late clock at BC differ by 14 ps on that path. The
   third layout stays the best figure.
-- CI on a clean clone with an empty HOME took 2,833 s on the 8-core machine, which a
-  synthesis run (two threads, for the first 30 minutes) and a few short test runs shared:
+- CI on a clean clone with an empty HOME took 2,833 s on the 8-core machine in a run on an
+  earlier version of the design, which a synthesis run (two threads, for the first 30 minutes) and a few short test runs shared:
   lint 49 s and elab 4 s, then the Verilator coverage builds and runs (2,613 s, six at once)
   beside the simulator's runs (two at once, 2,548 s), with the proofs (three at once) beside
   both, then the mutants (158 s). The coverage runs set the time: 27 builds (11 of them
