@@ -677,6 +677,13 @@ Verification:
   sample at the edge. That count is right only if the task runs before the flops update at
   that edge, which was not checked under Verilator.
 
+- The landing checker (``rtl/chk/unv_landed_chk.sv``) checks that no data word is read while
+  an older write to it is queued or merging, but for PI words only the merging part. A PI
+  word is written whole with the tuples of the earlier blocks that share it, so the read of
+  a tuple already in the RAM can be ordered behind the next block's write of the word, as in
+  ``tests/sgl_4k``, where the data returned was right. A PI read before its own tuple's write
+  is therefore caught only by the data checks of the tests.
+
 Layout and gate-level checks:
 
 - A unit's port delays are given against the clock pin of one of its own flip-flops, which
