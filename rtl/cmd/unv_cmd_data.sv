@@ -11,10 +11,10 @@ module unv_cmd_data
     input logic clear,
 
     // Context allocation
-    input logic                      alloc_valid,
-    input logic          [CTX_W-1:0] alloc_ctx,
-    input unv_cmd_data_t             alloc_data,
-    input logic          [NUM_CTX-1:0] alloc_bits,  // one-hot allocated context
+    input logic                        alloc_valid,
+    input logic          [  CTX_W-1:0] alloc_ctx,
+    input unv_cmd_data_t               alloc_data,
+    input logic          [NUM_CTX-1:0] alloc_bits,   // one-hot allocated context
 
     // Write commands after FTL issue
     input  logic                                   wq_push,
@@ -23,17 +23,17 @@ module unv_cmd_data
     input  logic          [             CHUNK_W:0] wr_quota,
 
     // Segment requests and their reports
-    output logic                        xreq_valid,
-    input  logic                        xreq_ready,
-    output unv_cmd_xreq_t               xreq_out,
-    input  logic                        xdone_valid,
-    input  logic          [  CTX_W-1:0] xdone_ctx,
-    input  unv_dir_e                    xdone_dir,
-    input  logic          [CHUNK_W-1:0] xdone_chunk,
-    input  unv_status_t                 xdone_status,
-    input  logic                        issued_valid,
-    input  logic          [CHUNK_W-1:0] issued_chunk,
-    input  logic                        issued_drained,
+    output logic                      xreq_valid,
+    input  logic                      xreq_ready,
+    output unv_xreq_t                 xreq_out,
+    input  logic                      xdone_valid,
+    input  logic        [  CTX_W-1:0] xdone_ctx,
+    input  unv_dir_e                  xdone_dir,
+    input  logic        [CHUNK_W-1:0] xdone_chunk,
+    input  unv_status_t               xdone_status,
+    input  logic                      issued_valid,
+    input  logic        [CHUNK_W-1:0] issued_chunk,
+    input  logic                      issued_drained,
 
     // Write chunks
     output logic                   chunk_alloc_valid,
@@ -89,7 +89,7 @@ module unv_cmd_data
     output logic                      release_issue,
     output logic                      release_err,
     output unv_status_t               release_status,
-    output logic        [NLB_W-1:0]   release_pos,
+    output logic        [  NLB_W-1:0] release_pos,
 
     // Unit generator gave up a failed command
     output logic             term_valid,
@@ -190,7 +190,7 @@ module unv_cmd_data
   logic [NumSlots-1:0][CTX_W-1:0] gen_ctx;
   logic [NumSlots-1:0] gen_failed;
   logic wpend_valid;
-  unv_cmd_xreq_t wpend;
+  unv_xreq_t wpend;
   logic wpend_taken;
   logic order_push;
   logic [SlotW-1:0] order_slot;
@@ -365,7 +365,7 @@ module unv_cmd_data
   logic [CHUNK_W-1:0] unit_chunk;
   logic unit_request;
   logic rpend_valid;
-  unv_cmd_xreq_t rpend;
+  unv_xreq_t rpend;
   logic rpend_taken;
   logic runit_busy;
 

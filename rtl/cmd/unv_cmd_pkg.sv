@@ -25,7 +25,7 @@ package unv_cmd_pkg;
     logic [BLK_IN_UNIT_W:0] nblk;
     logic                   lba4k;
     logic                   pi_en;
-    unv_picfg_t             picfg;  // reference tag of the unit's first block
+    unv_picfg_t             picfg;      // reference tag of the unit's first block
     logic [NLB_W-1:0]       first_blk;
   } unv_cmd_unit_t;
   // Fused pairs and abort
@@ -94,27 +94,13 @@ package unv_cmd_pkg;
     unv_fuse_e         fuse;
   } unv_cmd_dec_t;
 
-  // Segment request as sent to the translation unit
-  typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    unv_dir_e           dir;
-    logic               first;
-    logic [CHUNK_W-1:0] chunk;
-    logic [31:0]        byte_off;
-    logic [XLEN_W-1:0]  nbytes;
-    logic [31:0]        total_bytes;
-    logic [HADDR_W-1:0] prp1;
-    logic [HADDR_W-1:0] prp2;
-    unv_layout_t        layout;
-  } unv_cmd_xreq_t;
-
   // Read block report from the PI unit
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [CHUNK_W-1:0] chunk;
     logic               last;
     unv_status_t        status;
-    logic [NLB_W-1:0]   pos;  // failing block within the command
+    logic [NLB_W-1:0]   pos;     // failing block within the command
   } unv_cmd_blk_t;
 
 endpackage

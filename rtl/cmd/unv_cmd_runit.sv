@@ -33,9 +33,9 @@ module unv_cmd_runit
     output logic               unit_request,
 
     // Segment request
-    output logic          req_valid,
-    output unv_cmd_xreq_t req,
-    input  logic          req_taken,
+    output logic      req_valid,
+    output unv_xreq_t req,
+    input  logic      req_taken,
 
     // Query: is a packet of this context still waiting here
     input  logic [CTX_W-1:0] query_ctx,
@@ -112,9 +112,9 @@ module unv_cmd_runit
   logic [NLB_W-1:0] s_units;
   logic [NLB_W-1:0] s_last_unit;
   logic s_final;
-  unv_cmd_xreq_t s_req;
+  unv_xreq_t s_req;
   logic pend_valid;
-  unv_cmd_xreq_t pend;
+  unv_xreq_t pend;
 
   unv_ram_1r1w #(
       .DEPTH(NUM_CTX),

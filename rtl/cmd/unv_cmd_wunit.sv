@@ -40,9 +40,9 @@ module unv_cmd_wunit
     input logic [CTX_W-1:0] leave_ctx,
 
     // Segment request
-    output logic          req_valid,
-    output unv_cmd_xreq_t req,
-    input  logic          req_taken,
+    output logic      req_valid,
+    output unv_xreq_t req,
+    input  logic      req_taken,
 
     // Generator gave up a failed command
     output logic             term_valid,

@@ -32,16 +32,16 @@ module unv_cmd_xreq
     input  logic               table_sgl,
 
     // Pending requests of the read blocks and the write units
-    input  logic          rpend_valid,
-    input  unv_cmd_xreq_t rpend,
-    output logic          rpend_taken,
-    input  logic          wpend_valid,
-    input  unv_cmd_xreq_t wpend,
-    output logic          wpend_taken,
+    input  logic      rpend_valid,
+    input  unv_xreq_t rpend,
+    output logic      rpend_taken,
+    input  logic      wpend_valid,
+    input  unv_xreq_t wpend,
+    output logic      wpend_taken,
 
-    output logic          xreq_valid,
-    input  logic          xreq_ready,
-    output unv_cmd_xreq_t xreq_out
+    output logic      xreq_valid,
+    input  logic      xreq_ready,
+    output unv_xreq_t xreq_out
 );
 
   // FIRMWARE TRANSFERS
@@ -58,7 +58,7 @@ module unv_cmd_xreq
   logic [XLEN_W-1:0] fx_len;
   logic [31:0] fx_end;
   logic fpend_valid;
-  unv_cmd_xreq_t fpend;
+  unv_xreq_t fpend;
   logic fpend_taken;
   logic fx_done;
 

@@ -419,6 +419,20 @@ package unv_pkg;
     DIR_C2H = 1'b1   // controller to host: read-direction data
   } unv_dir_e;
 
+  // Segment request as it crosses from the command unit to the translation unit
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic               first;
+    logic [CHUNK_W-1:0] chunk;
+    logic [31:0]        byte_off;
+    logic [XLEN_W-1:0]  nbytes;
+    logic [31:0]        total_bytes;
+    logic [HADDR_W-1:0] prp1;
+    logic [HADDR_W-1:0] prp2;
+    unv_layout_t        layout;
+  } unv_xreq_t;
+
   // Segment request inside unv_xlat, with the offset sums made at its port
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;

@@ -40,20 +40,6 @@ module unv_xlat_dispatch
   localparam int unsigned PickW = $clog2(Cands);
   localparam int unsigned HeldW = (NUM_HELD > 1) ? $clog2(NUM_HELD) : 1;
 
-  // Request as it crosses the port
-  typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    unv_dir_e           dir;
-    logic               first;
-    logic [CHUNK_W-1:0] chunk;
-    logic [31:0]        byte_off;
-    logic [XLEN_W-1:0]  nbytes;
-    logic [31:0]        total_bytes;
-    logic [HADDR_W-1:0] prp1;
-    logic [HADDR_W-1:0] prp2;
-    unv_layout_t        layout;
-  } port_word_t;
-
   // PARKED REQUESTS
   // A request whose walker cannot take it at once waits here, oldest first, so requests of
   // other contexts pass one whose walker is busy. A request never passes an older one of its
@@ -86,11 +72,11 @@ module unv_xlat_dispatch
   // Held request on its way back, read from the store
   logic release_valid;
   logic [CTX_W-1:0] release_ctx;
-  port_word_t release_word;
+  unv_xreq_t release_word;
   logic release_take;
 
-  port_word_t port_word;
-  port_word_t arrival;
+  unv_xreq_t port_word;
+  unv_xreq_t arrival;
   logic port_take;
   logic port_hold;
   logic arrival_take;
@@ -208,7 +194,7 @@ module unv_xlat_dispatch
 
   unv_ram_1r1w #(
       .DEPTH(NUM_HELD),
-      .WIDTH($bits(port_word_t))
+      .WIDTH($bits(unv_xreq_t))
   ) u_held (
       .clk  (clk),
       .re   (held_release),
