@@ -53,10 +53,11 @@ Builds: the full build uses the defaults. The reduced place-and-route build has 
 pairs, 64 contexts and 16 KiB of buffer. The formal build has 4 queue pairs, 8 contexts,
 4 read tags and SGL, PI and WRR left out.
 
-Signals between units come from flops, so that no path runs from one unit's logic into
-another's. The one exception we know of is the ready of each staging-buffer port, which is a
-flop gated by the controller's clear (itself a flop), so that a port takes nothing in the
-first cycle of a clear.
+Every output of every unit comes from a flop, so that no path runs from one unit's logic
+into another's. The reset sequencer announces each clear a cycle ahead, every unit takes the
+announcement into a clear flop of its own, and the readies and valids that must be low during
+a clear are flops set from the announcement. The only outputs of the block with a path from
+an input through logic are the handshakes gated by ``rst_n`` (see The clear at the ports).
 
 Ports
 -----
@@ -322,9 +323,10 @@ Every reset but ``rst_n`` runs the same sequence of three phases:
   that the FTL will send nothing more for any tag, and it ends every read pause (see Read
   pause).
 - Clear. The soft state is cleared for ``NUM_CTX + 64`` cycles (1,088 at the default
-  size). At its end the reset generation advances, and CSTS.RDY falls (CC.EN, NSSR) or
-  ``ep_flr_done`` pulses (function-level reset). No command is started before that, and
-  firmware handles quoted from before the reset are rejected.
+  size). In the first cycle after it CSTS.RDY reads 0 (CC.EN, NSSR) or ``ep_flr_done``
+  pulses (function-level reset). No command is started before that. The reset generation
+  advances in the cycle before the clear's first, so firmware handles quoted from before
+  the reset are rejected from then on.
 
 From the third cycle after the BAR0 write that clears CC.EN (or writes NSSR, or the cycle
 ``ep_flr_req`` rises) until the clear ends, no host read or write address is offered that
@@ -336,6 +338,70 @@ being cleared.
 
 ``rst_n`` clears every register at once and then runs the clear phase alone. In the first
 cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers.
+
+The clear at the ports
+^^^^^^^^^^^^^^^^^^^^^^
+
+Let A be the cycle in which ``ftl_abort_ack`` is sampled high while ``ftl_abort_req`` is
+high, and N be ``NUM_CTX + 64``. The clear takes cycles A + 2 to A + N + 1, and A + N + 2 is
+the first cycle after it. The table gives what each port does around it. The same holds
+for CC.EN, function-level reset and NSSR. A shutdown runs no clear, and its ports keep
+working as during normal operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - port
+     - A + 1, before the clear
+     - A + 2, first cycle
+     - A + N + 1, last cycle
+     - A + N + 2, first cycle after
+   * - FTL read data, FTL completion
+     - ready high, the beat is dropped
+     - ready low
+     - ready low
+     - ready high, the beat is taken as usual
+   * - FTL command, FTL write data, read pause
+     - no valid
+     - no valid
+     - no valid
+     - no valid until a command is fetched
+   * - BAR0
+     - as given under BAR0
+     - as given under BAR0, doorbell writes dropped
+     - as given under BAR0, doorbell writes dropped
+     - as given under BAR0, doorbell writes taken as in normal operation
+   * - firmware slave
+     - every transfer taken
+     - every transfer taken
+     - every transfer taken
+     - every transfer taken
+   * - firmware completion or transfer post (``FW_CPL_STATUS``, ``FW_XFER_CTRL``)
+     - rejected as stale if it quotes the old generation
+     - rejected as stale
+     - rejected as stale
+     - checked against the generation as usual
+   * - host AXI master
+     - no new address
+     - no new address, ready low on R and B
+     - no new address, ready low on R and B
+     - R and B ready, addresses as work arrives
+
+CSTS.RDY reads 0 from A + N + 2 (CC.EN, NSSR), ``ep_flr_done`` is high in A + N + 2 alone,
+and the reset generation read in ``FW_GEN`` has its new value from A + 1. A clear that
+restarts (an FLR or NSSR during a clear) starts again from its first cycle and the
+generation advances again. After ``rst_n`` the clear takes the first N + 1 cycles after
+``rst_n`` rises, with the same port rules, and the generation stays 0.
+
+Every handshake output of the block is low in each cycle in which ``rst_n`` is low:
+``s_bar0_awready``, ``s_bar0_wready``, ``s_bar0_bvalid``, ``s_bar0_arready``,
+``s_bar0_rvalid``, ``m_host_awvalid``, ``m_host_wvalid``, ``m_host_bready``,
+``m_host_arvalid``, ``m_host_rready``, ``ftl_cmd_valid``, ``ftl_cpl_ready``,
+``ftl_wr_tvalid``, ``ftl_rd_tready``, ``ftl_rd_pause_valid``, ``s_fw_awready``,
+``s_fw_wready``, ``s_fw_bvalid``, ``s_fw_arready`` and ``s_fw_rvalid``. These are the only
+outputs with a path from an input, ``rst_n``, through logic. ``rst_n`` is budgeted as a
+tenth of the period after the clock edge, so each keeps most of the period.
 
 Resets that meet
 ^^^^^^^^^^^^^^^^

@@ -60,6 +60,7 @@ rtl/cmd/unv_cmd_errlog.sv
 rtl/cmd/unv_cmd_issue.sv
 rtl/cmd/unv_cmd_range.sv
 rtl/cmd/unv_cmd_decode.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_gate.sv
 rtl/cmd/unv_cmd_xreq.sv

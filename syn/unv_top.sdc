@@ -127,24 +127,14 @@ if {[string match unv_top* $design]} {
   port_delays rst_n [expr {$period * 0.10}] 15 0 0
   top_port_delays
 
-  # The reset sequencer's state leaves registers of unv_regs for every unit, where it gates
-  # much logic. unv_buf, unv_doorbell, unv_irq and unv_pi also gate readies and valids of
-  # their outputs with the clear or the FTL discard, so those outputs do not come straight
-  # from flops. These signals get a fifth of the period on the sending side, which the
-  # registers' clock-to-output and output buffers fit at WC, so that such a gate fits before
-  # the third within which every output must leave.
-  port_delays {ctrl.run ctrl.quiesce ctrl.ftl_discard ctrl.clear ctrl.clear_start
-               ctrl.clear_func ctrl.gen ctrl.shutdown ctrl.admin_load} \
-    [expr {$period * 0.20}] 15 [expr {$period * 0.80}] -10
-
-  # Signals between units leave from flops (Interface specification, Parameters), so an input
-  # has a third of the period behind it for the sending flop's clock-to-output and the wire
-  # from the other unit, as at the top's registered ports. An output must leave within that
-  # same third, which the receiving unit's input budget assumes, so the two layouts together
-  # fit one cycle. For hold, a unit's input changes no earlier than the sending register's
+  # Every unit output leaves a flop (Interface specification, Parameters), so an input has a
+  # fifth of the period behind it for the sending flop's clock-to-output and the wire from the
+  # other unit, and an output must leave within that same fifth, which the receiving unit's
+  # input budget assumes. The first stage after an input keeps four fifths of the period, room
+  # for a 32-bit add. For hold, a unit's input changes no earlier than the sending register's
   # fast-corner clock-to-output (15 ps), and its outputs must hold for the receiving register's
   # hold time (10 ps).
-  port_delays * [expr {$period / 3.0}] 15 [expr {$period * 2.0 / 3.0}] -10
+  port_delays * [expr {$period * 0.20}] 15 [expr {$period * 0.80}] -10
 }
 
 # A port left without a budget stops the run

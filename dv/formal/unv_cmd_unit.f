@@ -1,6 +1,7 @@
 // Command unit
 -f dv/formal/unv_queue_formal.f
 rtl/cmd/unv_cmd_pkg.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
 rtl/cmd/unv_cmd_fields.sv

@@ -2,6 +2,7 @@
 -f dv/formal/unv_queue_formal.f
 rtl/regs/unv_regs_ctrl.sv
 rtl/regs/unv_regs.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_pkg.sv
 rtl/dma/unv_dma_ar.sv

@@ -1,5 +1,6 @@
 // Host DMA unit
 -f dv/formal/unv_queue_formal.f
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_pkg.sv
 rtl/dma/unv_dma_ar.sv

@@ -5,6 +5,7 @@ rtl/ram/unv_ram_sp_macro.sv
 rtl/ram/unv_ram_1r1w_macro.sv
 rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
+rtl/common/unv_clear_stage.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
 rtl/if/unv_blkchk_if.sv

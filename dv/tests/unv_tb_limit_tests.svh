@@ -433,8 +433,9 @@ task automatic test_function_reset_traffic(input bit nssr);
     join
   end else begin
     bar0.write32(BAR0_NSSR, NSSR_MAGIC);
-    do fw.read(FW_GEN, value); while (value == generation && cycle - start < 300000);
-    bar0.read32_now(BAR0_CSTS, csts);
+    // the generation advances as the clear is announced, and RDY falls after the clear
+    do bar0.read32_now(BAR0_CSTS, csts); while (csts[CSTS_RDY] && cycle - start < 300000);
+    fw.read(FW_GEN, value);
     if (subsys_reset_pulses != 1)
       tb_fail($sformatf("ep_subsys_reset pulsed %0d times, expected 1", subsys_reset_pulses));
   end

@@ -35,7 +35,8 @@ module unv_regs_chk
     input logic                   mx_rsp_valid,
     input logic                   run,
     input logic                   quiesce,
-    input logic                   clear,
+    input logic                   clear,           // the announcement, a cycle ahead of the units
+    input logic                   clear_start,
     input logic                   clear_func,
     input logic                   clear_flr,
     input logic                   clear_nssr,
@@ -156,16 +157,20 @@ module unv_regs_chk
   else $error("reset cause outside a function clear");
 
   a_rdy_falls_after_clear :
-  assert property ($fell(csts[CSTS_RDY]) && $past(rst_n) |-> $past(clear) && !clear)
-  else $error("RDY fell outside the end of a clear");
+  assert property ($fell(csts[CSTS_RDY]) && $past(rst_n) |-> $past(clear, 2) && !$past(clear))
+  else $error("RDY fell outside the first cycle after a clear");
 
-  a_gen_steps_after_clear :
-  assert property (!$stable(gen) && $past(rst_n) |-> $past(clear) && !clear)
-  else $error("reset generation changed outside the end of a clear");
+  a_gen_steps_on_announcement :
+  assert property (!$stable(gen) && $past(rst_n) |-> clear_start)
+  else $error("reset generation changed outside the announcement of a clear");
+
+  a_gen_steps_each_clear :
+  assert property (clear_start && $past(rst_n) |-> !$stable(gen))
+  else $error("a clear was announced without a new reset generation");
 
   a_flr_done_after_clear :
-  assert property (ep_flr_done |-> $past(clear) && !clear)
-  else $error("FLR done outside the end of a clear");
+  assert property (ep_flr_done |-> $past(clear, 2) && !$past(clear))
+  else $error("FLR done outside the first cycle after a clear");
 
   a_pulses :
   assert property ((ep_flr_done |=> !ep_flr_done) and (admin_load |=> !admin_load) and

@@ -6,11 +6,16 @@ interface unv_ctrl_if;
   logic             run;  // enabled and ready, new work may start
   logic             quiesce;  // start nothing new, finish what has started
   logic             ftl_discard;  // FTL abort in progress, drop FTL beats
-  logic             clear;  // soft state being cleared
-  logic             clear_start;  // pulse, first cycle of each clear, also a restarted one
-  logic             clear_func;  // with clear: function-level reset, features and MSI-X table too
-  logic             clear_flr;  // with clear_func: an FLR asked for this clear
-  logic             clear_nssr;  // with clear_func: an NSSR asked for this clear
+  logic             clear_next;  // soft state cleared from the next cycle
+  logic             clear_start_next;  // pulse, a clear starts or restarts next cycle
+  logic             clear_func_next;  // with clear_next: function-level reset
+  logic             clear_flr_next;  // with clear_func_next: an FLR asked for this clear
+  logic             clear_nssr_next;  // with clear_func_next: an NSSR asked for this clear
+  logic             clear;
+  logic             clear_start;
+  logic             clear_func;
+  logic             clear_flr;
+  logic             clear_nssr;
   logic [GEN_W-1:0] gen;  // reset generation
   logic [      3:0] iosqes;
   logic [      3:0] iocqes;
@@ -34,32 +39,39 @@ interface unv_ctrl_if;
   logic             flush_done;  // pulse, shutdown flush completed by the FTL
 
   modport regs(
-      output run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
-      output clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      output run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      output clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      output clear_flr_next, clear_nssr_next, clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
   );
   modport unit(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown
   );
   modport fw(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
-      input clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      input clear_flr_next, clear_nssr_next, clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       output admin_load_done, fw_cfs
   );
   modport fetch(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
       output fetch_cfs
   );
   modport dma(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
       output dma_busy
   );
   modport pi(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
       output pi_busy
   );
   modport cmd(
-      input run, quiesce, ftl_discard, clear, clear_start, clear_func, gen, iosqes, iocqes, ams, shutdown,
+      input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
+      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
       input dma_busy,
       output cmd_busy, flush_done
   );

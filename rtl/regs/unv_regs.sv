@@ -307,8 +307,8 @@ module unv_regs
       db2_valid_q <= 1'b0;
     end else begin
       if (w_beat_q && w_decode == DEC_DB) begin
-        db_valid_q  <= (w_db_low.take || w_db_high.take) && !ctrl.clear;
-        db2_valid_q <= w_db_low.take && w_db_high.take && !ctrl.clear;
+        db_valid_q  <= (w_db_low.take || w_db_high.take) && !ctrl.clear_next;
+        db2_valid_q <= w_db_low.take && w_db_high.take && !ctrl.clear_next;
       end else if (db_valid_q && db.ready) begin
         db_valid_q  <= db2_valid_q;
         db2_valid_q <= 1'b0;

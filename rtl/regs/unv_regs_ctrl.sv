@@ -141,6 +141,11 @@ module unv_regs_ctrl
   logic                  clear_end;
   logic                  reset_request;
   logic                  clear_start;
+  logic                  clear_end_q;
+  logic                  flr_end_q;
+  logic                  unit_clear;
+  logic                  unit_clear_start;
+  logic                  unit_clear_func;
 
   assign cc_en = cc_q[CC_EN];
   assign cc_shn = cc_q[CC_SHN_LSB+:2];
@@ -206,28 +211,30 @@ module unv_regs_ctrl
   // The sequencer starts in the clear state, so rst_n clears every unit like an FLR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_q            <= SEQ_CLEAR;
-      count_q          <= '0;
-      func_q           <= 1'b1;
-      flr_q            <= 1'b0;
-      nssr_q           <= 1'b0;
-      flr_req_q        <= 1'b0;
-      flr_pend_q       <= 1'b0;
-      nssr_pend_q      <= 1'b0;
-      ep_flr_done      <= 1'b0;
-      ep_subsys_reset  <= 1'b0;
-      ftl_abort_req    <= 1'b0;
-      ctrl.run         <= 1'b0;
-      ctrl.quiesce     <= 1'b1;
-      ctrl.ftl_discard <= 1'b0;
-      ctrl.clear       <= 1'b1;
-      ctrl.clear_start <= 1'b1;
-      ctrl.clear_func  <= 1'b1;
-      ctrl.clear_flr   <= 1'b0;
-      ctrl.clear_nssr  <= 1'b0;
-      ctrl.shutdown    <= 1'b0;
-      ctrl.admin_load  <= 1'b0;
-      ctrl.gen         <= '0;
+      seq_q                 <= SEQ_CLEAR;
+      count_q               <= '0;
+      func_q                <= 1'b1;
+      flr_q                 <= 1'b0;
+      nssr_q                <= 1'b0;
+      flr_req_q             <= 1'b0;
+      flr_pend_q            <= 1'b0;
+      nssr_pend_q           <= 1'b0;
+      ep_flr_done           <= 1'b0;
+      ep_subsys_reset       <= 1'b0;
+      ftl_abort_req         <= 1'b0;
+      ctrl.run              <= 1'b0;
+      ctrl.quiesce          <= 1'b1;
+      ctrl.ftl_discard      <= 1'b0;
+      ctrl.clear_next       <= 1'b1;
+      ctrl.clear_start_next <= 1'b1;
+      ctrl.clear_func_next  <= 1'b1;
+      ctrl.clear_flr_next   <= 1'b0;
+      ctrl.clear_nssr_next  <= 1'b0;
+      clear_end_q           <= 1'b0;
+      flr_end_q             <= 1'b0;
+      ctrl.shutdown         <= 1'b0;
+      ctrl.admin_load       <= 1'b0;
+      ctrl.gen              <= '0;
     end else begin
       seq_q     <= seq_d;
       flr_req_q <= ep_flr_req;
@@ -260,24 +267,32 @@ module unv_regs_ctrl
       end
 
       if (clear_end) begin
-        func_q   <= 1'b0;
-        flr_q    <= 1'b0;
-        nssr_q   <= 1'b0;
+        func_q <= 1'b0;
+        flr_q  <= 1'b0;
+        nssr_q <= 1'b0;
+      end
+
+      // The units clear a cycle after the announcement, so the end is reported a cycle late
+      clear_end_q <= clear_end;
+      flr_end_q   <= clear_end && flr_q;
+      ep_flr_done <= flr_end_q;
+
+      // A handle quoted before the clear is stale from the announcement on
+      if (clear_start) begin
         ctrl.gen <= ctrl.gen + 1'b1;
       end
-      ep_flr_done      <= clear_end && flr_q;
 
-      ftl_abort_req    <= (seq_d == SEQ_ABORT);
+      ftl_abort_req <= (seq_d == SEQ_ABORT);
       ctrl.ftl_discard <= (seq_d == SEQ_ABORT);
-      ctrl.quiesce     <= (seq_d == SEQ_QUIESCE) || (seq_d == SEQ_ABORT) || (seq_d == SEQ_CLEAR);
-      ctrl.clear       <= (seq_d == SEQ_CLEAR);
-      ctrl.clear_start <= clear_start;
-      ctrl.clear_func  <= (seq_d == SEQ_CLEAR) && (func_q || func_pend);
-      ctrl.clear_flr   <= (seq_d == SEQ_CLEAR) && (flr_q || flr_pend_q);
-      ctrl.clear_nssr  <= (seq_d == SEQ_CLEAR) && (nssr_q || nssr_pend_q);
-      ctrl.run         <= (seq_d == SEQ_RUN) || (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
-      ctrl.shutdown    <= (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
-      ctrl.admin_load  <= (seq_d == SEQ_LOAD);
+      ctrl.quiesce <= (seq_d == SEQ_QUIESCE) || (seq_d == SEQ_ABORT) || (seq_d == SEQ_CLEAR);
+      ctrl.clear_next <= (seq_d == SEQ_CLEAR);
+      ctrl.clear_start_next <= clear_start;
+      ctrl.clear_func_next <= (seq_d == SEQ_CLEAR) && (func_q || func_pend);
+      ctrl.clear_flr_next <= (seq_d == SEQ_CLEAR) && (flr_q || flr_pend_q);
+      ctrl.clear_nssr_next <= (seq_d == SEQ_CLEAR) && (nssr_q || nssr_pend_q);
+      ctrl.run <= (seq_d == SEQ_RUN) || (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
+      ctrl.shutdown <= (seq_d == SEQ_SHUTDOWN) || (seq_d == SEQ_SHUT_DONE);
+      ctrl.admin_load <= (seq_d == SEQ_LOAD);
     end
   end
 
@@ -298,7 +313,7 @@ module unv_regs_ctrl
       // host can write CC and the admin queue registers while the tables are still being
       // cleared. The registered clear start keeps the FTL acknowledge out of these paths, and
       // a write in the same cycle lands after the clear.
-      if (ctrl.clear_start && ctrl.clear_func) begin
+      if (unit_clear_start && unit_clear_func) begin
         cc_q   <= '0;
         aqa_q  <= '0;
         asq_q  <= '0;
@@ -325,6 +340,13 @@ module unv_regs_ctrl
         acq_q <= (acq_q & ~{w_high_mask, w_low_mask}) |
             ({w_high, w_low} & {w_high_mask, w_low_mask} & 64'hFFFF_FFFF_FFFF_F000);
       end
+      // End of a reset, ahead of the status it lets change
+      if (clear_end_q) begin
+        rdy_q  <= 1'b0;
+        cfs_q  <= 1'b0;
+        shst_q <= SHST_NORMAL;
+      end
+
       if (wr_csts && write_strobe[4] && w_high[CSTS_NSSRO]) begin
         nssro_q <= 1'b0;
       end
@@ -339,7 +361,7 @@ module unv_regs_ctrl
       if (seq_q == SEQ_IDLE && seq_d == SEQ_FAULT) begin
         cfs_q <= 1'b1;
       end
-      if (seq_q != SEQ_CLEAR && (ctrl.fetch_cfs || ctrl.fw_cfs)) begin
+      if (seq_q != SEQ_CLEAR && !unit_clear && (ctrl.fetch_cfs || ctrl.fw_cfs)) begin
         cfs_q <= 1'b1;
       end
       if (seq_q == SEQ_IDLE && cc_shn != 2'b00 && !cc_en) begin
@@ -351,25 +373,35 @@ module unv_regs_ctrl
       if (seq_q == SEQ_SHUTDOWN && seq_d == SEQ_SHUT_DONE) begin
         shst_q <= SHST_COMPLETE;
       end
-
-      // End of a reset
-      if (clear_end) begin
-        rdy_q  <= 1'b0;
-        cfs_q  <= 1'b0;
-        shst_q <= SHST_NORMAL;
-      end
     end
   end
 
+  // OWN CLEAR
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (unit_clear),
+      .clear_start     (unit_clear_start),
+      .clear_func      (unit_clear_func)
+  );
+
   // CONTROLLER STATE TO THE UNITS
-  assign ctrl.iosqes   = cc_q[CC_IOSQES_LSB+:4];
-  assign ctrl.iocqes   = cc_q[CC_IOCQES_LSB+:4];
-  assign ctrl.ams      = cc_q[CC_AMS_LSB+:3];
-  assign ctrl.aqa_asqs = aqa_q[11:0];
-  assign ctrl.aqa_acqs = aqa_q[27:16];
-  assign ctrl.asq      = asq_q;
-  assign ctrl.acq      = acq_q;
-  assign ctrl.cc       = cc_q;
-  assign ctrl.csts     = csts;
+  assign ctrl.iosqes      = cc_q[CC_IOSQES_LSB+:4];
+  assign ctrl.iocqes      = cc_q[CC_IOCQES_LSB+:4];
+  assign ctrl.ams         = cc_q[CC_AMS_LSB+:3];
+  assign ctrl.aqa_asqs    = aqa_q[11:0];
+  assign ctrl.aqa_acqs    = aqa_q[27:16];
+  assign ctrl.asq         = asq_q;
+  assign ctrl.acq         = acq_q;
+  assign ctrl.cc          = cc_q;
+  assign ctrl.csts        = csts;
+  assign ctrl.clear       = ctrl.clear_next;
+  assign ctrl.clear_start = ctrl.clear_start_next;
+  assign ctrl.clear_func  = ctrl.clear_func_next;
+  assign ctrl.clear_flr   = ctrl.clear_flr_next;
+  assign ctrl.clear_nssr  = ctrl.clear_nssr_next;
 
 endmodule

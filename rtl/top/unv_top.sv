@@ -199,6 +199,51 @@ module unv_top
   unv_event_if fetch_evt ();
   unv_event_if dma_evt ();
 
+  // HANDSHAKES GATED BY THE RESET
+  // In the first cycle of rst_n the units' flops still hold their old values, so rst_n
+  // closes every top-level valid and ready itself.
+  logic s_bar0_awready_unit;
+  logic s_bar0_wready_unit;
+  logic s_bar0_bvalid_unit;
+  logic s_bar0_arready_unit;
+  logic s_bar0_rvalid_unit;
+  logic m_host_awvalid_unit;
+  logic m_host_wvalid_unit;
+  logic m_host_bready_unit;
+  logic m_host_arvalid_unit;
+  logic m_host_rready_unit;
+  logic ftl_cmd_valid_unit;
+  logic ftl_cpl_ready_unit;
+  logic ftl_wr_tvalid_unit;
+  logic ftl_rd_tready_unit;
+  logic ftl_rd_pause_valid_unit;
+  logic s_fw_awready_unit;
+  logic s_fw_wready_unit;
+  logic s_fw_bvalid_unit;
+  logic s_fw_arready_unit;
+  logic s_fw_rvalid_unit;
+
+  assign s_bar0_awready = s_bar0_awready_unit && rst_n;
+  assign s_bar0_wready = s_bar0_wready_unit && rst_n;
+  assign s_bar0_bvalid = s_bar0_bvalid_unit && rst_n;
+  assign s_bar0_arready = s_bar0_arready_unit && rst_n;
+  assign s_bar0_rvalid = s_bar0_rvalid_unit && rst_n;
+  assign m_host_awvalid = m_host_awvalid_unit && rst_n;
+  assign m_host_wvalid = m_host_wvalid_unit && rst_n;
+  assign m_host_bready = m_host_bready_unit && rst_n;
+  assign m_host_arvalid = m_host_arvalid_unit && rst_n;
+  assign m_host_rready = m_host_rready_unit && rst_n;
+  assign ftl_cmd_valid = ftl_cmd_valid_unit && rst_n;
+  assign ftl_cpl_ready = ftl_cpl_ready_unit && rst_n;
+  assign ftl_wr_tvalid = ftl_wr_tvalid_unit && rst_n;
+  assign ftl_rd_tready = ftl_rd_tready_unit && rst_n;
+  assign ftl_rd_pause_valid = ftl_rd_pause_valid_unit && rst_n;
+  assign s_fw_awready = s_fw_awready_unit && rst_n;
+  assign s_fw_wready = s_fw_wready_unit && rst_n;
+  assign s_fw_bvalid = s_fw_bvalid_unit && rst_n;
+  assign s_fw_arready = s_fw_arready_unit && rst_n;
+  assign s_fw_rvalid = s_fw_rvalid_unit && rst_n;
+
   // REGISTERS AND RESET SEQUENCER
   unv_regs #(
       .NUM_IOQ(NUM_IOQ),
@@ -216,15 +261,15 @@ module unv_top
       .s_bar0_awsize  (s_bar0_awsize),
       .s_bar0_awburst (s_bar0_awburst),
       .s_bar0_awvalid (s_bar0_awvalid),
-      .s_bar0_awready (s_bar0_awready),
+      .s_bar0_awready (s_bar0_awready_unit),
       .s_bar0_wdata   (s_bar0_wdata),
       .s_bar0_wstrb   (s_bar0_wstrb),
       .s_bar0_wlast   (s_bar0_wlast),
       .s_bar0_wvalid  (s_bar0_wvalid),
-      .s_bar0_wready  (s_bar0_wready),
+      .s_bar0_wready  (s_bar0_wready_unit),
       .s_bar0_bid     (s_bar0_bid),
       .s_bar0_bresp   (s_bar0_bresp),
-      .s_bar0_bvalid  (s_bar0_bvalid),
+      .s_bar0_bvalid  (s_bar0_bvalid_unit),
       .s_bar0_bready  (s_bar0_bready),
       .s_bar0_arid    (s_bar0_arid),
       .s_bar0_araddr  (s_bar0_araddr),
@@ -232,12 +277,12 @@ module unv_top
       .s_bar0_arsize  (s_bar0_arsize),
       .s_bar0_arburst (s_bar0_arburst),
       .s_bar0_arvalid (s_bar0_arvalid),
-      .s_bar0_arready (s_bar0_arready),
+      .s_bar0_arready (s_bar0_arready_unit),
       .s_bar0_rid     (s_bar0_rid),
       .s_bar0_rdata   (s_bar0_rdata),
       .s_bar0_rresp   (s_bar0_rresp),
       .s_bar0_rlast   (s_bar0_rlast),
-      .s_bar0_rvalid  (s_bar0_rvalid),
+      .s_bar0_rvalid  (s_bar0_rvalid_unit),
       .s_bar0_rready  (s_bar0_rready),
       .ep_flr_req     (ep_flr_req),
       .ep_flr_done    (ep_flr_done),
@@ -319,7 +364,7 @@ module unv_top
       .ing               (ing.cmd),
       .cplreq            (cplreq.cmd),
       .errlog            (errlog.cmd),
-      .ftl_cmd_valid     (ftl_cmd_valid),
+      .ftl_cmd_valid     (ftl_cmd_valid_unit),
       .ftl_cmd_ready     (ftl_cmd_ready),
       .ftl_cmd_tag       (ftl_cmd_tag),
       .ftl_cmd_nsid      (ftl_cmd_nsid),
@@ -329,10 +374,10 @@ module unv_top
       .ftl_cmd_fua       (ftl_cmd_fua),
       .ftl_cmd_pi        (ftl_cmd_pi),
       .ftl_cpl_valid     (ftl_cpl_valid),
-      .ftl_cpl_ready     (ftl_cpl_ready),
+      .ftl_cpl_ready     (ftl_cpl_ready_unit),
       .ftl_cpl_tag       (ftl_cpl_tag),
       .ftl_cpl_status    (ftl_cpl_status),
-      .ftl_rd_pause_valid(ftl_rd_pause_valid),
+      .ftl_rd_pause_valid(ftl_rd_pause_valid_unit),
       .ftl_rd_pause_ready(ftl_rd_pause_ready),
       .ftl_rd_pause_tag  (ftl_rd_pause_tag),
       .ftl_rd_pause_on   (ftl_rd_pause_on)
@@ -364,30 +409,30 @@ module unv_top
       .m_host_awlen    (m_host_awlen),
       .m_host_awsize   (m_host_awsize),
       .m_host_awburst  (m_host_awburst),
-      .m_host_awvalid  (m_host_awvalid),
+      .m_host_awvalid  (m_host_awvalid_unit),
       .m_host_awready  (m_host_awready),
       .m_host_wdata    (m_host_wdata),
       .m_host_wstrb    (m_host_wstrb),
       .m_host_wlast    (m_host_wlast),
-      .m_host_wvalid   (m_host_wvalid),
+      .m_host_wvalid   (m_host_wvalid_unit),
       .m_host_wready   (m_host_wready),
       .m_host_bid      (m_host_bid),
       .m_host_bresp    (m_host_bresp),
       .m_host_bvalid   (m_host_bvalid),
-      .m_host_bready   (m_host_bready),
+      .m_host_bready   (m_host_bready_unit),
       .m_host_arid     (m_host_arid),
       .m_host_araddr   (m_host_araddr),
       .m_host_arlen    (m_host_arlen),
       .m_host_arsize   (m_host_arsize),
       .m_host_arburst  (m_host_arburst),
-      .m_host_arvalid  (m_host_arvalid),
+      .m_host_arvalid  (m_host_arvalid_unit),
       .m_host_arready  (m_host_arready),
       .m_host_rid      (m_host_rid),
       .m_host_rdata    (m_host_rdata),
       .m_host_rresp    (m_host_rresp),
       .m_host_rlast    (m_host_rlast),
       .m_host_rvalid   (m_host_rvalid),
-      .m_host_rready   (m_host_rready),
+      .m_host_rready   (m_host_rready_unit),
       .ep_max_payload  (ep_max_payload),
       .ep_max_read_req (ep_max_read_req),
       .ep_bus_master_en(ep_bus_master_en),
@@ -439,14 +484,14 @@ module unv_top
       .ing_wr       (ing_wr.src),
       .ing_pi_wr    (ing_pi_wr.src),
       .chunk        (pi_chunk.client),
-      .ftl_wr_tvalid(ftl_wr_tvalid),
+      .ftl_wr_tvalid(ftl_wr_tvalid_unit),
       .ftl_wr_tready(ftl_wr_tready),
       .ftl_wr_tdata (ftl_wr_tdata),
       .ftl_wr_tid   (ftl_wr_tid),
       .ftl_wr_tuser (ftl_wr_tuser),
       .ftl_wr_tlast (ftl_wr_tlast),
       .ftl_rd_tvalid(ftl_rd_tvalid),
-      .ftl_rd_tready(ftl_rd_tready),
+      .ftl_rd_tready(ftl_rd_tready_unit),
       .ftl_rd_tdata (ftl_rd_tdata),
       .ftl_rd_tid   (ftl_rd_tid),
       .ftl_rd_tuser (ftl_rd_tuser),
@@ -504,20 +549,20 @@ module unv_top
       .rst_n       (rst_n),
       .s_fw_awaddr (s_fw_awaddr),
       .s_fw_awvalid(s_fw_awvalid),
-      .s_fw_awready(s_fw_awready),
+      .s_fw_awready(s_fw_awready_unit),
       .s_fw_wdata  (s_fw_wdata),
       .s_fw_wstrb  (s_fw_wstrb),
       .s_fw_wvalid (s_fw_wvalid),
-      .s_fw_wready (s_fw_wready),
+      .s_fw_wready (s_fw_wready_unit),
       .s_fw_bresp  (s_fw_bresp),
-      .s_fw_bvalid (s_fw_bvalid),
+      .s_fw_bvalid (s_fw_bvalid_unit),
       .s_fw_bready (s_fw_bready),
       .s_fw_araddr (s_fw_araddr),
       .s_fw_arvalid(s_fw_arvalid),
-      .s_fw_arready(s_fw_arready),
+      .s_fw_arready(s_fw_arready_unit),
       .s_fw_rdata  (s_fw_rdata),
       .s_fw_rresp  (s_fw_rresp),
-      .s_fw_rvalid (s_fw_rvalid),
+      .s_fw_rvalid (s_fw_rvalid_unit),
       .s_fw_rready (s_fw_rready),
       .fw_irq      (fw_irq),
       .ctrl        (ctrl.fw),

@@ -12,6 +12,7 @@ rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_bufwin_if.sv
 rtl/if/unv_chunk_if.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/buf/unv_buf_bank.sv
 rtl/buf/unv_buf_reqq.sv

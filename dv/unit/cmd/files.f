@@ -21,6 +21,7 @@ rtl/if/unv_ing_if.sv
 rtl/if/unv_cplreq_if.sv
 rtl/if/unv_errlog_if.sv
 rtl/cmd/unv_cmd_pkg.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/cmd/unv_cmd_free.sv
 rtl/cmd/unv_cmd_fields.sv

@@ -11,6 +11,7 @@ rtl/if/unv_qbase_if.sv
 rtl/if/unv_cplreq_if.sv
 rtl/if/unv_hwr_if.sv
 rtl/if/unv_irqev_if.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/cpl/unv_cpl_select.sv
 rtl/cpl/unv_cpl_credit.sv

@@ -15,6 +15,7 @@ rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_hwr_if.sv
 rtl/if/unv_event_if.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/dma/unv_dma_land.sv
 rtl/dma/unv_dma_pkg.sv

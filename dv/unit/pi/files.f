@@ -13,6 +13,7 @@ rtl/if/unv_blkchk_if.sv
 rtl/if/unv_bufwr_if.sv
 rtl/if/unv_bufrd_if.sv
 rtl/if/unv_chunk_if.sv
+rtl/common/unv_clear_stage.sv
 rtl/common/unv_fifo.sv
 rtl/pi/unv_pi_crc.sv
 rtl/pi/unv_pi_egr.sv

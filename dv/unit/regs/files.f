@@ -6,6 +6,7 @@ rtl/ram/unv_ram_sp_macro.sv
 rtl/ram/unv_ram_1r1w_macro.sv
 rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
+rtl/common/unv_clear_stage.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_db_if.sv
 rtl/if/unv_msix_if.sv

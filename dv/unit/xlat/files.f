@@ -6,6 +6,7 @@ rtl/ram/unv_ram_sp_macro.sv
 rtl/ram/unv_ram_1r1w_macro.sv
 rtl/ram/unv_ram_sp.sv
 rtl/ram/unv_ram_1r1w.sv
+rtl/common/unv_clear_stage.sv
 rtl/if/unv_ctrl_if.sv
 rtl/if/unv_xreq_if.sv
 rtl/if/unv_seg_if.sv
