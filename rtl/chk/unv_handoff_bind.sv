@@ -4,7 +4,7 @@ bind unv_top unv_handoff_chk #(
 ) handoff_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear_next(ctrl.clear_next),
     .sq_valid(qstate.sq_valid),
     .sq_size(qstate.sq_size),
     .sq_fhead(qstate.sq_fhead),

@@ -7,7 +7,7 @@ module unv_handoff_chk
 ) (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        clear,
+    input logic                        clear_next,  // the sequencer's announcement
     input logic [   NQ-1:0]            sq_valid,
     input logic [   NQ-1:0][QSZ_W-1:0] sq_size,
     input logic [   NQ-1:0][QSZ_W-1:0] sq_fhead,
@@ -25,6 +25,17 @@ module unv_handoff_chk
 );
 
   localparam int unsigned CtxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+
+  // The units clear a cycle after the announcement
+  logic clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear <= 1'b1;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   logic active;
   assign active = rst_n && !clear;

@@ -4,7 +4,7 @@ bind unv_top unv_top_props_chk #(
 ) top_props_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear_next(ctrl.clear_next),
     .cc(ctrl.cc),
     .csts(ctrl.csts),
     .sq_valid(qstate.sq_valid),

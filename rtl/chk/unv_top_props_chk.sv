@@ -7,7 +7,7 @@ module unv_top_props_chk
 ) (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              clear,
+    input logic                              clear_next,     // the sequencer's announcement
     input logic     [       31:0]            cc,
     input logic     [       31:0]            csts,
     // queue state
@@ -66,6 +66,17 @@ module unv_top_props_chk
   localparam int unsigned CqeSqid = 80;
   localparam int unsigned CqePhase = 112;
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1;
+
+  // The units clear a cycle after the announcement
+  logic clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear <= 1'b1;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   logic active;
   assign active = rst_n && !clear;
@@ -230,13 +241,17 @@ module unv_top_props_chk
 
   a_sqe_delivered_once :
   assert property (@(posedge clk) disable iff (!rst_n) sqe_check |-> sqe_new)
-  else $error("SQ %0d CID %0h delivered while it is outstanding", sqe_key_q[16+:QID_W],
-              sqe_key_q[15:0]);
+  else
+    $error(
+        "SQ %0d CID %0h delivered while it is outstanding", sqe_key_q[16+:QID_W], sqe_key_q[15:0]
+    );
 
   a_cqe_for_fetched :
   assert property (@(posedge clk) disable iff (!rst_n) cqe_check |-> cqe_known)
-  else $error("CQE for SQ %0d CID %0h, which is not outstanding", cqe_key_q[16+:QID_W],
-              cqe_key_q[15:0]);
+  else
+    $error(
+        "CQE for SQ %0d CID %0h, which is not outstanding", cqe_key_q[16+:QID_W], cqe_key_q[15:0]
+    );
 
   // MESSAGES AFTER THEIR CQE
   // Write addresses are matched, in order, to the CQE and interrupt writes offered to the
@@ -449,10 +464,15 @@ module unv_top_props_chk
   end
 
   a_drain_dma_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      quiesce && $fell(dma_busy) |-> quiesce_cycles <= 8 + read_max + write_max)
-  else $error("dma_busy fell %0d cycles into quiesce, above 8 + R + W = %0d", quiesce_cycles,
-              8 + read_max + write_max);
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce && $fell(
+      dma_busy
+  ) |-> quiesce_cycles <= 8 + read_max + write_max)
+  else
+    $error(
+        "dma_busy fell %0d cycles into quiesce, above 8 + R + W = %0d",
+        quiesce_cycles,
+        8 + read_max + write_max
+    );
 
   a_drain_dma_not_stuck :
   assert property (@(posedge clk) disable iff (!rst_n) dma_quiet < 16)
@@ -463,10 +483,13 @@ module unv_top_props_chk
   else $error("dma_busy rose again during the drain");
 
   a_drain_pi_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      quiesce && $fell(pi_busy) |-> quiesce_cycles <= 8 + packet_max)
-  else $error("pi_busy fell %0d cycles into quiesce, above 8 + P = %0d", quiesce_cycles,
-              8 + packet_max);
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce && $fell(
+      pi_busy
+  ) |-> quiesce_cycles <= 8 + packet_max)
+  else
+    $error(
+        "pi_busy fell %0d cycles into quiesce, above 8 + P = %0d", quiesce_cycles, 8 + packet_max
+    );
 
   // A first beat offered by the first cycle of quiesce is held until taken, as AXI4-Stream
   // requires. Only a first beat not already waiting from the cycle before is a new packet.
@@ -483,12 +506,16 @@ module unv_top_props_chk
   a_drain_pi_no_new_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       quiesce && quiesce_q && ftl_wr_tvalid && !in_packet |->
-      $past(ftl_wr_tvalid && !ftl_wr_tready))
+      $past(
+      ftl_wr_tvalid && !ftl_wr_tready
+  ))
   else $error("FTL write packet started %0d cycles into quiesce", quiesce_cycles);
 
   a_drain_no_new_ftl_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiesce && quiesce_q |-> !(ftl_cmd_valid && !$past(ftl_cmd_valid && !ftl_cmd_ready)))
+      quiesce && quiesce_q |-> !(ftl_cmd_valid && !$past(
+      ftl_cmd_valid && !ftl_cmd_ready
+  )))
   else $error("FTL command offered %0d cycles into quiesce", quiesce_cycles);
 
   // SHUTDOWN
