@@ -7,7 +7,7 @@ interface unv_bufrd_if;
   logic                   req_pi;
   logic [BUF_WADDR_W-1:0] req_addr;
   logic                   rsp_valid;  // never stalled
-  logic [HDATA_W-1:0]     rsp_data;
+  logic [    HDATA_W-1:0] rsp_data;
 
   modport src(output req_valid, req_pi, req_addr, input req_ready, rsp_valid, rsp_data);
   modport buf_(input req_valid, req_pi, req_addr, output req_ready, rsp_valid, rsp_data);

@@ -2,11 +2,11 @@
 interface unv_event_if;
   import unv_pkg::*;
 
-  logic             valid;
-  logic             ready;
-  unv_evt_e         kind;
-  logic [QID_W-1:0] qid;
-  logic [31:0]      data;
+  logic                 valid;
+  logic                 ready;
+  unv_evt_e             kind;
+  logic     [QID_W-1:0] qid;
+  logic     [     31:0] data;
 
   modport src(output valid, kind, qid, data, input ready);
   modport fw(input valid, kind, qid, data, output ready);

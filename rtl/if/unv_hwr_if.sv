@@ -5,8 +5,8 @@ interface unv_hwr_if;
   logic               valid;
   logic               ready;  // accepted in event order with data writes
   logic [HADDR_W-1:0] addr;
-  logic [127:0]       data;  // first byte in bits 7:0
-  logic [4:0]         len;  // bytes, 4 or 16, never across 32 bytes
+  logic [      127:0] data;  // first byte in bits 7:0
+  logic [        4:0] len;  // bytes, 4 or 16, never across 32 bytes
   logic               beat_done;  // pulse, this client's W beat left
 
   modport client(output valid, addr, data, len, input ready, beat_done);

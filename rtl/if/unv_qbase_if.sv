@@ -4,7 +4,7 @@ interface unv_qbase_if;
 
   logic               req_valid;
   logic               req_ready;
-  logic [QID_W-1:0]   req_qid;
+  logic [  QID_W-1:0] req_qid;
   logic               rsp_valid;  // in request order, never stalled
   logic [HADDR_W-1:0] rsp_base;
 

@@ -2,11 +2,11 @@
 interface unv_sqe_if;
   import unv_pkg::*;
 
-  logic             valid;
-  logic             ready;
-  logic [QID_W-1:0] sqid;
-  unv_sqe_t         entry;
-  logic             ctx_free;  // pulse, one context returned to the free list
+  logic                 valid;
+  logic                 ready;
+  logic     [QID_W-1:0] sqid;
+  unv_sqe_t             entry;
+  logic                 ctx_free;  // pulse, one context returned to the free list
 
   modport fetch(output valid, sqid, entry, input ready, ctx_free);
   modport cmd(input valid, sqid, entry, output ready, ctx_free);

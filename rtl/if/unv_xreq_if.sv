@@ -2,21 +2,25 @@
 interface unv_xreq_if;
   import unv_pkg::*;
 
-  logic               valid;
-  logic               ready;
-  logic [CTX_W-1:0]   ctx;
-  unv_dir_e           dir;
-  logic               first;  // first request of the command, walker starts at PRP1
-  logic [CHUNK_W-1:0] chunk;
-  logic [31:0]        byte_off;  // offset of the first data byte in the command's data
-  logic [XLEN_W-1:0]  nbytes;  // data bytes, metadata excluded
-  logic [31:0]        total_bytes;  // data bytes of the whole command
-  logic [HADDR_W-1:0] prp1;
-  logic [HADDR_W-1:0] prp2;
-  unv_layout_t        layout;
+  logic                      valid;
+  logic                      ready;
+  logic        [  CTX_W-1:0] ctx;
+  unv_dir_e                  dir;
+  logic                      first;  // first request of the command, walker starts at PRP1
+  logic        [CHUNK_W-1:0] chunk;
+  logic        [       31:0] byte_off;  // offset of the first data byte in the command's data
+  logic        [ XLEN_W-1:0] nbytes;  // data bytes, metadata excluded
+  logic        [       31:0] total_bytes;  // data bytes of the whole command
+  logic        [HADDR_W-1:0] prp1;
+  logic        [HADDR_W-1:0] prp2;
+  unv_layout_t               layout;
 
-  modport cmd(output valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2,
-              layout, input ready);
-  modport xlat(input valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2,
-               layout, output ready);
+  modport cmd(
+      output valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2, layout,
+      input ready
+  );
+  modport xlat(
+      input valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2, layout,
+      output ready
+  );
 endinterface

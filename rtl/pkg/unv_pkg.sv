@@ -372,21 +372,21 @@ package unv_pkg;
   // NAMESPACE FORMAT
   typedef struct packed {
     logic        active;
-    logic        lba4k;  // 4096 B blocks, else 512 B
-    logic        ms8;  // 8 bytes of metadata a block
-    logic        ext;  // metadata inline with the data (extended LBA)
-    logic [1:0]  pit;  // protection type, 0 for none
-    logic [63:0] nsze;  // size in blocks
+    logic        lba4k;   // 4096 B blocks, else 512 B
+    logic        ms8;     // 8 bytes of metadata a block
+    logic        ext;     // metadata inline with the data (extended LBA)
+    logic [1:0]  pit;     // protection type, 0 for none
+    logic [63:0] nsze;    // size in blocks
   } unv_nsfmt_t;
 
   // Protection information handling of one command
   typedef struct packed {
     logic [1:0]  pit;
     logic        pract;
-    logic [2:0]  prchk;  // guard, application tag, reference tag
+    logic [2:0]  prchk;    // guard, application tag, reference tag
     logic [15:0] apptag;
     logic [15:0] appmask;
-    logic [31:0] reftag;  // expected reference tag of the first block
+    logic [31:0] reftag;   // expected reference tag of the first block
   } unv_picfg_t;
 
   // Host data layout of one command, as the segment walker needs it
@@ -395,16 +395,16 @@ package unv_pkg;
     logic        ms8;
     logic        ext;
     logic        pi_xfer;  // PI bytes cross the host link
-    logic        sgl;  // DPTR holds the first descriptor of an SGL
-    logic        msgl;  // MPTR points to a metadata SGL segment
-    logic [63:0] mptr;  // separate metadata, contiguous unless msgl
+    logic        sgl;      // DPTR holds the first descriptor of an SGL
+    logic        msgl;     // MPTR points to a metadata SGL segment
+    logic [63:0] mptr;     // separate metadata, contiguous unless msgl
   } unv_layout_t;
 
   // Kinds of a walked SGL descriptor
   typedef enum logic [1:0] {
     XD_DATA   = 2'd0,
     XD_BUCKET = 2'd1,
-    XD_MARK   = 2'd2  // the walk fails here, status in the address field
+    XD_MARK   = 2'd2   // the walk fails here, status in the address field
   } unv_xdesc_e;
 
   // Segment targets
@@ -439,27 +439,27 @@ package unv_pkg;
     unv_dir_e           dir;
     logic               first;
     logic [CHUNK_W-1:0] chunk;
-    logic [11:0]        byte_off;  // offset in the request's first 4 KiB
+    logic [11:0]        byte_off;    // offset in the request's first 4 KiB
     logic [XLEN_W-1:0]  nbytes;
     logic [HADDR_W-1:0] prp1;
     logic [HADDR_W-1:0] prp2;
     unv_layout_t        layout;
     logic [31:0]        blk_first;
-    logic [32:0]        lin;  // host linear offset, PI bytes counted in extended LBA
+    logic [32:0]        lin;         // host linear offset, PI bytes counted in extended LBA
     logic [12:0]        host_len;
     logic [32:0]        total_host;
-    logic [32:0]        pi_low;  // separate metadata: MPTR low word plus the block's offset
+    logic [32:0]        pi_low;      // separate metadata: MPTR low word plus the block's offset
   } unv_xlat_req_t;
 
   // FTL command
   typedef struct packed {
-    logic [CTX_W-1:0]     tag;
-    logic [NSID_W-1:0]    nsid;
-    logic [LBA_W-1:0]     slba;
-    logic [NLB_W-1:0]     nlb;
-    unv_ftl_op_e          opc;
-    logic                 fua;
-    logic                 pi;  // the data streams carry PI tuples
+    logic [CTX_W-1:0]  tag;
+    logic [NSID_W-1:0] nsid;
+    logic [LBA_W-1:0]  slba;
+    logic [NLB_W-1:0]  nlb;
+    unv_ftl_op_e       opc;
+    logic              fua;
+    logic              pi;    // the data streams carry PI tuples
   } unv_ftl_cmd_t;
 
   // Completion request to the CQ path
