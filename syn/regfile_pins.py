@@ -5,6 +5,11 @@ The platform's register files have 24 nm square pins on M4 at the left edge, wit
 supply rails starting 24 nm further in. A via from M5 onto such a pin has no room for its M4
 enclosure, so each signal pin is drawn as a bar of the given depth, and the supply rails and
 the M4 blockage start a clearance behind it. Nothing else of the view changes.
+
+The platform's register files have no layout behind their views, so the rewritten view is an
+assumption about the macro. The layout settings ask for pins 0.5 um deep with the rails and
+blockage 0.1 um behind them, and the register file finally used must offer pins that deep, or
+another way in from M5, for the layouts to hold.
 """
 
 import argparse
