@@ -136,10 +136,10 @@ dict for {module instance} $units {
 
 # Paths that enter a kept unit and leave it again without a register. The timing graph is
 # flat, so such a path starts at a register, macro or input outside the unit, passes a cell
-# inside it and ends outside it again.
+# inside it and ends outside it again. One line for each endpoint, its worst such path.
 if {$keep_units && !$by_unit} {
-  set paths [open $out_dir/unit_paths.txt w]
   set starts_all [concat [all_registers] [get_cells -quiet -filter "is_macro"]]
+  set summary [open $out_dir/unit_paths.txt w]
   dict for {module instance} $units {
     set outside {}
     foreach cell $starts_all {
@@ -148,14 +148,16 @@ if {$keep_units && !$by_unit} {
       }
     }
     set inside [get_pins -quiet $instance/*/*]
-    puts $paths "unit $module cells_pins [llength $inside] outside_starts [llength $outside]"
+    set listing $out_dir/unit_paths_$instance.txt
     if {[llength $inside] == 0} {
-      puts $paths "no_cells $module"
-      continue
+      error "unit paths: no cells found in $instance"
     }
-    puts $paths [report_checks -from [concat $outside [all_inputs -no_clocks]] -through $inside \
-      -to [concat $outside [all_outputs]] -path_count 5000 -format end]
-    puts $paths "end_unit $module"
+    report_checks -from [concat $outside [all_inputs -no_clocks]] -through $inside \
+      -to [concat $outside [all_outputs]] -path_count 5000 -format end > $listing
+    set handle [open $listing]
+    set count [llength [regexp -all -inline -line {^Endpoint } [read $handle]]]
+    close $handle
+    puts $summary "$module $count"
   }
-  close $paths
+  close $summary
 }
