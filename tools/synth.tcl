@@ -133,3 +133,29 @@ report_wns > $out_dir/wns.txt
 dict for {module instance} $units {
   report_checks -to [get_cells $instance$separator*] -path_count 1 > $out_dir/timing_$instance.txt
 }
+
+# Paths that enter a kept unit and leave it again without a register. The timing graph is
+# flat, so such a path starts at a register, macro or input outside the unit, passes a cell
+# inside it and ends outside it again.
+if {$keep_units && !$by_unit} {
+  set paths [open $out_dir/unit_paths.txt w]
+  set starts_all [concat [all_registers] [get_cells -quiet -filter "is_macro"]]
+  dict for {module instance} $units {
+    set outside {}
+    foreach cell $starts_all {
+      if {![string match "$instance/*" [get_full_name $cell]]} {
+        lappend outside $cell
+      }
+    }
+    set inside [get_pins -quiet $instance/*/*]
+    puts $paths "unit $module cells_pins [llength $inside] outside_starts [llength $outside]"
+    if {[llength $inside] == 0} {
+      puts $paths "no_cells $module"
+      continue
+    }
+    puts $paths [report_checks -from [concat $outside [all_inputs -no_clocks]] -through $inside \
+      -to [concat $outside [all_outputs]] -path_count 5000 -format end]
+    puts $paths "end_unit $module"
+  }
+  close $paths
+}
