@@ -6,7 +6,7 @@ bind unv_xlat unv_xlat_chk #(
 ) xlat_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .clear       (ctrl.clear),
+    .clear       (clear),
     .xreq_valid  (xreq.valid),
     .xreq_ready  (xreq.ready),
     .xreq_ctx    (xreq.ctx),

@@ -75,6 +75,14 @@ module unv_xlat_chk
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !xreq_ready)
   else $error("request accepted during clear");
 
+  a_clear_seg :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !seg_valid)
+  else $error("segment offered during clear");
+
+  a_clear_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !rd_req_valid)
+  else $error("list read offered during clear");
+
   // LIST READS
   a_list_shape :
   assert property (@(posedge clk) disable iff (!active)

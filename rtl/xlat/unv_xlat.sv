@@ -29,8 +29,24 @@ module unv_xlat
   localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned FrameW = HADDR_W - 12;
 
+  // OWN CLEAR
   logic clear;
-  assign clear = ctrl.clear;
+  logic clear_start;
+  logic clear_func;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start),
+      .clear_func      (clear_func)
+  );
+
+  logic unused_clear;
+  assign unused_clear = ^{clear_start, clear_func};
 
   // ENGINE STATUS
   logic [NumAll-1:0] engine_busy;
@@ -69,6 +85,7 @@ module unv_xlat
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (clear),
+      .clear_next    (ctrl.clear_next),
       .xreq          (xreq),
       .engine_busy   (engine_busy),
       .engine_bound  (engine_bound),
@@ -166,6 +183,7 @@ module unv_xlat
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
+      .clear_next  (ctrl.clear_next),
       .quiesce     (ctrl.quiesce),
       .disp_valid  (disp_valid),
       .disp_target (disp_target),
@@ -482,6 +500,7 @@ module unv_xlat
         .clk           (clk),
         .rst_n         (rst_n),
         .clear         (clear),
+        .clear_next    (ctrl.clear_next),
         .job_valid     (job_any[d]),
         .job_ready     (gen_ready[d]),
         .job_ctx       (job_ctx[pick]),

@@ -13,6 +13,7 @@ module unv_xlat_dispatch
     input logic            clk,
     input logic            rst_n,
     input logic            clear,
+    input logic            clear_next,
           unv_xreq_if.xlat xreq,
 
     // ENGINE STATUS
@@ -63,6 +64,7 @@ module unv_xlat_dispatch
   logic [NUM_HELD-1:0] held_tail;  // the port's context ends its list here
   logic held_any_tail;
   logic [NUM_HELD-1:0] held_ready;
+  logic [NUM_HELD-1:0] held_alone;  // a list head whose context had nothing parked or returning
   logic held_pick_found;
   logic [HeldW-1:0] held_pick;
   logic held_free_found;
@@ -97,17 +99,19 @@ module unv_xlat_dispatch
 
   // PORT
   // The last parked place is kept for host reads, which controller-to-host requests would fill.
-  // A returning held request goes first, and the port waits for that cycle. The ready comes
-  // from registers alone, so a controller-to-host request that finds only the last place free
-  // goes to the held store and returns once a place below it is free.
+  // A returning held request goes first, and the port waits for that cycle. The ready is a
+  // register loaded from the next state, so a controller-to-host request that finds only the
+  // last place free goes to the held store and returns once a place below it is free.
   function automatic logic park_room(unv_dir_e dir, logic [ParkW-1:0] count);
     return (dir == DIR_H2C) ? (count != ParkW'(NUM_PARKED)) : (count < ParkW'(NUM_PARKED - 1));
   endfunction
 
   logic port_divert;
+  logic port_ready;
+  logic port_ready_next;
 
-  assign xreq.ready = !clear && !release_valid && !held_full && (parked_count != ParkW'(NUM_PARKED));
-  assign port_take = xreq.valid && xreq.ready;
+  assign xreq.ready = port_ready;
+  assign port_take = xreq.valid && port_ready;
   assign port_divert = !park_room(xreq.dir, parked_count);
   assign release_take = release_valid && !clear && park_room(release_word.dir, parked_count);
 
@@ -165,19 +169,30 @@ module unv_xlat_dispatch
 
   // HELD STORE
   // A list head may go back once its context has nothing parked and nothing on its way back
+  // The compare with the parked and returning contexts is registered, so a head goes back a
+  // cycle after its context is free. The entry cannot change meanwhile, since a slot is never
+  // freed and written in the same cycle, and no request of a context with a list is parked.
+  logic [NUM_HELD-1:0] held_alone_next;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HELD; h++) begin
+      held_alone_next[h] = held_valid[h] && held_head[h] &&
+          !(release_valid && release_ctx == held_ctx[h]);
+      for (int c = 0; c < NUM_PARKED; c++) begin
+        if (parked_valid[c] && parked[c].ctx == held_ctx[h]) begin
+          held_alone_next[h] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     held_free_found = 1'b0;
     held_free = '0;
     held_pick_found = 1'b0;
     held_pick = '0;
     for (int h = NUM_HELD - 1; h >= 0; h--) begin
-      held_ready[h] = held_valid[h] && held_head[h] &&
-          !(release_valid && release_ctx == held_ctx[h]);
-      for (int c = 0; c < NUM_PARKED; c++) begin
-        if (parked_valid[c] && parked[c].ctx == held_ctx[h]) begin
-          held_ready[h] = 1'b0;
-        end
-      end
+      held_ready[h] = held_valid[h] && held_alone[h];
       if (!held_valid[h]) begin
         held_free_found = 1'b1;
         held_free = HeldW'(h);
@@ -208,8 +223,10 @@ module unv_xlat_dispatch
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       held_valid <= '0;
+      held_alone <= '0;
       release_valid <= 1'b0;
     end else begin
+      held_alone <= held_alone_next;
       if (held_release) begin
         held_valid[held_pick] <= 1'b0;
         if (held_linked[held_pick]) begin
@@ -391,17 +408,23 @@ module unv_xlat_dispatch
   end
 
   // Parked list: the dispatched entry leaves, the rest close up, an arrival that waits joins
+  logic parked_leave;
+  logic parked_join;
+  logic [ParkW-1:0] parked_rest;
+  logic [ParkW-1:0] parked_count_next;
+
+  assign parked_leave = dispatch && (pick != PickW'(NUM_PARKED));
+  assign parked_join = arrival_take && !(dispatch && pick == PickW'(NUM_PARKED));
+  assign parked_rest = parked_count - ParkW'(parked_leave);
+  assign parked_count_next = parked_rest + ParkW'(parked_join);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       parked_valid <= '0;
       parked_count <= '0;
     end else begin
-      logic [ParkW-1:0] count;
-      logic leave;
-      leave = dispatch && (pick != PickW'(NUM_PARKED));
-      count = parked_count - ParkW'(leave);
       for (int c = 0; c < NUM_PARKED; c++) begin
-        if (leave && c >= int'(pick)) begin
+        if (parked_leave && c >= int'(pick)) begin
           if (c + 1 < NUM_PARKED) begin
             parked[c] <= parked[c+1];
             parked_valid[c] <= parked_valid[c+1];
@@ -410,12 +433,38 @@ module unv_xlat_dispatch
           end
         end
       end
-      if (arrival_take && !(dispatch && pick == PickW'(NUM_PARKED))) begin
-        parked[count[ParkW-2:0]] <= arrival_request;
-        parked_valid[count[ParkW-2:0]] <= 1'b1;
-        count = count + 1'b1;
+      if (parked_join) begin
+        parked[parked_rest[ParkW-2:0]] <= arrival_request;
+        parked_valid[parked_rest[ParkW-2:0]] <= 1'b1;
       end
-      parked_count <= count;
+      parked_count <= parked_count_next;
+    end
+  end
+
+  // PORT READY
+  // Low in every cleared cycle, while a held request returns, and when the parking places or
+  // the held store will be full
+  logic release_next;
+  logic [NUM_HELD-1:0] held_valid_next;
+
+  always_comb begin
+    release_next = held_release || (release_valid && !release_take);
+    held_valid_next = held_valid;
+    if (held_release) begin
+      held_valid_next[held_pick] = 1'b0;
+    end
+    if (port_take && port_hold) begin
+      held_valid_next[held_free] = 1'b1;
+    end
+    port_ready_next = !clear_next && (clear || (!release_next && !(&held_valid_next) &&
+        (parked_count_next != ParkW'(NUM_PARKED))));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_ready <= 1'b0;
+    end else begin
+      port_ready <= port_ready_next;
     end
   end
 

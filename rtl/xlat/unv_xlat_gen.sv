@@ -7,6 +7,7 @@ module unv_xlat_gen
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // JOB
     input  logic                             job_valid,
@@ -423,7 +424,7 @@ module unv_xlat_gen
   assign seg_discard = x_phase && (x_kind == XD_BUCKET);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       seg_valid <= 1'b0;
     end else if (out_free) begin
       seg_valid <= step;

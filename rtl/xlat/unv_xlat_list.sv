@@ -10,6 +10,7 @@ module unv_xlat_list
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
     input logic quiesce,
 
     // DISPATCH
@@ -117,13 +118,13 @@ module unv_xlat_list
         list_grant[k] = 1'b1;
       end
     end
-    if (!rd_free || clear) begin
+    if (!rd_free || clear || clear_next) begin
       list_grant = '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       rd.req_valid <= 1'b0;
       rd_pointer   <= '0;
     end else if (rd_slot) begin

@@ -488,6 +488,28 @@ module tb_unv_xlat;
     end
   endtask
 
+  // Controller clear as the sequencer announces it, a cycle ahead. Every handshake output is
+  // low in each cleared cycle, and the request port opens in the first cycle after.
+  task automatic soft_clear();
+    @(negedge clk);
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b1;
+    for (int unsigned k = 1; k <= NumCtx + 64; k++) begin
+      @(negedge clk);
+      ctrl.clear_start_next = 1'b0;
+      if (k == NumCtx + 64) ctrl.clear_next = 1'b0;
+      if (xreq.ready || seg.valid || rd.req_valid) begin
+        $error("handshake output high in clear cycle %0d", k);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    if (!xreq.ready) begin
+      $error("request port closed in the first cycle after the clear");
+      errors++;
+    end
+  endtask
+
   initial begin
     command_t mix[$];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -498,8 +520,9 @@ module tb_unv_xlat;
     ctrl.run = 1'b0;
     ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
-    ctrl.clear = 1'b0;
-    ctrl.clear_func = 1'b0;
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b1;
+    ctrl.clear_func_next = 1'b0;
     ctrl.gen = '0;
     ctrl.iosqes = 4'd6;
     ctrl.iocqes = 4'd4;
@@ -510,9 +533,9 @@ module tb_unv_xlat;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    ctrl.clear <= 1'b1;
+    ctrl.clear_start_next <= 1'b0;
     repeat (NumCtx + 64) @(posedge clk);
-    ctrl.clear <= 1'b0;
+    ctrl.clear_next <= 1'b0;
     ctrl.run   <= 1'b1;
     @(posedge clk);
 
@@ -542,16 +565,7 @@ module tb_unv_xlat;
     repeat (20) @(posedge clk);
 
     // Soft clear, then the same contexts again from their first request
-    @(negedge clk);
-    ctrl.clear = 1'b1;
-    repeat (NumCtx + 64) begin
-      @(negedge clk);
-      if (xreq.ready) begin
-        $error("request port ready during clear");
-        errors++;
-      end
-    end
-    ctrl.clear = 1'b0;
+    soft_clear();
     mix.delete();
     for (int unsigned k = 0; k < 6; k++) begin
       command_t cmd;
