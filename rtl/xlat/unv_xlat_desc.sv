@@ -619,6 +619,8 @@ module unv_xlat_desc
   logic [28:0] skip_end;
   logic [31:0] skip_gap;
   logic [31:0] skip_len;  // head length, taken with the gap
+  logic skip_none;  // the walk stands at the request
+  logic skip_whole;  // the head ends before the request
 
   assign skip_busy = (skip_state != SK_IDLE);
   assign trim_len = skip_len - skip_gap;
@@ -628,8 +630,8 @@ module unv_xlat_desc
     skip_pop  = 1'b0;
     skip_trim = 1'b0;
     skip_high = (skip_state == SK_HIGH);
-    if (skip_state == SK_ACT && head_kind != XD_MARK && skip_gap != '0) begin
-      if (skip_len <= skip_gap) begin
+    if (skip_state == SK_ACT && head_kind != XD_MARK && !skip_none) begin
+      if (skip_whole) begin
         skip_pop = 1'b1;
       end else begin
         skip_trim = 1'b1;
@@ -650,9 +652,12 @@ module unv_xlat_desc
           end
         end
         SK_GAP: begin
+          // The compares are made here, so the pop or trim does not wait on them
           if (head_valid) begin
             skip_gap   <= 32'(skip_end - skip_cur);
             skip_len   <= head_len;
+            skip_none  <= (skip_end == skip_cur);
+            skip_whole <= (head_len <= 32'(skip_end - skip_cur));
             skip_state <= SK_ACT;
           end
         end
