@@ -475,6 +475,7 @@ module unv_xlat
 
   // SEGMENT GENERATORS
   logic [1:0] out_valid;
+  logic [1:0] out_valid_next;
   logic [1:0] out_ready;
   logic [CTX_W-1:0] out_ctx[2];
   unv_dir_e out_dir[2];
@@ -548,6 +549,7 @@ module unv_xlat
         .park_pi_boff  (gen_park_pi_boff[d]),
         .park_pi_addr  (gen_park_pi_addr[d]),
         .seg_valid     (out_valid[d]),
+        .seg_valid_next(out_valid_next[d]),
         .seg_ready     (out_ready[d]),
         .seg_ctx       (out_ctx[d]),
         .seg_dir       (out_dir[d]),
@@ -565,27 +567,26 @@ module unv_xlat
 
   // SEGMENT PORT
   // The generators take turns a segment at a time. A segment offered and not taken stays on
-  // the port, so the choice is held until it goes.
+  // the port, so the choice is held until it goes. The choice is made a cycle ahead from the
+  // generators' next valids, so the port is a register and a 2:1 select.
   logic out_pick;
   logic out_turn;
-  logic out_held;
-  logic out_held_pick;
+  logic out_turn_next;
+  logic out_pick_next;
 
-  assign out_pick = out_held ? out_held_pick : ((out_valid == 2'b11) ? out_turn : out_valid[1]);
   assign out_ready[0] = seg.ready && !out_pick;
   assign out_ready[1] = seg.ready && out_pick;
+  assign out_turn_next = (seg.valid && seg.ready) ? !out_pick : out_turn;
+  assign out_pick_next = (seg.valid && !seg.ready) ? out_pick :
+      ((out_valid_next == 2'b11) ? out_turn_next : out_valid_next[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       out_turn <= 1'b0;
-      out_held <= 1'b0;
-      out_held_pick <= 1'b0;
+      out_pick <= 1'b0;
     end else begin
-      out_held <= seg.valid && !seg.ready;
-      out_held_pick <= out_pick;
-      if (seg.valid && seg.ready) begin
-        out_turn <= !out_pick;
-      end
+      out_turn <= out_turn_next;
+      out_pick <= out_pick_next;
     end
   end
 

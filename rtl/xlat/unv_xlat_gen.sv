@@ -63,6 +63,7 @@ module unv_xlat_gen
 
     // SEGMENTS
     output logic                          seg_valid,
+    output logic                          seg_valid_next,
     input  logic                          seg_ready,
     output logic            [  CTX_W-1:0] seg_ctx,
     output unv_dir_e                      seg_dir,
@@ -423,11 +424,13 @@ module unv_xlat_gen
   logic seg_discard;
   assign seg_discard = x_phase && (x_kind == XD_BUCKET);
 
+  assign seg_valid_next = !clear_next && (out_free ? step : seg_valid);
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_next) begin
+    if (!rst_n) begin
       seg_valid <= 1'b0;
-    end else if (out_free) begin
-      seg_valid <= step;
+    end else begin
+      seg_valid <= seg_valid_next;
     end
   end
 
