@@ -72,6 +72,22 @@ module unv_buf
     return request;
   endfunction
 
+  // CLEAR
+  logic clear;
+  logic clear_start_unused;
+  logic clear_func_unused;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start_unused),
+      .clear_func      (clear_func_unused)
+  );
+
   // PORT INPUTS
   logic [NumPorts-1:0] in_valid;
   logic [NumPorts-1:0] ready;
@@ -115,21 +131,19 @@ module unv_buf
   // READY FLOPS
   // A port's ready means its queue holds at most one request, so a push never waits on the
   // pop of the same cycle. The landing port's means every landing queue has a free slot.
+  // Every ready is low in exactly the clear cycles, from the announcement.
   logic [ NumQueued-1:0] port_full_next;
   logic [NumTargets-1:0] land_full_next;
   logic                  order_room_next;
-  logic [  NumPorts-1:0] ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q <= '1;
+      ready <= '0;
     end else begin
-      ready_q <= {!(|land_full_next) && order_room_next, ~port_full_next};
+      ready <= {NumPorts{!ctrl.clear_next}} &
+          {!(|land_full_next) && order_room_next, ~port_full_next};
     end
   end
-
-  // The soft clear comes from a flop of the register unit
-  assign ready               = ctrl.clear ? '0 : ready_q;
 
   assign src_rd.req_ready    = ready[PortSrc];
   assign egr_rd.req_ready    = ready[PortEgr];
@@ -662,7 +676,8 @@ module unv_buf
   ) u_alloc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (ctrl.clear),
+      .clear    (clear),
+      .clear_next(ctrl.clear_next),
       .wr_quota (fwcfg.wr_quota),
       .rd_quota (fwcfg.rd_quota),
       .cmd_chunk(cmd_chunk),

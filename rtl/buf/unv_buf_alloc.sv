@@ -7,6 +7,7 @@ module unv_buf_alloc
     input logic                         clk,
     input logic                         rst_n,
     input logic                         clear,
+    input logic                         clear_next,  // the clear of the next cycle
     input logic             [CHUNK_W:0] wr_quota,
     input logic             [CHUNK_W:0] rd_quota,
           unv_chunk_if.buf_             cmd_chunk,
@@ -84,21 +85,47 @@ module unv_buf_alloc
     if (rd_fill) filled[highest_free] = 1'b1;
   end
 
+  // OFFER FLAGS
+  // The readies are copies of the offer flags, low from the announcement for the whole clear
+  logic wr_offer_next;
+  logic rd_offer_next;
+
+  always_comb begin
+    wr_offer_next = wr_offer;
+    rd_offer_next = rd_offer;
+    if (wr_fill) wr_offer_next = 1'b1;
+    else if (wr_taken) wr_offer_next = 1'b0;
+    if (rd_fill) rd_offer_next = 1'b1;
+    else if (rd_taken) rd_offer_next = 1'b0;
+    if (clear) begin
+      wr_offer_next = 1'b0;
+      rd_offer_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_offer              <= 1'b0;
+      rd_offer              <= 1'b0;
+      cmd_chunk.alloc_ready <= 1'b0;
+      pi_chunk.alloc_ready  <= 1'b0;
+    end else begin
+      wr_offer              <= wr_offer_next;
+      rd_offer              <= rd_offer_next;
+      cmd_chunk.alloc_ready <= wr_offer_next && !clear_next;
+      pi_chunk.alloc_ready  <= rd_offer_next && !clear_next;
+    end
+  end
+
   // STATE
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       free_map <= AllFree;
-      wr_offer <= 1'b0;
-      rd_offer <= 1'b0;
       wr_held  <= '0;
       rd_held  <= '0;
       rd_first <= 1'b0;
     end else begin
       free_map <= (free_map & ~filled) | freed;
-      if (wr_fill) wr_offer <= 1'b1;
-      else if (wr_taken) wr_offer <= 1'b0;
-      if (rd_fill) rd_offer <= 1'b1;
-      else if (rd_taken) rd_offer <= 1'b0;
       wr_held <= wr_held + (CHUNK_W + 1)'(wr_fill) - (CHUNK_W + 1)'(wr_free);
       rd_held <= rd_held + (CHUNK_W + 1)'(rd_fill) - (CHUNK_W + 1)'(rd_free);
       if (wr_want && rd_want && (lowest_free == highest_free)) rd_first <= !rd_first;
@@ -111,9 +138,7 @@ module unv_buf_alloc
   end
 
   // OUTPUTS
-  assign cmd_chunk.alloc_ready = wr_offer && !clear;
   assign cmd_chunk.alloc_chunk = wr_offer_chunk;
-  assign pi_chunk.alloc_ready  = rd_offer && !clear;
   assign pi_chunk.alloc_chunk  = rd_offer_chunk;
 
 endmodule

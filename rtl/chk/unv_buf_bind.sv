@@ -7,7 +7,7 @@ bind unv_buf unv_buf_chk #(
 ) u_buf_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .clear          (ctrl.clear),
+    .clear          (clear),
     .land_valid     (land_wr.valid),
     .land_ready     (land_wr.ready),
     .land_pi        (land_wr.pi),

@@ -266,6 +266,10 @@ module unv_buf_chk
   assert property (clear |-> accept == '0)
   else $error("a request was taken during clear");
 
+  a_clear_closed :
+  assert property (clear |-> ready == '0 && !wr_alloc_ready && !rd_alloc_ready)
+  else $error("a ready or a chunk offer was high during clear");
+
   // A queue head that nothing holds off leaves within a few cycles
   for (genvar port = 0; port < NUM_QUEUED; port++) begin : g_progress
     a_head_moves :

@@ -44,6 +44,14 @@ module unv_top_pause_chk
   ) |-> !pause_valid)
   else $error("read pause message offered during the FTL abort");
 
+  // From the cycle after the acknowledge to the last cycle of the clear that follows it
+  localparam int unsigned ClearCycles = NUM_CTX + 64;
+
+  a_pause_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ftl_abort_req && ftl_abort_ack |=>
+                   !pause_valid [* ClearCycles + 1])
+  else $error("read pause message offered between the abort's acknowledge and the clear's end");
+
   // PAUSED TAGS AS THE FTL HAS TAKEN THEM
   // A pause taken during an abort is dropped, and the acknowledge ends every pause. A first
   // beat offered before the pause was taken may still be waiting for its chunk, so only a

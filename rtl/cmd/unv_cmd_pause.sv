@@ -239,9 +239,18 @@ module unv_cmd_pause
     end
   end
 
+  // The discard ends a cycle before the clear starts, so its copy keeps the port quiet in
+  // that cycle and the clear then holds it from its first one
+  logic discard_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) discard_q <= 1'b0;
+    else discard_q <= ftl_discard;
+  end
+
   assign pick  = any_resume ? resume_index : send_index;
   assign taken = out_valid && ftl_rd_pause_ready;
-  assign load  = any_send && (!out_valid || taken) && !ftl_discard;
+  assign load  = any_send && (!out_valid || taken) && !ftl_discard && !discard_q && !clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

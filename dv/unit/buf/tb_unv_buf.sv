@@ -41,6 +41,25 @@ module tb_unv_buf;
       .pi_chunk (pi_chunk.buf_)
   );
 
+  // CLEAR
+  // The unit clears a cycle after the announcement, and from reset until the first edge
+  // after rst_n rises
+  logic unit_clear;
+
+  always_ff @(posedge clk) begin
+    unit_clear <= !rst_n || ctrl.clear_next;
+  end
+
+  task automatic announce_clear(int cycles);
+    @(negedge clk);
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b1;
+    @(negedge clk);
+    ctrl.clear_start_next = 1'b0;
+    repeat (cycles - 1) @(negedge clk);
+    ctrl.clear_next = 1'b0;
+  endtask
+
   // REFERENCE MODEL
   logic [HDATA_W-1:0] model_data [  NumWords];
   logic [HDATA_W-1:0] model_pi   [NumPiWords];
@@ -435,7 +454,7 @@ module tb_unv_buf;
   end
 
   always @(posedge clk) begin
-    if (rst_n && !ctrl.clear) begin
+    if (rst_n && !unit_clear) begin
       if (cmd_chunk.alloc_valid && cmd_chunk.alloc_ready) grant_check(0, cmd_chunk.alloc_chunk);
       if (pi_chunk.alloc_valid && pi_chunk.alloc_ready) grant_check(1, pi_chunk.alloc_chunk);
       if (cmd_chunk.free_valid) begin
@@ -558,11 +577,7 @@ module tb_unv_buf;
     // held across it are taken afterwards
     for (int step = 0; step < cycles; step += 500) begin
       repeat (490) @(posedge clk);
-      @(negedge clk);
-      ctrl.clear = 1'b1;
-      repeat (10) @(posedge clk);
-      @(negedge clk);
-      ctrl.clear = 1'b0;
+      announce_clear(10);
     end
     settle();
   endtask
@@ -702,11 +717,7 @@ module tb_unv_buf;
     wr_alloc_on = 1'b0;
     rd_alloc_on = 1'b0;
     // Soft clear frees every chunk
-    @(negedge clk);
-    ctrl.clear = 1'b1;
-    repeat (8) @(posedge clk);
-    @(negedge clk);
-    ctrl.clear = 1'b0;
+    announce_clear(8);
     @(negedge clk);
     held_wr.delete();
     held_rd.delete();
@@ -736,7 +747,9 @@ module tb_unv_buf;
     void'($urandom(seed));
     driver_seed = seed;
 
-    ctrl.clear = 1'b0;
+    ctrl.clear_next = 1'b0;
+    ctrl.clear_start_next = 1'b0;
+    ctrl.clear_func_next = 1'b0;
     fwcfg.wr_quota = 6'd16;
     fwcfg.rd_quota = 6'd15;
     repeat (4) @(posedge clk);
