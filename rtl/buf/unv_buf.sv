@@ -336,20 +336,22 @@ module unv_buf
 
   // BANK STATUS
   logic [NumTargets-1:0] busy;
-  logic [2:0] merge_valid[NumTargets];
-  logic [BankAddrW-1:0] merge_row[NumTargets][3];
+  logic [NumTargets-1:0] merge_done;
+  logic [3:0] merge_valid[NumTargets];
+  logic [BankAddrW-1:0] merge_row[NumTargets][4];
   logic [HDATA_W-1:0] target_rdata[NumTargets];
 
   // MERGE LOOK-AHEAD
   // A partial write between its read and its write-back holds off every access to its word.
-  // Merge stages 1 and 2 of the next cycle are stages 0 and 1 of this one, so each head is
-  // matched against them a cycle early, for both of its next values, and the pop only picks
-  // the flop input. Stage 0 needs no match, because the ordering bits of a popped slot stay
-  // set for the cycle after its pop and hold off every queued access to its word.
+  // Merge stages 1 and 2 and the held word of the next cycle come from stages 0 to 2 and the
+  // held word of this one, so each head is matched against those a cycle early, for both of
+  // its next values, and the pop only picks the flop input. Stage 0 needs no match, because
+  // the ordering bits of a popped slot stay set for the cycle after its pop and hold off every
+  // queued access to its word.
   function automatic logic merge_ahead_at(logic [2:0] target, logic [BankAddrW-1:0] row);
     logic hit;
     hit = 1'b0;
-    for (int stage = 0; stage < 2; stage++) begin
+    for (int stage = 0; stage < 4; stage++) begin
       if (merge_valid[target][stage] && (merge_row[target][stage] == row)) hit = 1'b1;
     end
     return hit;
@@ -535,7 +537,7 @@ module unv_buf
   for (genvar target = 0; target < NumTargets; target++) begin : g_target
     localparam int unsigned Depth = (target == PiTarget) ? PiDepth : BankDepth;
     localparam int unsigned RowW = $clog2(Depth);
-    logic [RowW-1:0] row_stage[3];
+    logic [RowW-1:0] row_stage[4];
 
     unv_buf_bank #(
         .DEPTH(Depth)
@@ -545,16 +547,18 @@ module unv_buf
         .op_valid   (op_valid[target]),
         .op_write   (op_write[target]),
         .op_partial (op_partial[target]),
+        .op_defer   (land_pop[target]),
         .op_be      (op_be[target]),
         .op_addr    (op_row[target][RowW-1:0]),
         .op_wdata   (op_wdata[target]),
         .busy       (busy[target]),
+        .deferred_done(merge_done[target]),
         .merge_valid(merge_valid[target]),
         .merge_addr (row_stage),
         .rdata      (target_rdata[target])
     );
 
-    for (genvar stage = 0; stage < 3; stage++) begin : g_stage
+    for (genvar stage = 0; stage < 4; stage++) begin : g_stage
       assign merge_row[target][stage] = BankAddrW'(row_stage[stage]);
     end
   end
@@ -665,6 +669,7 @@ module unv_buf
       .push_target(land_target),
       .pop        (land_pop),
       .partial    (land_partial),
+      .merge_done (merge_done),
       .room_next  (order_room_next),
       .done       (land_wr.done)
   );

@@ -63,8 +63,8 @@ module unv_buf_chk
     input logic [NUM_TARGETS-1:0] op_valid,
     input logic [  NUM_PORTS-1:0] target_grant   [NUM_TARGETS],
     input logic [      ROW_W-1:0] op_row         [NUM_TARGETS],
-    input logic [            2:0] merge_valid    [NUM_TARGETS],
-    input logic [      ROW_W-1:0] merge_row      [NUM_TARGETS][3],
+    input logic [            3:0] merge_valid    [NUM_TARGETS],  // stages 0 to 2, held word
+    input logic [      ROW_W-1:0] merge_row      [NUM_TARGETS][4],
     // landing queues
     input logic [NUM_TARGETS-1:0] land_full,
     input logic [NUM_TARGETS-1:0] land_pop,
@@ -234,15 +234,23 @@ module unv_buf_chk
     assert property (busy[target] |-> !op_valid[target])
     else $error("bank %0d granted during its write-back slot", target);
 
-    // The arbiter matches merge stages 1 and 2 only, and leaves stage 0 to the ordering bits
+    // The arbiter matches merge stages 1 and 2 and the held word, and leaves stage 0 to the
+    // ordering bits
     a_no_merge_overlap :
     assert property (op_valid[target] |-> !((merge_valid[target][0] &&
                                              (merge_row[target][0] == op_row[target])) ||
                                             (merge_valid[target][1] &&
                                              (merge_row[target][1] == op_row[target])) ||
                                             (merge_valid[target][2] &&
-                                             (merge_row[target][2] == op_row[target]))))
+                                             (merge_row[target][2] == op_row[target])) ||
+                                            (merge_valid[target][3] &&
+                                             (merge_row[target][3] == op_row[target]))))
     else $error("bank %0d granted a word that a partial write is merging", target);
+
+    // A bank holds one merged word, so a second at stage 2 takes a forced slot
+    a_one_held :
+    assert property (merge_valid[target][3] && merge_valid[target][2] |-> busy[target])
+    else $error("bank %0d has a merged word at stage 2 beside a held one", target);
   end
 
   // ORDERING

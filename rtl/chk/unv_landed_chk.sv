@@ -24,8 +24,8 @@ module unv_landed_chk
     input logic [  NUM_SLOTS-1:0] slot_write,
     input logic [  NUM_SLOTS-1:0] slot_older  [  NUM_SLOTS],
     input logic [      SlotW-1:0] push_slot   [  NUM_PORTS],
-    input logic [            2:0] merge_valid [NUM_TARGETS],
-    input logic [      ROW_W-1:0] merge_row   [NUM_TARGETS][3]
+    input logic [            3:0] merge_valid [NUM_TARGETS],  // stages 0 to 2, held word
+    input logic [      ROW_W-1:0] merge_row   [NUM_TARGETS][4]
 );
 
   default clocking cb @(posedge clk);
@@ -55,7 +55,7 @@ module unv_landed_chk
     logic [2:0] target;
     hit = 1'b0;
     target = word_target(pi, addr[1:0]);
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < 4; stage++) begin
       if (merge_valid[target][stage] && (merge_row[target][stage] == word_row(pi, addr))) begin
         hit = 1'b1;
       end
