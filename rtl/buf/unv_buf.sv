@@ -544,18 +544,18 @@ module unv_buf
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
-        .op_valid   (op_valid[target]),
-        .op_write   (op_write[target]),
-        .op_partial (op_partial[target]),
-        .op_defer   (land_pop[target]),
-        .op_be      (op_be[target]),
-        .op_addr    (op_row[target][RowW-1:0]),
-        .op_wdata   (op_wdata[target]),
-        .busy       (busy[target]),
+        .op_valid     (op_valid[target]),
+        .op_write     (op_write[target]),
+        .op_partial   (op_partial[target]),
+        .op_defer     (land_pop[target]),
+        .op_be        (op_be[target]),
+        .op_addr      (op_row[target][RowW-1:0]),
+        .op_wdata     (op_wdata[target]),
+        .busy         (busy[target]),
         .deferred_done(merge_done[target]),
-        .merge_valid(merge_valid[target]),
-        .merge_addr (row_stage),
-        .rdata      (target_rdata[target])
+        .merge_valid  (merge_valid[target]),
+        .merge_addr   (row_stage),
+        .rdata        (target_rdata[target])
     );
 
     for (genvar stage = 0; stage < 4; stage++) begin : g_stage
@@ -679,14 +679,14 @@ module unv_buf
   unv_buf_alloc #(
       .NUM_CHUNKS(NumChunks)
   ) u_alloc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
       .clear_next(ctrl.clear_next),
-      .wr_quota (fwcfg.wr_quota),
-      .rd_quota (fwcfg.rd_quota),
-      .cmd_chunk(cmd_chunk),
-      .pi_chunk (pi_chunk)
+      .wr_quota  (fwcfg.wr_quota),
+      .rd_quota  (fwcfg.rd_quota),
+      .cmd_chunk (cmd_chunk),
+      .pi_chunk  (pi_chunk)
   );
 
 endmodule
