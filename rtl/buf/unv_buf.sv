@@ -72,6 +72,22 @@ module unv_buf
     return request;
   endfunction
 
+  // CLEAR
+  logic clear;
+  logic clear_start_unused;
+  logic clear_func_unused;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start_unused),
+      .clear_func      (clear_func_unused)
+  );
+
   // PORT INPUTS
   logic [NumPorts-1:0] in_valid;
   logic [NumPorts-1:0] ready;
@@ -115,21 +131,19 @@ module unv_buf
   // READY FLOPS
   // A port's ready means its queue holds at most one request, so a push never waits on the
   // pop of the same cycle. The landing port's means every landing queue has a free slot.
+  // Every ready is low in exactly the clear cycles, from the announcement.
   logic [ NumQueued-1:0] port_full_next;
   logic [NumTargets-1:0] land_full_next;
   logic                  order_room_next;
-  logic [  NumPorts-1:0] ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q <= '1;
+      ready <= '0;
     end else begin
-      ready_q <= {!(|land_full_next) && order_room_next, ~port_full_next};
+      ready <= {NumPorts{!ctrl.clear_next}} &
+          {!(|land_full_next) && order_room_next, ~port_full_next};
     end
   end
-
-  // The soft clear comes from a flop of the register unit
-  assign ready               = ctrl.clear ? '0 : ready_q;
 
   assign src_rd.req_ready    = ready[PortSrc];
   assign egr_rd.req_ready    = ready[PortEgr];
@@ -322,20 +336,22 @@ module unv_buf
 
   // BANK STATUS
   logic [NumTargets-1:0] busy;
-  logic [2:0] merge_valid[NumTargets];
-  logic [BankAddrW-1:0] merge_row[NumTargets][3];
+  logic [NumTargets-1:0] merge_done;
+  logic [3:0] merge_valid[NumTargets];
+  logic [BankAddrW-1:0] merge_row[NumTargets][4];
   logic [HDATA_W-1:0] target_rdata[NumTargets];
 
   // MERGE LOOK-AHEAD
   // A partial write between its read and its write-back holds off every access to its word.
-  // Merge stages 1 and 2 of the next cycle are stages 0 and 1 of this one, so each head is
-  // matched against them a cycle early, for both of its next values, and the pop only picks
-  // the flop input. Stage 0 needs no match, because the ordering bits of a popped slot stay
-  // set for the cycle after its pop and hold off every queued access to its word.
+  // Merge stages 1 and 2 and the held word of the next cycle come from stages 0 to 2 and the
+  // held word of this one, so each head is matched against those a cycle early, for both of
+  // its next values, and the pop only picks the flop input. Stage 0 needs no match, because
+  // the ordering bits of a popped slot stay set for the cycle after its pop and hold off every
+  // queued access to its word.
   function automatic logic merge_ahead_at(logic [2:0] target, logic [BankAddrW-1:0] row);
     logic hit;
     hit = 1'b0;
-    for (int stage = 0; stage < 2; stage++) begin
+    for (int stage = 0; stage < 4; stage++) begin
       if (merge_valid[target][stage] && (merge_row[target][stage] == row)) hit = 1'b1;
     end
     return hit;
@@ -521,26 +537,28 @@ module unv_buf
   for (genvar target = 0; target < NumTargets; target++) begin : g_target
     localparam int unsigned Depth = (target == PiTarget) ? PiDepth : BankDepth;
     localparam int unsigned RowW = $clog2(Depth);
-    logic [RowW-1:0] row_stage[3];
+    logic [RowW-1:0] row_stage[4];
 
     unv_buf_bank #(
         .DEPTH(Depth)
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
-        .op_valid   (op_valid[target]),
-        .op_write   (op_write[target]),
-        .op_partial (op_partial[target]),
-        .op_be      (op_be[target]),
-        .op_addr    (op_row[target][RowW-1:0]),
-        .op_wdata   (op_wdata[target]),
-        .busy       (busy[target]),
-        .merge_valid(merge_valid[target]),
-        .merge_addr (row_stage),
-        .rdata      (target_rdata[target])
+        .op_valid     (op_valid[target]),
+        .op_write     (op_write[target]),
+        .op_partial   (op_partial[target]),
+        .op_defer     (land_pop[target]),
+        .op_be        (op_be[target]),
+        .op_addr      (op_row[target][RowW-1:0]),
+        .op_wdata     (op_wdata[target]),
+        .busy         (busy[target]),
+        .deferred_done(merge_done[target]),
+        .merge_valid  (merge_valid[target]),
+        .merge_addr   (row_stage),
+        .rdata        (target_rdata[target])
     );
 
-    for (genvar stage = 0; stage < 3; stage++) begin : g_stage
+    for (genvar stage = 0; stage < 4; stage++) begin : g_stage
       assign merge_row[target][stage] = BankAddrW'(row_stage[stage]);
     end
   end
@@ -651,6 +669,7 @@ module unv_buf
       .push_target(land_target),
       .pop        (land_pop),
       .partial    (land_partial),
+      .merge_done (merge_done),
       .room_next  (order_room_next),
       .done       (land_wr.done)
   );
@@ -660,13 +679,14 @@ module unv_buf
   unv_buf_alloc #(
       .NUM_CHUNKS(NumChunks)
   ) u_alloc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl.clear),
-      .wr_quota (fwcfg.wr_quota),
-      .rd_quota (fwcfg.rd_quota),
-      .cmd_chunk(cmd_chunk),
-      .pi_chunk (pi_chunk)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .clear_next(ctrl.clear_next),
+      .wr_quota  (fwcfg.wr_quota),
+      .rd_quota  (fwcfg.rd_quota),
+      .cmd_chunk (cmd_chunk),
+      .pi_chunk  (pi_chunk)
   );
 
 endmodule
