@@ -33,6 +33,7 @@ bind unv_regs unv_regs_chk #(
     .run(ctrl.run),
     .quiesce(ctrl.quiesce),
     .clear(ctrl.clear_next),
+    .unit_clear(unit_clear),
     .clear_start(ctrl.clear_start_next),
     .clear_func(ctrl.clear_func_next),
     .clear_flr(ctrl.clear_flr_next),

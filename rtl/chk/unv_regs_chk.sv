@@ -36,6 +36,7 @@ module unv_regs_chk
     input logic                   run,
     input logic                   quiesce,
     input logic                   clear,           // the announcement, a cycle ahead of the units
+    input logic                   unit_clear,      // this unit's own clear
     input logic                   clear_start,
     input logic                   clear_func,
     input logic                   clear_flr,
@@ -67,12 +68,13 @@ module unv_regs_chk
   assert property (rvalid && !rready |=> rvalid && $stable({rid, rdata, rlast}))
   else $error("BAR0 R beat changed before it was taken");
 
+  // The top gates the readies with rst_n, so a cycle of rst_n takes no burst
   a_one_write_burst :
-  assert property (awvalid && awready |=> !awready)
+  assert property (awvalid && awready && rst_n |=> !awready)
   else $error("second write burst accepted before the first ended");
 
   a_one_read_burst :
-  assert property (arvalid && arready |=> !arready)
+  assert property (arvalid && arready && rst_n |=> !arready)
   else $error("second read burst accepted before the first ended");
 
   a_wlast_agrees :
@@ -82,6 +84,10 @@ module unv_regs_chk
   a_no_doorbell_from_clear :
   assert property ($rose(db_valid) |-> !$past(clear))
   else $error("doorbell written during clear was passed on");
+
+  a_no_doorbell_in_clear :
+  assert property (unit_clear |-> !db_valid)
+  else $error("doorbell offered while the units are cleared");
 
   // UNIT TRANSFERS
   a_db_hold :

@@ -126,6 +126,11 @@ module unv_regs
     return (addr & ~(step - 1'b1)) + step;
   endfunction
 
+  // OWN CLEAR STATE
+  logic unit_clear;
+  logic unit_clear_start;
+  logic unit_clear_func;
+
   // WRITE ENGINE
   wstate_e                     w_state_q;
   logic      [  BAR0_ID_W-1:0] w_id_q;
@@ -160,16 +165,26 @@ module unv_regs
   logic      [           31:0] intm;
   logic                        outputs_free;
 
-  // The ready signals look at rst_n itself, because the state behind them is lost in every
-  // cycle that rst_n is low, the first one included.
+  // Handshake outputs are flops loaded from the next state
+  logic                        aw_ready_q;
+  logic                        w_ready_q;
+  logic                        b_valid_q;
+  wstate_e                     w_state_d;
+  logic                        db_valid_d;
+  logic                        db2_valid_d;
+  logic                        mx_valid_d;
+  logic                        outputs_free_d;
+  logic                        w_beat_clear_q;  // the beat was taken during the clear
+
   assign outputs_free = !w_beat_q && !db_valid_q && !db2_valid_q && !mx_valid_q;
-  assign w_open = (w_state_q == W_DATA) && outputs_free;
-  assign s_bar0_awready = rst_n && (w_state_q == W_IDLE);
-  assign s_bar0_wready = rst_n && w_open;
-  assign s_bar0_bvalid = (w_state_q == W_RESP);
+  assign outputs_free_d = !w_fire && !db_valid_d && !db2_valid_d && !mx_valid_d;
+  assign w_open = w_ready_q;
+  assign s_bar0_awready = aw_ready_q;
+  assign s_bar0_wready = w_ready_q;
+  assign s_bar0_bvalid = b_valid_q;
   assign s_bar0_bid = w_id_q;
   assign s_bar0_bresp = AxiOkay;
-  assign w_fire = s_bar0_wvalid && s_bar0_wready;
+  assign w_fire = s_bar0_wvalid && w_ready_q;
   assign w_last = s_bar0_wlast || (w_left_q == '0);
 
   // A data beat is registered before it is decoded, which keeps the late BAR0 inputs off the
@@ -177,9 +192,11 @@ module unv_regs
   // the valid bit alone follows the transfer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_beat_q <= 1'b0;
+      w_beat_q       <= 1'b0;
+      w_beat_clear_q <= 1'b0;
     end else begin
-      w_beat_q <= w_fire;
+      w_beat_q       <= w_fire;
+      w_beat_clear_q <= unit_clear;
     end
   end
 
@@ -197,23 +214,33 @@ module unv_regs
   assign w_db_high = doorbell_dword(w_window + 17'd4, w_data_q[32+:QSZ_W], w_strb_q[5:4]);
   assign w_regs = w_beat_q && (w_decode == DEC_REGS);
 
+  always_comb begin
+    w_state_d = w_state_q;
+    unique case (w_state_q)
+      W_IDLE:  if (s_bar0_awvalid) w_state_d = W_DATA;
+      W_DATA:  if (w_fire && w_last) w_state_d = W_DRAIN;
+      W_DRAIN: if (outputs_free) w_state_d = W_RESP;
+      W_RESP:  if (s_bar0_bready) w_state_d = W_IDLE;
+      default: w_state_d = W_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_state_q <= W_IDLE;
+      w_state_q  <= W_IDLE;
+      aw_ready_q <= 1'b1;
+      w_ready_q  <= 1'b0;
+      b_valid_q  <= 1'b0;
     end else begin
-      unique case (w_state_q)
-        W_IDLE:  if (s_bar0_awvalid) w_state_q <= W_DATA;
-        W_DATA:  if (w_fire && w_last) w_state_q <= W_DRAIN;
-        W_DRAIN: if (outputs_free) w_state_q <= W_RESP;
-        W_RESP:  if (s_bar0_bready) w_state_q <= W_IDLE;
-        default: w_state_q <= W_IDLE;
-      endcase
+      w_state_q  <= w_state_d;
+      aw_ready_q <= (w_state_d == W_IDLE);
+      w_ready_q  <= (w_state_d == W_DATA) && outputs_free_d;
+      b_valid_q  <= (w_state_d == W_RESP);
     end
   end
 
   always_ff @(posedge clk) begin
-    // The address registers load in every idle cycle, which keeps the ready, and rst_n behind
-    // it, off their enables
+    // The address registers load in every idle cycle, which keeps the ready off their enables
     if (w_state_q == W_IDLE) begin
       w_id_q    <= s_bar0_awid;
       w_addr_q  <= s_bar0_awaddr;
@@ -245,32 +272,53 @@ module unv_regs
                                                   (r_decode == DEC_PBA)) && !mx_valid_q &&
       !(w_beat_q && ((w_decode == DEC_TABLE) || (w_decode == DEC_PBA)));
 
-  assign s_bar0_arready = rst_n && (r_state_q == R_IDLE);
-  assign s_bar0_rvalid = (r_state_q == R_DATA);
+  rstate_e                   r_state_d;
+  logic                      ar_ready_q;
+  logic                      r_valid_q;
+  logic                      r_last_q;
+  logic                      r_fire;
+  logic    [            7:0] r_left_d;
+
+  assign s_bar0_arready = ar_ready_q;
+  assign s_bar0_rvalid = r_valid_q;
   assign s_bar0_rid = r_id_q;
   assign s_bar0_rdata = r_data_q;
   assign s_bar0_rresp = AxiOkay;
-  assign s_bar0_rlast = (r_left_q == '0);
+  assign s_bar0_rlast = r_last_q;
+  assign r_fire = r_valid_q && s_bar0_rready;
+
+  always_comb begin
+    r_state_d = r_state_q;
+    unique case (r_state_q)
+      R_IDLE:  if (s_bar0_arvalid) r_state_d = R_ADDR;
+      R_ADDR: begin
+        if (r_decode == DEC_TABLE || r_decode == DEC_PBA) begin
+          if (r_msix_issue) r_state_d = R_WAIT;
+        end else begin
+          r_state_d = R_DATA;
+        end
+      end
+      R_WAIT:  if (msix.rsp_valid) r_state_d = R_DATA;
+      R_DATA: begin
+        if (s_bar0_rready) r_state_d = (r_left_q == '0) ? R_IDLE : R_ADDR;
+      end
+      default: r_state_d = R_IDLE;
+    endcase
+
+    r_left_d = r_left_q;
+    if (r_state_q == R_IDLE) r_left_d = s_bar0_arlen;
+    else if (r_fire) r_left_d = r_left_q - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_state_q <= R_IDLE;
+      r_state_q  <= R_IDLE;
+      ar_ready_q <= 1'b1;
+      r_valid_q  <= 1'b0;
     end else begin
-      unique case (r_state_q)
-        R_IDLE:  if (s_bar0_arvalid) r_state_q <= R_ADDR;
-        R_ADDR: begin
-          if (r_decode == DEC_TABLE || r_decode == DEC_PBA) begin
-            if (r_msix_issue) r_state_q <= R_WAIT;
-          end else begin
-            r_state_q <= R_DATA;
-          end
-        end
-        R_WAIT:  if (msix.rsp_valid) r_state_q <= R_DATA;
-        R_DATA: begin
-          if (s_bar0_rready) r_state_q <= (r_left_q == '0) ? R_IDLE : R_ADDR;
-        end
-        default: r_state_q <= R_IDLE;
-      endcase
+      r_state_q  <= r_state_d;
+      ar_ready_q <= (r_state_d == R_IDLE);
+      r_valid_q  <= (r_state_d == R_DATA);
     end
   end
 
@@ -278,13 +326,13 @@ module unv_regs
     if (r_state_q == R_IDLE) begin
       r_id_q    <= s_bar0_arid;
       r_addr_q  <= s_bar0_araddr;
-      r_left_q  <= s_bar0_arlen;
       r_size_q  <= s_bar0_arsize;
       r_burst_q <= s_bar0_arburst;
-    end else if (s_bar0_rvalid && s_bar0_rready) begin
+    end else if (r_fire) begin
       r_addr_q <= next_addr(r_addr_q, r_size_q, r_burst_q);
-      r_left_q <= r_left_q - 1'b1;
     end
+    r_left_q <= r_left_d;
+    r_last_q <= (r_left_d == '0);
 
     if (r_state_q == R_ADDR && r_decode != DEC_TABLE && r_decode != DEC_PBA) begin
       r_data_q <= (r_decode == DEC_REGS) ? r_regs_data : '0;
@@ -294,25 +342,37 @@ module unv_regs
   end
 
   // DOORBELL TRANSFERS
-  // A window with two doorbells gives the lower one first. Doorbells written while the
-  // units are cleared are dropped, since no queue exists after a clear.
+  // A window with two doorbells gives the lower one first. A doorbell taken during the clear
+  // is dropped, and so is one that would be offered during it, since no queue exists after
+  // a clear.
   assign db.valid = db_valid_q;
   assign db.qid   = db_q.qid;
   assign db.is_cq = db_q.is_cq;
   assign db.value = db_q.value;
+
+  always_comb begin
+    db_valid_d  = db_valid_q;
+    db2_valid_d = db2_valid_q;
+    if (w_beat_q && w_decode == DEC_DB) begin
+      db_valid_d  = (w_db_low.take || w_db_high.take) && !w_beat_clear_q;
+      db2_valid_d = w_db_low.take && w_db_high.take && !w_beat_clear_q;
+    end else if (db_valid_q && db.ready) begin
+      db_valid_d  = db2_valid_q;
+      db2_valid_d = 1'b0;
+    end
+    if (ctrl.clear_next) begin
+      db_valid_d  = 1'b0;
+      db2_valid_d = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       db_valid_q  <= 1'b0;
       db2_valid_q <= 1'b0;
     end else begin
-      if (w_beat_q && w_decode == DEC_DB) begin
-        db_valid_q  <= (w_db_low.take || w_db_high.take) && !ctrl.clear_next;
-        db2_valid_q <= w_db_low.take && w_db_high.take && !ctrl.clear_next;
-      end else if (db_valid_q && db.ready) begin
-        db_valid_q  <= db2_valid_q;
-        db2_valid_q <= 1'b0;
-      end
+      db_valid_q  <= db_valid_d;
+      db2_valid_q <= db2_valid_d;
     end
   end
 
@@ -334,15 +394,22 @@ module unv_regs
   assign msix.req_wstrb  = mx_wstrb_q;
   assign msix.intm       = intm;
 
+  always_comb begin
+    mx_valid_d = mx_valid_q;
+    if (w_beat_q && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
+      mx_valid_d = (w_decode == DEC_TABLE) && (w_strb_q != '0);
+    end else if (r_msix_issue) begin
+      mx_valid_d = 1'b1;
+    end else if (msix.req_ready) begin
+      mx_valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mx_valid_q <= 1'b0;
-    end else if (w_beat_q && (w_decode == DEC_TABLE || w_decode == DEC_PBA)) begin
-      mx_valid_q <= (w_decode == DEC_TABLE) && (w_strb_q != '0);
-    end else if (r_msix_issue) begin
-      mx_valid_q <= 1'b1;
-    end else if (msix.req_ready) begin
-      mx_valid_q <= 1'b0;
+    end else begin
+      mx_valid_q <= mx_valid_d;
     end
   end
 
@@ -361,6 +428,18 @@ module unv_regs
     end
   end
 
+  // OWN CLEAR
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (unit_clear),
+      .clear_start     (unit_clear_start),
+      .clear_func      (unit_clear_func)
+  );
+
   // CONTROLLER REGISTERS AND SEQUENCER
   unv_regs_ctrl #(
       .NUM_CTX(NUM_CTX),
@@ -369,6 +448,9 @@ module unv_regs
   ) u_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (unit_clear),
+      .clear_start    (unit_clear_start),
+      .clear_func     (unit_clear_func),
       .reg_write      (w_regs),
       .write_offset   (w_window[11:0]),
       .write_data     (w_data_q),

@@ -8,6 +8,9 @@ module unv_regs_ctrl
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic                              clear_start,
+    input  logic                              clear_func,
     input  logic                              reg_write,
     input  logic            [           11:0] write_offset,
     input  logic            [BAR0_DATA_W-1:0] write_data,
@@ -140,19 +143,16 @@ module unv_regs_ctrl
   logic                  aqa_bad;
   logic                  clear_end;
   logic                  reset_request;
-  logic                  clear_start;
+  logic                  clear_begin;
   logic                  clear_end_q;
   logic                  flr_end_q;
-  logic                  unit_clear;
-  logic                  unit_clear_start;
-  logic                  unit_clear_func;
 
   assign cc_en = cc_q[CC_EN];
   assign cc_shn = cc_q[CC_SHN_LSB+:2];
   assign func_pend = flr_pend_q || nssr_pend_q;
   assign clear_end = (seq_q == SEQ_CLEAR) && (int'(count_q) == ClearCycles - 1) && !func_pend;
   assign reset_request = !cc_en || func_pend;
-  assign clear_start = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend);
+  assign clear_begin = (seq_d == SEQ_CLEAR) && ((seq_q != SEQ_CLEAR) || func_pend);
 
   always_comb begin
     cc_bad = (cc_q[CC_CSS_LSB+:3] != 3'b000) || (cc_q[CC_MPS_LSB+:4] != 4'd0);
@@ -278,7 +278,7 @@ module unv_regs_ctrl
       ep_flr_done <= flr_end_q;
 
       // A handle quoted before the clear is stale from the announcement on
-      if (clear_start) begin
+      if (clear_begin) begin
         ctrl.gen <= ctrl.gen + 1'b1;
       end
 
@@ -286,7 +286,7 @@ module unv_regs_ctrl
       ctrl.ftl_discard <= (seq_d == SEQ_ABORT);
       ctrl.quiesce <= (seq_d == SEQ_QUIESCE) || (seq_d == SEQ_ABORT) || (seq_d == SEQ_CLEAR);
       ctrl.clear_next <= (seq_d == SEQ_CLEAR);
-      ctrl.clear_start_next <= clear_start;
+      ctrl.clear_start_next <= clear_begin;
       ctrl.clear_func_next <= (seq_d == SEQ_CLEAR) && (func_q || func_pend);
       ctrl.clear_flr_next <= (seq_d == SEQ_CLEAR) && (flr_q || flr_pend_q);
       ctrl.clear_nssr_next <= (seq_d == SEQ_CLEAR) && (nssr_q || nssr_pend_q);
@@ -313,7 +313,7 @@ module unv_regs_ctrl
       // host can write CC and the admin queue registers while the tables are still being
       // cleared. The registered clear start keeps the FTL acknowledge out of these paths, and
       // a write in the same cycle lands after the clear.
-      if (unit_clear_start && unit_clear_func) begin
+      if (clear_start && clear_func) begin
         cc_q   <= '0;
         aqa_q  <= '0;
         asq_q  <= '0;
@@ -361,7 +361,7 @@ module unv_regs_ctrl
       if (seq_q == SEQ_IDLE && seq_d == SEQ_FAULT) begin
         cfs_q <= 1'b1;
       end
-      if (seq_q != SEQ_CLEAR && !unit_clear && (ctrl.fetch_cfs || ctrl.fw_cfs)) begin
+      if (seq_q != SEQ_CLEAR && !clear && (ctrl.fetch_cfs || ctrl.fw_cfs)) begin
         cfs_q <= 1'b1;
       end
       if (seq_q == SEQ_IDLE && cc_shn != 2'b00 && !cc_en) begin
@@ -375,18 +375,6 @@ module unv_regs_ctrl
       end
     end
   end
-
-  // OWN CLEAR
-  unv_clear_stage u_clear (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear_next      (ctrl.clear_next),
-      .clear_start_next(ctrl.clear_start_next),
-      .clear_func_next (ctrl.clear_func_next),
-      .clear           (unit_clear),
-      .clear_start     (unit_clear_start),
-      .clear_func      (unit_clear_func)
-  );
 
   // CONTROLLER STATE TO THE UNITS
   assign ctrl.iosqes      = cc_q[CC_IOSQES_LSB+:4];

@@ -505,7 +505,7 @@ module unv_regs_tb
     fork
       begin
         @(posedge clk);
-        while (ctrl.clear) begin
+        while (ctrl.clear_next) begin
           clear_cycles++;
           @(posedge clk);
         end
@@ -528,16 +528,16 @@ module unv_regs_tb
         bready <= 1'b1;
         do @(posedge clk); while (!bvalid);
         bready <= 1'b0;
-        check(ctrl.clear === 1'b1, "reset clear ended too early for the test");
+        check(ctrl.clear_next === 1'b1, "reset clear ended too early for the test");
         expect32(32'h24, 32'h0003_0001);
         write32(db_addr(0, 0), 32'd1);
-        check(ctrl.clear === 1'b1, "reset clear ended too early for the test");
+        check(ctrl.clear_next === 1'b1, "reset clear ended too early for the test");
       end
     join
     check(clear_cycles + 1 >= ClearCycles, "clear after reset too short");
     repeat (40) @(posedge clk);
     check(events.size() == 0 && !db.valid, "doorbell written during clear was passed on");
-    check(ctrl.clear_func === 1'b0, "clear_func left high");
+    check(ctrl.clear_func_next === 1'b0, "clear_func left high");
   endtask
 
   task automatic step_identity();
@@ -1042,7 +1042,7 @@ module unv_regs_tb
     check(pulse, "no subsystem reset pulse");
     expect32(32'h1C, 32'h10, 32'h10);
     wait_csts(CSTS_RDY, 1'b0, 400);
-    while (ctrl.clear) @(posedge clk);
+    while (ctrl.clear_next) @(posedge clk);
     expect32(32'h14, 32'h0);
     expect32(32'h24, 32'h0);
     expect32(MsixTable + 16 + 12, 32'h1);
@@ -1088,7 +1088,7 @@ module unv_regs_tb
     done_seen = 0;
     for (int i = 0; i < 4 * ClearCycles && !done_seen; i++) begin
       @(posedge clk);
-      if (ctrl.clear) check(ctrl.clear_func, "joined FLR cleared without clear_func");
+      if (ctrl.clear_next) check(ctrl.clear_func_next, "joined FLR cleared without clear_func");
       if (ep_flr_done) done_seen = 1;
     end
     check(done_seen, "no FLR done for the joined FLR");
@@ -1105,9 +1105,9 @@ module unv_regs_tb
     clear_length = 0;
     for (int i = 0; i < cycles; i++) begin
       @(posedge clk);
-      if (ctrl.clear_start) starts++;
+      if (ctrl.clear_start_next) starts++;
       if (ep_flr_done) done_pulses++;
-      length = ctrl.clear ? length + 1 : 0;
+      length = ctrl.clear_next ? length + 1 : 0;
       if (length > clear_length) clear_length = length;
     end
   endtask
@@ -1122,7 +1122,7 @@ module unv_regs_tb
     // An FLR during the clear of an NSSR restarts the clear once, as a function clear
     enable_controller();
     write32(32'h20, NssrMagic);
-    while (!ctrl.clear) @(posedge clk);
+    while (!ctrl.clear_next) @(posedge clk);
     repeat (40) @(posedge clk);
     fork
       begin
@@ -1157,27 +1157,25 @@ module unv_regs_tb
     wait_csts(CSTS_RDY, 1'b1, 200);
     expect32(32'h1C, 32'h1, 32'h3);
 
-    // rst_n for one cycle during the clear of a controller reset: every register resets, no
-    // BAR0 transfer is taken while rst_n is low, and the clear starts over
+    // rst_n for one cycle during the clear of a controller reset: every register resets, a
+    // BAR0 address offered while rst_n is low is lost, and the clear starts over
     write32(32'h14, 32'h0046_0000);
-    while (!ctrl.clear) @(posedge clk);
+    while (!ctrl.clear_next) @(posedge clk);
     repeat (20) @(posedge clk);
     rst_n <= 1'b0;
     awvalid <= 1'b1;
     awaddr <= 32'h24;
     arvalid <= 1'b1;
     araddr <= 32'h24;
-    #1;
-    check(!awready && !arready, "BAR0 ready while rst_n is low");
     @(posedge clk);
     awvalid <= 1'b0;
     arvalid <= 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
-    check(ctrl.clear === 1'b1, "no clear after rst_n");
+    check(ctrl.clear_next === 1'b1, "no clear after rst_n");
     expect32(32'h24, 32'h0);
     expect32(32'h14, 32'h0);
-    while (ctrl.clear) @(posedge clk);
+    while (ctrl.clear_next) @(posedge clk);
     expect32(32'h1C, 32'h0);
   endtask
 
