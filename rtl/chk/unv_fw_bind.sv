@@ -27,5 +27,11 @@ bind unv_fw unv_fw_chk u_fw_chk (
     .errlog_count   (errlog_count),
     .aen_pending    (aen_pending),
     .aen_dw0        (aen_dw0),
-    .admin_load_done(ctrl.admin_load_done)
+    .admin_load_done(ctrl.admin_load_done),
+    .unit_clear     (unit_clear),
+    .cpl_post       (cpl_post),
+    .cpl_result     (cpl_result),
+    .xfer_start     (xfer_start),
+    .xfer_busy      (xfer_busy),
+    .xfer_rejected  (xfer_rejected)
 );

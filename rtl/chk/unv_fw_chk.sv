@@ -29,7 +29,13 @@ module unv_fw_chk
     input logic [          4:0] errlog_count,
     input logic [          2:0] aen_pending,
     input logic [         31:0] aen_dw0,
-    input logic                 admin_load_done
+    input logic                 admin_load_done,
+    input logic                 unit_clear,       // the unit's own clear
+    input logic                 cpl_post,
+    input logic [          2:0] cpl_result,
+    input logic                 xfer_start,
+    input logic                 xfer_busy,
+    input logic                 xfer_rejected
 );
 
   default clocking cb @(posedge clk);
@@ -58,6 +64,15 @@ module unv_fw_chk
   // The asynchronous event DW0 names a pending source, and only then
   assert property ((aen_pending == '0) == (aen_dw0 == '0));
   assert property (mbox_valid && mbox_ready |-> mbox_count < 16'd64);
+
+  // CLEAR
+  // Nothing is offered to or taken from the other units while this one is cleared, and a post
+  // made then is rejected as stale and keeps that result through the rest of the clear
+  assert property (unit_clear |-> !fwcpl_valid && !fwxfer_valid && !qcfg_valid && !mbox_ready);
+  assert property (cpl_post && unit_clear && !fwcpl_valid |=> cpl_result == 3'b010);
+  assert property (unit_clear && !cpl_post |=> $stable(cpl_result));
+  assert property (xfer_start && unit_clear && !xfer_busy |=> xfer_rejected && !xfer_busy);
+  assert property (unit_clear && !xfer_start |=> $stable(xfer_rejected));
 
   // The admin load ends with exactly one done pulse
   assert property (admin_load_done |=> !admin_load_done);

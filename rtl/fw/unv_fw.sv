@@ -52,6 +52,35 @@ module unv_fw
   localparam int unsigned IRQ_BITS = 6;
   localparam logic [15:0] NQ_RESET = 16'(NUM_IOQ - 1);
 
+  // OWN CLEAR
+  logic unit_clear;
+  logic unit_clear_start;
+  logic unit_clear_func;
+  logic unit_clear_flr;
+  logic unit_clear_nssr;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (unit_clear),
+      .clear_start     (unit_clear_start),
+      .clear_func      (unit_clear_func)
+  );
+
+  // Reset causes for the firmware's events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_clear_flr  <= 1'b0;
+      unit_clear_nssr <= 1'b0;
+    end else begin
+      unit_clear_flr  <= ctrl.clear_flr_next;
+      unit_clear_nssr <= ctrl.clear_nssr_next;
+    end
+  end
+
   // AXI4-LITE SLAVE
   logic [FW_ADDR_W-1:2] aw_addr;
   logic [FW_DATA_W-1:0] w_data;
@@ -59,6 +88,7 @@ module unv_fw
   logic [FW_ADDR_W-1:0] ar_addr;
   logic [FW_DATA_W-1:0] reg_rdata;
   logic reg_write;
+  logic write_clear;
 
   // REGISTER STATE
   logic [IRQ_BITS-1:0] irq_sticky;
@@ -148,6 +178,7 @@ module unv_fw
   unv_fw_bus u_bus (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (unit_clear),
       .s_fw_awaddr (s_fw_awaddr),
       .s_fw_awvalid(s_fw_awvalid),
       .s_fw_awready(s_fw_awready),
@@ -171,7 +202,8 @@ module unv_fw
       .aw_addr     (aw_addr),
       .w_data      (w_data),
       .w_strb      (w_strb),
-      .reg_write   (reg_write)
+      .reg_write   (reg_write),
+      .write_clear (write_clear)
   );
 
   // Word of the coalescing-disable bits, counted from FEAT_CD
@@ -272,10 +304,6 @@ module unv_fw
   logic cpl_post;
   logic xfer_start;
   logic qcfg_start;
-  logic cpl_stale;
-  logic xfer_stale;
-  unv_handle_t cpl_hdl;
-  unv_handle_t xfer_hdl;
 
   assign write_word = {aw_addr, 2'b00};
   assign write_hit = reg_write && (w_strb != '0);
@@ -284,19 +312,13 @@ module unv_fw
   assign qcfg_start = write_hit && (write_word == FW_QCFG_CMD);
   assign mbox_pop = write_hit && (write_word == FW_MBOX_POP) && w_data[0];
   assign evt_pop = write_hit && (write_word == FW_EVT_POP) && w_data[0];
-  assign cpl_hdl.gen = cpl_handle[19:16];
-  assign cpl_hdl.ctx = cpl_handle[CTX_W-1:0];
-  assign xfer_hdl.gen = xfer_handle[19:16];
-  assign xfer_hdl.ctx = xfer_handle[CTX_W-1:0];
-  assign cpl_stale = (cpl_hdl.gen != ctrl.gen) || (int'(cpl_hdl.ctx) >= NUM_CTX);
-  assign xfer_stale = (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
 
   // Features return to their reset values when a function-level reset or NSSR starts its
   // clear, also one that a later function reset restarts. Only the first cycle counts, so
   // firmware can set them while the tables clear.
   logic func_clear_start;
 
-  assign func_clear_start = ctrl.clear_start && ctrl.clear_func;
+  assign func_clear_start = unit_clear_start && unit_clear_func;
 
   always_ff @(posedge clk) begin
     if (!rst_n || func_clear_start) begin
@@ -425,85 +447,18 @@ module unv_fw
     end
   end
 
-  // COMPLETION POST
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
-      fwcpl.valid <= 1'b0;
-      cpl_result  <= '0;
-    end else begin
-      if (fwcpl.valid && fwcpl.ready) begin
-        fwcpl.valid <= 1'b0;
-        cpl_result  <= 3'b001;
-      end
-      if (cpl_post) begin
-        if (fwcpl.valid) begin
-          cpl_result <= 3'b100;
-        end else if (cpl_stale) begin
-          cpl_result <= 3'b010;
-        end else begin
-          fwcpl.valid <= 1'b1;
-          cpl_result  <= 3'b100;
-        end
-      end
-    end
-  end
+  // QUEUE COMMANDS, ADMIN LOAD, COMPLETION AND TRANSFER POSTS
+  logic xfer_finish;
+  logic stale_valid;
+  logic [FW_DATA_W-1:0] stale_handle;
 
-  always_ff @(posedge clk) begin
-    if (cpl_post && !fwcpl.valid) begin
-      fwcpl.ctx <= cpl_hdl.ctx;
-      fwcpl.status <= unv_status_t'(w_data[STATUS_W-1:0]);
-      fwcpl.dw0 <= cpl_dw0;
-      fwcpl.dw1 <= cpl_dw1;
-    end
-  end
-
-  // FIRMWARE TRANSFERS
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
-      fwxfer.valid <= 1'b0;
-      xfer_busy <= 1'b0;
-      xfer_done <= 1'b0;
-      xfer_rejected <= 1'b0;
-      xfer_status <= STATUS_OK;
-    end else begin
-      if (fwxfer.valid && fwxfer.ready) begin
-        fwxfer.valid <= 1'b0;
-      end
-      if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
-        xfer_busy   <= 1'b0;
-        xfer_done   <= 1'b1;
-        xfer_status <= fwxfer.done_status;
-      end
-      if (xfer_start && !xfer_busy) begin
-        xfer_done   <= 1'b0;
-        xfer_status <= STATUS_OK;
-        if (xfer_stale) begin
-          xfer_rejected <= 1'b1;
-        end else begin
-          xfer_rejected <= 1'b0;
-          xfer_busy <= 1'b1;
-          fwxfer.valid <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (xfer_start && !xfer_busy) begin
-      fwxfer.ctx <= xfer_hdl.ctx;
-      fwxfer.dir <= w_data[0] ? DIR_H2C : DIR_C2H;
-      fwxfer.offset <= xfer_offset;
-      fwxfer.len <= xfer_len;
-      fwxfer.total <= xfer_total;
-    end
-  end
-
-  // QUEUE CONFIGURATION AND ADMIN LOAD
   unv_fw_qcfg #(
-      .NQ(NQ)
+      .NQ     (NQ),
+      .NUM_CTX(NUM_CTX)
   ) u_qcfg (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (unit_clear),
       .ctrl      (ctrl),
       .qcfg      (qcfg),
       .qstate    (qstate),
@@ -522,7 +477,28 @@ module unv_fw
       .done      (qcfg_done),
       .error     (qcfg_error),
       .op        (qcfg_op),
-      .done_pulse(qcfg_done_pulse)
+      .done_pulse(qcfg_done_pulse),
+      .write_clear(write_clear),
+      .cpl_post(cpl_post),
+      .xfer_start(xfer_start),
+      .post_status(w_data[STATUS_W-1:0]),
+      .cpl_handle(cpl_handle),
+      .cpl_dw0(cpl_dw0),
+      .cpl_dw1(cpl_dw1),
+      .xfer_handle(xfer_handle),
+      .xfer_offset(xfer_offset),
+      .xfer_len(xfer_len),
+      .xfer_total(xfer_total),
+      .fwcpl(fwcpl),
+      .fwxfer(fwxfer),
+      .cpl_result(cpl_result),
+      .xfer_busy(xfer_busy),
+      .xfer_done(xfer_done),
+      .xfer_rejected(xfer_rejected),
+      .xfer_status(xfer_status),
+      .xfer_finish(xfer_finish),
+      .stale_valid(stale_valid),
+      .stale_handle(stale_handle)
   );
 
   // ERROR LOG
@@ -554,7 +530,8 @@ module unv_fw
   ) u_mbox (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (ctrl.clear),
+      .clear      (unit_clear),
+      .clear_next (ctrl.clear_next),
       .gen        (ctrl.gen),
       .mbox       (mbox),
       .pop        (mbox_pop),
@@ -574,11 +551,10 @@ module unv_fw
       .run             (ctrl.run),
       .shutdown        (ctrl.shutdown),
       .csts            (ctrl.csts),
-      .reset_start     (func_clear_start && (ctrl.clear_flr || ctrl.clear_nssr)),
-      .reset_nssr      (ctrl.clear_nssr),
-      .stale_valid     ((cpl_post && !fwcpl.valid && cpl_stale)
-                        || (xfer_start && !xfer_busy && xfer_stale)),
-      .stale_handle    (cpl_post ? cpl_handle : xfer_handle),
+      .reset_start     (func_clear_start && (unit_clear_flr || unit_clear_nssr)),
+      .reset_nssr      (unit_clear_nssr),
+      .stale_valid     (stale_valid),
+      .stale_handle    (stale_handle),
       .db_evt          (db_evt),
       .fetch_evt       (fetch_evt),
       .dma_evt         (dma_evt),
@@ -609,13 +585,13 @@ module unv_fw
       if (write_hit && (write_word == FW_IRQ_STATUS) && w_strb[0]) begin
         irq_sticky <= irq_sticky & ~w_data[IRQ_BITS-1:0];
       end
-      if (xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx)) begin
+      if (xfer_finish) begin
         irq_sticky[FW_IRQ_XFER] <= 1'b1;
       end
       if (qcfg_done_pulse) begin
         irq_sticky[FW_IRQ_QCFG] <= 1'b1;
       end
-      if (ctrl.clear) begin
+      if (unit_clear) begin
         cfs_set <= 1'b0;
       end else if (write_hit && (write_word == FW_CTRL) && w_strb[0] && w_data[0]) begin
         cfs_set <= 1'b1;

@@ -4,6 +4,7 @@ module unv_fw_bus
 (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            clear,
     input  logic            [FW_ADDR_W-1:0] s_fw_awaddr,
     input  logic                            s_fw_awvalid,
     output logic                            s_fw_awready,
@@ -29,7 +30,8 @@ module unv_fw_bus
     output logic [FW_ADDR_W-1:2] aw_addr,    // byte lanes come from the strobes
     output logic [FW_DATA_W-1:0] w_data,
     output logic [FW_STRB_W-1:0] w_strb,
-    output logic                 reg_write   // pulse, a register write outside the window
+    output logic                 reg_write,  // pulse, a register write outside the window
+    output logic                 write_clear // the write was completed during the clear
 );
 
   // A window read waits in BUS_WIN_READ for its data, and a window write leaves
@@ -46,6 +48,7 @@ module unv_fw_bus
   logic w_held;
   logic ar_held;
   bus_state_e bus_state;
+  bus_state_e bus_state_d;
   logic win_req;  // window request offered and not yet taken
   logic bus_is_read;
   logic [11:2] win_offset;
@@ -55,94 +58,135 @@ module unv_fw_bus
   logic start_write;
   logic in_window_ar;
   logic in_window_aw;
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  logic aw_held_d;
+  logic w_held_d;
+  logic ar_held_d;
+  logic b_valid_q;
+  logic r_valid_q;
+  logic win_we_q;
 
   // AXI4-LITE CHANNELS
-  // No transfer is taken while rst_n is low, because it would be lost to the reset
-  assign s_fw_awready = rst_n && !aw_held;
-  assign s_fw_wready = rst_n && !w_held;
-  assign s_fw_arready = rst_n && !ar_held;
+  // Each ready is the flop of its channel being free
+  logic aw_ready_q;
+  logic w_ready_q;
+  logic ar_ready_q;
+
+  assign s_fw_awready = aw_ready_q;
+  assign s_fw_wready = w_ready_q;
+  assign s_fw_arready = ar_ready_q;
   assign s_fw_bresp = 2'b00;
   assign s_fw_rresp = 2'b00;
-  assign s_fw_bvalid = (bus_state == BUS_BRESP);
-  assign s_fw_rvalid = (bus_state == BUS_RRESP);
+  assign s_fw_bvalid = b_valid_q;
+  assign s_fw_rvalid = r_valid_q;
   assign s_fw_rdata = read_data;
 
+  assign aw_fire = s_fw_awvalid && aw_ready_q;
+  assign w_fire = s_fw_wvalid && w_ready_q;
+  assign ar_fire = s_fw_arvalid && ar_ready_q;
   assign in_window_ar = (ar_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
   assign in_window_aw = (aw_addr[FW_ADDR_W-1:12] == FW_WINDOW[FW_ADDR_W-1:12]);
   assign start_read = (bus_state == BUS_IDLE) && ar_held;
   assign start_write = (bus_state == BUS_IDLE) && !ar_held && aw_held && w_held;
   assign reg_write = start_write && !in_window_aw;
 
+  always_comb begin
+    aw_held_d = aw_held || aw_fire;
+    w_held_d = w_held || w_fire;
+    ar_held_d = ar_held || ar_fire;
+    bus_state_d = bus_state;
+    case (bus_state)
+      BUS_IDLE: begin
+        if (start_read) begin
+          ar_held_d = 1'b0;
+          bus_state_d = in_window_ar ? BUS_WIN_READ : BUS_RRESP;
+        end else if (start_write) begin
+          aw_held_d = 1'b0;
+          w_held_d = 1'b0;
+          if (!in_window_aw) begin
+            bus_state_d = BUS_BRESP;
+          end else if (w_strb == '1) begin
+            bus_state_d = BUS_WIN_WRITE;
+          end else begin
+            bus_state_d = BUS_WIN_READ;
+          end
+        end
+      end
+      BUS_WIN_READ: begin
+        if (win.rsp_valid) begin
+          bus_state_d = bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
+        end
+      end
+      BUS_WIN_WRITE: begin
+        if (!win_req) begin
+          bus_state_d = BUS_BRESP;
+        end
+      end
+      BUS_BRESP: begin
+        if (s_fw_bready) begin
+          bus_state_d = BUS_IDLE;
+        end
+      end
+      default: begin
+        if (s_fw_rready) begin
+          bus_state_d = BUS_IDLE;
+        end
+      end
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_held <= 1'b0;
       w_held <= 1'b0;
       ar_held <= 1'b0;
+      aw_ready_q <= 1'b1;
+      w_ready_q <= 1'b1;
+      ar_ready_q <= 1'b1;
       bus_state <= BUS_IDLE;
+      b_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      win_we_q <= 1'b0;
       bus_is_read <= 1'b0;
     end else begin
-      if (s_fw_awvalid && s_fw_awready) begin
-        aw_held <= 1'b1;
+      aw_held <= aw_held_d;
+      w_held <= w_held_d;
+      ar_held <= ar_held_d;
+      aw_ready_q <= !aw_held_d;
+      w_ready_q <= !w_held_d;
+      ar_ready_q <= !ar_held_d;
+      bus_state <= bus_state_d;
+      b_valid_q <= (bus_state_d == BUS_BRESP);
+      r_valid_q <= (bus_state_d == BUS_RRESP);
+      win_we_q <= (bus_state_d == BUS_WIN_WRITE);
+      if (start_read) begin
+        bus_is_read <= 1'b1;
+      end else if (start_write) begin
+        bus_is_read <= 1'b0;
       end
-      if (s_fw_wvalid && s_fw_wready) begin
-        w_held <= 1'b1;
-      end
-      if (s_fw_arvalid && s_fw_arready) begin
-        ar_held <= 1'b1;
-      end
+    end
+  end
 
-      case (bus_state)
-        BUS_IDLE: begin
-          if (start_read) begin
-            ar_held <= 1'b0;
-            bus_is_read <= 1'b1;
-            bus_state <= in_window_ar ? BUS_WIN_READ : BUS_RRESP;
-          end else if (start_write) begin
-            aw_held <= 1'b0;
-            w_held <= 1'b0;
-            bus_is_read <= 1'b0;
-            if (!in_window_aw) begin
-              bus_state <= BUS_BRESP;
-            end else if (w_strb == '1) begin
-              bus_state <= BUS_WIN_WRITE;
-            end else begin
-              bus_state <= BUS_WIN_READ;
-            end
-          end
-        end
-        BUS_WIN_READ: begin
-          if (win.rsp_valid) begin
-            bus_state <= bus_is_read ? BUS_RRESP : BUS_WIN_WRITE;
-          end
-        end
-        BUS_WIN_WRITE: begin
-          if (!win_req) begin
-            bus_state <= BUS_BRESP;
-          end
-        end
-        BUS_BRESP: begin
-          if (s_fw_bready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-        default: begin
-          if (s_fw_rready) begin
-            bus_state <= BUS_IDLE;
-          end
-        end
-      endcase
+  // A write counts as made during the clear when its later channel is taken in a clear cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_clear <= 1'b0;
+    end else if ((aw_fire || w_fire) && aw_held_d && w_held_d) begin
+      write_clear <= clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s_fw_awvalid && s_fw_awready) begin
+    if (aw_fire) begin
       aw_addr <= s_fw_awaddr[FW_ADDR_W-1:2];
     end
-    if (s_fw_wvalid && s_fw_wready) begin
+    if (w_fire) begin
       w_data <= s_fw_wdata;
       w_strb <= s_fw_wstrb;
     end
-    if (s_fw_arvalid && s_fw_arready) begin
+    if (ar_fire) begin
       ar_addr <= s_fw_araddr;
     end
     if (start_read) begin
@@ -179,7 +223,7 @@ module unv_fw_bus
   end
 
   assign win.valid = win_req;
-  assign win.we = (bus_state == BUS_WIN_WRITE);
+  assign win.we = win_we_q;
   assign win.addr = {FW_CHUNK, win_offset, 2'b00};
   assign win.wdata = bus_wdata;
 

@@ -7,6 +7,7 @@ module unv_fw_mbox
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      clear,
+    input  logic                      clear_next,
     input  logic          [GEN_W-1:0] gen,
            unv_mbox_if.fw             mbox,
     input  logic                      pop,          // latch the next entry into the head registers
@@ -30,6 +31,8 @@ module unv_fw_mbox
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic [PTR_W:0] fill;
+  logic [PTR_W:0] fill_d;
+  logic ready_q;
   logic pop_pending;
   logic read_issue;
   logic read_landed;
@@ -39,9 +42,19 @@ module unv_fw_mbox
   entry_t rd_entry;
 
   // PUSH HAS THE PORT, A POP READ WAITS FOR A FREE CYCLE
-  assign push = mbox.valid && mbox.ready;
-  assign mbox.ready = !clear && (fill != (PTR_W + 1)'(DEPTH));
+  // The ready is a flop that says there is room next cycle, and it is low in the clear
+  assign push = mbox.valid && ready_q;
+  assign mbox.ready = ready_q;
   assign read_issue = pop_pending && !push && (fill != '0);
+  assign fill_d = clear ? '0 : fill + (PTR_W + 1)'(push) - (PTR_W + 1)'(read_issue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= !clear_next && (fill_d != (PTR_W + 1)'(DEPTH));
+    end
+  end
 
   assign wr_entry.gen = gen;
   assign wr_entry.ctx = mbox.ctx;
@@ -79,7 +92,7 @@ module unv_fw_mbox
       if (read_issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      fill <= fill + (PTR_W + 1)'(push) - (PTR_W + 1)'(read_issue);
+      fill <= fill_d;
 
       if (pop) begin
         // An empty mailbox answers a pop with the valid bit clear

@@ -1,11 +1,14 @@
-// Queue create and delete commands from firmware, and the admin queue load.
+// Firmware commands to the core: queue create and delete, the admin queue load, and the
+// completion and transfer posts.
 module unv_fw_qcfg
   import unv_pkg::*;
 #(
-    parameter int unsigned NQ = 129
+    parameter int unsigned NQ = 129,
+    parameter int unsigned NUM_CTX = 1024
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   clear,
            unv_ctrl_if.fw          ctrl,
            unv_qcfg_if.fw          qcfg,
            unv_qstate_if.reader    qstate,
@@ -24,7 +27,30 @@ module unv_fw_qcfg
     output logic                   done,
     output logic                   error,
     output unv_qop_e               op,
-    output logic                   done_pulse  // raises the queue command interrupt
+    output logic                   done_pulse,  // raises the queue command interrupt
+
+    // Completion and transfer posts
+    input  logic                   write_clear,   // the post was made in the clear
+    input  logic                   cpl_post,      // CPL_STATUS written
+    input  logic                   xfer_start,    // XFER_CTRL written
+    input  logic [   STATUS_W-1:0] post_status,   // CPL_STATUS, or the direction in bit 0
+    input  logic [  FW_DATA_W-1:0] cpl_handle,
+    input  logic [           31:0] cpl_dw0,
+    input  logic [           31:0] cpl_dw1,
+    input  logic [  FW_DATA_W-1:0] xfer_handle,
+    input  logic [           31:0] xfer_offset,
+    input  logic [     XLEN_W-1:0] xfer_len,
+    input  logic [           31:0] xfer_total,
+           unv_fwcpl_if.fw         fwcpl,
+           unv_fwxfer_if.fw        fwxfer,
+    output logic [            2:0] cpl_result,
+    output logic                   xfer_busy,
+    output logic                   xfer_done,
+    output logic                   xfer_rejected,
+    output unv_status_t            xfer_status,
+    output logic                   xfer_finish,   // pulse, the transfer ended
+    output logic                   stale_valid,   // pulse, a post was rejected
+    output logic [  FW_DATA_W-1:0] stale_handle
 );
 
   localparam int unsigned SETTLE_CYCLES = 16;  // a grant in flight reaches sq_busy by then
@@ -43,7 +69,10 @@ module unv_fw_qcfg
   } qcfg_state_e;
 
   admin_state_e admin_state;
+  admin_state_e admin_state_d;
   qcfg_state_e state;
+  logic issue_next;
+  logic valid_q;
   logic [$clog2(SETTLE_CYCLES+1)-1:0] settle_count;
   logic admin_busy;
   logic valid_fw;
@@ -78,11 +107,23 @@ module unv_fw_qcfg
     end
   end
 
-  assign valid_fw = (state == QCFG_ISSUE) && !admin_busy;
+  assign valid_fw = valid_q && (state == QCFG_ISSUE) && !admin_busy;
+  assign issue_next = !clear && (((state == QCFG_IDLE) && take && args_ok) ||
+                                 ((state == QCFG_ISSUE) && !(valid_fw && qcfg.ready)));
+
+  // The valid is a flop of the next state, low in the clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= !ctrl.clear_next &&
+          ((admin_state_d != ADMIN_IDLE) || issue_next);
+    end
+  end
 
   // QUEUE CONTEXT WRITES
   always_comb begin
-    qcfg.valid = admin_busy || valid_fw;
+    qcfg.valid = valid_q;
     qcfg.op = op;
     qcfg.qid = qid;
     qcfg.base = base;
@@ -124,37 +165,29 @@ module unv_fw_qcfg
     end
   end
 
+  always_comb begin
+    admin_state_d = admin_state;
+    case (admin_state)
+      ADMIN_IDLE: if (ctrl.admin_load) admin_state_d = ADMIN_SQ;
+      ADMIN_SQ:   if (valid_q && qcfg.ready) admin_state_d = ADMIN_CQ;
+      default:    if (valid_q && qcfg.ready) admin_state_d = ADMIN_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       admin_state <= ADMIN_IDLE;
       ctrl.admin_load_done <= 1'b0;
     end else begin
-      ctrl.admin_load_done <= 1'b0;
-      case (admin_state)
-        ADMIN_IDLE: begin
-          if (ctrl.admin_load) begin
-            admin_state <= ADMIN_SQ;
-          end
-        end
-        ADMIN_SQ: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_CQ;
-          end
-        end
-        default: begin
-          if (qcfg.ready) begin
-            admin_state <= ADMIN_IDLE;
-            ctrl.admin_load_done <= 1'b1;
-          end
-        end
-      endcase
+      admin_state <= admin_state_d;
+      ctrl.admin_load_done <= (admin_state == ADMIN_CQ) && (admin_state_d == ADMIN_IDLE);
     end
   end
 
   // FIRMWARE COMMANDS
   // A deleted SQ finishes only when its in-flight commands have their CQEs.
   always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
+    if (!rst_n || clear) begin
       state <= QCFG_IDLE;
       op <= QOP_NONE;
       done <= 1'b0;
@@ -204,6 +237,123 @@ module unv_fw_qcfg
           end
         end
       endcase
+    end
+  end
+
+  // POST HANDLE CHECKS
+  // A post is stale from the announcement of a clear to its end, whatever it quotes, since
+  // the command unit is cleared behind it. The generation has already moved on by then.
+  unv_handle_t cpl_hdl;
+  unv_handle_t xfer_hdl;
+  logic        in_clear;
+  logic        cpl_stale;
+  logic        xfer_stale;
+  logic        cpl_take;
+  logic        xfer_take;
+  logic        clear_begin;
+
+  assign cpl_hdl.gen = cpl_handle[19:16];
+  assign cpl_hdl.ctx = cpl_handle[CTX_W-1:0];
+  assign xfer_hdl.gen = xfer_handle[19:16];
+  assign xfer_hdl.ctx = xfer_handle[CTX_W-1:0];
+  assign in_clear = ctrl.clear_next || clear || write_clear;
+  assign cpl_stale = in_clear || (cpl_hdl.gen != ctrl.gen) || (int'(cpl_hdl.ctx) >= NUM_CTX);
+  assign xfer_stale = in_clear || (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
+  assign cpl_take = cpl_post && !fwcpl.valid;
+  assign xfer_take = xfer_start && !xfer_busy;
+  assign clear_begin = ctrl.clear_next && !clear;
+  assign xfer_finish = xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx);
+
+  assign stale_valid = (cpl_take && cpl_stale) || (xfer_take && xfer_stale);
+  assign stale_handle = cpl_post ? cpl_handle : xfer_handle;
+
+  // COMPLETION POST
+  // The announcement drops a completion the command unit has not taken and clears the
+  // result. Later rejections stay readable after the clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwcpl.valid <= 1'b0;
+      cpl_result  <= '0;
+    end else begin
+      if (clear_begin) begin
+        cpl_result <= '0;
+      end
+      if (fwcpl.valid && fwcpl.ready) begin
+        fwcpl.valid <= 1'b0;
+        cpl_result  <= 3'b001;
+      end
+      if (cpl_post) begin
+        if (fwcpl.valid) begin
+          cpl_result <= 3'b100;
+        end else if (cpl_stale) begin
+          cpl_result <= 3'b010;
+        end else begin
+          fwcpl.valid <= 1'b1;
+          cpl_result  <= 3'b100;
+        end
+      end
+      if (ctrl.clear_next) begin
+        fwcpl.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_take) begin
+      fwcpl.ctx <= cpl_hdl.ctx;
+      fwcpl.status <= unv_status_t'(post_status);
+      fwcpl.dw0 <= cpl_dw0;
+      fwcpl.dw1 <= cpl_dw1;
+    end
+  end
+
+  // FIRMWARE TRANSFERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwxfer.valid <= 1'b0;
+      xfer_busy <= 1'b0;
+      xfer_done <= 1'b0;
+      xfer_rejected <= 1'b0;
+      xfer_status <= STATUS_OK;
+    end else begin
+      if (clear_begin) begin
+        xfer_done <= 1'b0;
+        xfer_rejected <= 1'b0;
+        xfer_status <= STATUS_OK;
+      end
+      if (fwxfer.valid && fwxfer.ready) begin
+        fwxfer.valid <= 1'b0;
+      end
+      if (xfer_finish) begin
+        xfer_busy   <= 1'b0;
+        xfer_done   <= 1'b1;
+        xfer_status <= fwxfer.done_status;
+      end
+      if (xfer_take) begin
+        xfer_done   <= 1'b0;
+        xfer_status <= STATUS_OK;
+        if (xfer_stale) begin
+          xfer_rejected <= 1'b1;
+        end else begin
+          xfer_rejected <= 1'b0;
+          xfer_busy <= 1'b1;
+          fwxfer.valid <= 1'b1;
+        end
+      end
+      if (ctrl.clear_next) begin
+        fwxfer.valid <= 1'b0;
+        xfer_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_take) begin
+      fwxfer.ctx <= xfer_hdl.ctx;
+      fwxfer.dir <= post_status[0] ? DIR_H2C : DIR_C2H;
+      fwxfer.offset <= xfer_offset;
+      fwxfer.len <= xfer_len;
+      fwxfer.total <= xfer_total;
     end
   end
 
