@@ -3,8 +3,8 @@ bind unv_pi unv_pi_chk #(
 ) u_pi_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .clear      (ctrl.clear),
-    .discard    (ctrl.ftl_discard),
+    .clear      (unit_clear),
+    .discard    (u_ing.discard),
     .quiesce    (ctrl.quiesce),
     .pi_busy    (ctrl.pi_busy),
     .rd_valid   (egr_rd.req_valid),

@@ -6,8 +6,8 @@ module unv_pi_chk
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   clear,
-    input logic                   discard,
+    input logic                   clear,    // the unit's own clear
+    input logic                   discard,  // the unit's own copy of the FTL abort
     input logic                   quiesce,
     input logic                   pi_busy,
     // buffer ports
@@ -95,7 +95,7 @@ module unv_pi_chk
 
   a_quiet_in_clear :
   assert property (disable iff (!rst_n) clear |-> !(rd_valid || wr_valid || pi_rd_valid ||
-                                                    pi_wr_valid))
+                                                    pi_wr_valid || blk_valid))
   else $error("a buffer request was made during clear");
 
   // EGRESS QUEUES
@@ -153,7 +153,7 @@ module unv_pi_chk
   else $error("pi_busy does not follow the offered beat and the open FTL write packet");
 
   a_egr_no_take_in_clear :
-  assert property (disable iff (!rst_n) clear |-> !(egr_valid && egr_ready))
+  assert property (disable iff (!rst_n) clear |-> !egr_ready)
   else $error("an egress unit was taken during clear");
 
   // FTL READ STREAM
@@ -161,9 +161,11 @@ module unv_pi_chk
   assert property (rd_tvalid && rd_tready && !discard |-> open)
   else $error("FTL read beat taken without a chunk");
 
-  a_no_take_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !rd_tready)
-  else $error("FTL read beat taken during rst_n");
+  // The stream closes in the unit's clear, which follows rst_n too, and the top gates the
+  // ready with rst_n itself
+  a_closed_in_clear :
+  assert property (disable iff (!rst_n) clear |-> !rd_tready && !alloc_valid)
+  else $error("FTL read beat or chunk taken during clear");
 
   a_discard_takes :
   assert property (discard |-> rd_tready)

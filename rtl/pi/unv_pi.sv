@@ -30,13 +30,30 @@ module unv_pi
     input  logic                                 ftl_rd_tlast
 );
 
+  // OWN CLEAR
+  logic unit_clear;
+  logic unit_clear_start_unused;
+  logic unit_clear_func_unused;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (unit_clear),
+      .clear_start     (unit_clear_start_unused),
+      .clear_func      (unit_clear_func_unused)
+  );
+
   // EGRESS
   unv_pi_egr #(
       .PI_EN(PI_EN)
   ) u_egr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (ctrl.clear),
+      .clear        (unit_clear),
+      .clear_next   (ctrl.clear_next),
       .quiesce      (ctrl.quiesce),
       .pi_busy      (ctrl.pi_busy),
       .egr          (egr),
@@ -57,8 +74,9 @@ module unv_pi
   ) u_ing (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (ctrl.clear),
-      .discard      (ctrl.ftl_discard),
+      .clear        (unit_clear),
+      .clear_next   (ctrl.clear_next),
+      .discard_next (ctrl.ftl_discard),
       .ing          (ing),
       .blkchk       (blkchk),
       .ing_wr       (ing_wr),

@@ -7,6 +7,7 @@ module unv_pi_egr
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              clear,
+    input  logic                              clear_next,
     input  logic                              quiesce,
     output logic                              pi_busy,
            unv_egr_if.pi                      egr,
@@ -67,8 +68,8 @@ module unv_pi_egr
   } pi_req_t;
 
   // UNIT ACCEPT
-  logic  unit_full;
-  logic  pi_req_full;
+  logic  unit_full_unused;
+  logic  pi_req_full_unused;
   logic  unit_push;
   unit_t unit_new;
   logic  check_on;
@@ -105,8 +106,14 @@ module unv_pi_egr
   logic [          31:0] next_reftag;
   logic [WORD_OFF_W-1:0] next_last_word;
 
-  assign egr.ready = !next_valid && !unit_full && !pi_req_full && !clear;
-  assign unit_push = egr.valid && egr.ready;
+  // The ready is a flop of the next state, low in the clear
+  logic egr_ready_q;
+  logic next_valid_next;
+  logic unit_full_next;
+  logic pi_req_full_next;
+
+  assign egr.ready = egr_ready_q;
+  assign unit_push = egr.valid && egr_ready_q;
 
   always_ff @(posedge clk) begin
     if (unit_push) begin
@@ -137,10 +144,15 @@ module unv_pi_egr
   logic                  tag_push;
   tag_t                  tag_new;
 
-  assign egr_rd.req_valid = active && !unit_abandon && !tag_full && !clear;
+  logic                  rd_valid_q;
+  logic                  active_next;
+  logic                  abandon_next;
+  logic                  tag_full_next;
+
+  assign egr_rd.req_valid = rd_valid_q;
   assign egr_rd.req_pi = 1'b0;
   assign egr_rd.req_addr = {unit_chunk, word};
-  assign issue = egr_rd.req_valid && egr_rd.req_ready;
+  assign issue = rd_valid_q && egr_rd.req_ready;
   assign tag_push = issue || (active && unit_abandon && !tag_full && !clear);
 
   logic [1:0] word_slot;  // place of the word's block in its PI word
@@ -163,15 +175,31 @@ module unv_pi_egr
   assign finishing = tag_push && tag_new.unit_last;
   assign load = next_valid && (!active || finishing);
 
+  always_comb begin
+    active_next = active;
+    next_valid_next = next_valid;
+    if (load) active_next = 1'b1;
+    else if (finishing) active_next = 1'b0;
+    if (unit_push) next_valid_next = 1'b1;
+    else if (load) next_valid_next = 1'b0;
+    if (clear) begin
+      active_next = 1'b0;
+      next_valid_next = 1'b0;
+    end
+    abandon_next = load ? next_abandon : unit_abandon;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      active     <= 1'b0;
-      next_valid <= 1'b0;
+    if (!rst_n) begin
+      active      <= 1'b0;
+      next_valid  <= 1'b0;
+      egr_ready_q <= 1'b0;
+      rd_valid_q  <= 1'b0;
     end else begin
-      if (load) active <= 1'b1;
-      else if (finishing) active <= 1'b0;
-      if (unit_push) next_valid <= 1'b1;
-      else if (load) next_valid <= 1'b0;
+      active      <= active_next;
+      next_valid  <= next_valid_next;
+      egr_ready_q <= !clear_next && !next_valid_next && !unit_full_next && !pi_req_full_next;
+      rd_valid_q  <= !clear_next && active_next && !abandon_next && !tag_full_next;
     end
   end
 
@@ -196,14 +224,17 @@ module unv_pi_egr
   // a four-word queue, which is released block by block as the data passes stage 1.
   pi_req_t                             pi_req_new;
   pi_req_t                             pi_req_head;
-  logic                                pi_req_empty;
+  logic                                pi_req_empty_unused;
   logic                                pi_req_pop;
   logic                                pi_second;
   logic                                pi_issue;
   logic    [             PiCountW-1:0] pi_used;
   logic                                pi_release;
 
-  logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count_unused;
+  logic    [$clog2(UnitDepth + 1)-1:0] pi_req_count;
+  logic                                pi_rd_valid_q;
+  logic                                pi_req_empty_next;
+  logic    [             PiCountW-1:0] pi_used_next;
   pi_req_t                             pi_req_entries_unused     [UnitDepth];
   logic    [            UnitDepth-1:0] pi_req_entry_valid_unused;
 
@@ -218,27 +249,35 @@ module unv_pi_egr
       .push_data  (pi_req_new),
       .pop        (pi_req_pop),
       .head       (pi_req_head),
-      .empty      (pi_req_empty),
-      .full       (pi_req_full),
-      .count      (pi_req_count_unused),
+      .empty      (pi_req_empty_unused),
+      .full       (pi_req_full_unused),
+      .count      (pi_req_count),
       .entries    (pi_req_entries_unused),
       .entry_valid(pi_req_entry_valid_unused)
   );
 
   assign pi_req_new = '{chunk: egr.chunk, two_words: !egr.lba4k && (egr.nblk > 4'd4)};
-  assign egr_pi_rd.req_valid = !pi_req_empty && (pi_used != PiCountW'(PiDepth)) && !clear;
+  assign egr_pi_rd.req_valid = pi_rd_valid_q;
   assign egr_pi_rd.req_pi = 1'b1;
   assign egr_pi_rd.req_addr = BUF_WADDR_W'({pi_req_head.chunk, pi_second});
-  assign pi_issue = egr_pi_rd.req_valid && egr_pi_rd.req_ready;
+  assign pi_issue = pi_rd_valid_q && egr_pi_rd.req_ready;
   assign pi_req_pop = pi_issue && (pi_second || !pi_req_head.two_words);
+  assign pi_used_next = clear ? '0 : pi_used + PiCountW'(pi_issue) - PiCountW'(pi_release);
+  assign pi_req_empty_next = clear || ((pi_req_count + ($clog2(UnitDepth + 1))'(unit_push && pi_fetch) -
+                                        ($clog2(UnitDepth + 1))'(pi_req_pop)) == '0);
+  assign pi_req_full_next = !clear && ((pi_req_count + ($clog2(UnitDepth + 1))'(unit_push && pi_fetch) -
+                                        ($clog2(UnitDepth + 1))'(pi_req_pop)) == ($clog2(UnitDepth + 1))'(UnitDepth));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      pi_second <= 1'b0;
-      pi_used   <= '0;
+    if (!rst_n) begin
+      pi_second     <= 1'b0;
+      pi_used       <= '0;
+      pi_rd_valid_q <= 1'b0;
     end else begin
-      if (pi_issue) pi_second <= !pi_req_pop;
-      pi_used <= pi_used + PiCountW'(pi_issue) - PiCountW'(pi_release);
+      if (clear) pi_second <= 1'b0;
+      else if (pi_issue) pi_second <= !pi_req_pop;
+      pi_used       <= pi_used_next;
+      pi_rd_valid_q <= !clear_next && !pi_req_empty_next && (pi_used_next != PiCountW'(PiDepth));
     end
   end
 
@@ -252,7 +291,7 @@ module unv_pi_egr
   logic                              head_valid;
   logic                              head_done;
 
-  logic  [$clog2(UnitDepth + 1)-1:0] units_count_unused;
+  logic  [$clog2(UnitDepth + 1)-1:0] units_count;
   unit_t                             units_entries_unused     [UnitDepth];
   logic  [            UnitDepth-1:0] units_entry_valid_unused;
 
@@ -268,13 +307,15 @@ module unv_pi_egr
       .pop        (unit_pop),
       .head       (unit_head),
       .empty      (units_empty),
-      .full       (unit_full),
-      .count      (units_count_unused),
+      .full       (unit_full_unused),
+      .count      (units_count),
       .entries    (units_entries_unused),
       .entry_valid(units_entry_valid_unused)
   );
 
   assign unit_pop = !units_empty && (!head_valid || head_done);
+  assign unit_full_next = !clear && ((units_count + ($clog2(UnitDepth + 1))'(unit_push) -
+                                      ($clog2(UnitDepth + 1))'(unit_pop)) == ($clog2(UnitDepth + 1))'(UnitDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -322,6 +363,9 @@ module unv_pi_egr
       .entries    (tags_entries_unused),
       .entry_valid(tags_entry_valid_unused)
   );
+
+  assign tag_full_next = !clear &&
+      ((tag_count + CountW'(tag_push) - CountW'(pop)) == CountW'(Depth));
 
   logic               data_full_unused;
   logic [HDATA_W-1:0] data_entries_unused     [Depth];
@@ -578,7 +622,8 @@ module unv_pi_egr
       in_packet      <= 1'b0;
       pi_busy        <= 1'b0;
     end else begin
-      egr.done_valid <= (ftl_wr_tvalid && ftl_wr_tready && out_end) || (s2_end && dropping);
+      egr.done_valid <= !clear_next &&
+          ((ftl_wr_tvalid && ftl_wr_tready && out_end) || (s2_end && dropping));
       in_packet      <= in_packet_next;
       pi_busy        <= tvalid_next || in_packet_next;
     end

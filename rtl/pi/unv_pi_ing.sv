@@ -8,7 +8,8 @@ module unv_pi_ing
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 clear,
-    input  logic                                 discard,
+    input  logic                                 clear_next,
+    input  logic                                 discard_next,  // the FTL abort, a cycle ahead
            unv_ing_if.pi                         ing,
            unv_blkchk_if.pi                      blkchk,
            unv_bufwr_if.src                      ing_wr,
@@ -85,8 +86,7 @@ module unv_pi_ing
   logic                     spare_valid;
   logic [      CHUNK_W-1:0] spare_chunk;
   logic [      CHUNK_W-1:0] packet_chunk;
-  logic                     room;
-  logic                     packets_full;
+  logic                     packets_full_unused;
   logic                     accept;
   logic                     take;
   logic                     first;
@@ -98,38 +98,69 @@ module unv_pi_ing
   logic                     in_end;
   logic                     in_bad;
 
-  assign chunk.alloc_valid = !spare_valid && !discard && !clear;
-  assign grant = chunk.alloc_valid && chunk.alloc_ready;
+  // READY AND ALLOCATION FLOPS
+  // Both come from the next state. During the FTL abort the read stream takes every beat and
+  // drops it, and in the clear it takes none.
+  logic discard;  // own copy of the FTL abort
+  logic alloc_valid_q;
+  logic tready_q;
+  logic open_next;
+  logic spare_next;
+  logic skip_next;
+  logic room_next;
+  logic packets_full_next;
+
+  assign chunk.alloc_valid = alloc_valid_q;
+  assign ftl_rd_tready = tready_q;
+  assign grant = alloc_valid_q && chunk.alloc_ready;
   assign chunk.free_valid = 1'b0;
   assign chunk.free_dir = DIR_C2H;
   assign chunk.free_chunk = '0;
 
-  // Nothing is taken in a cycle of rst_n, before the clear that follows it has started
-  assign ftl_rd_tready = rst_n && !clear &&
-      (discard || skip || (room && (open || (spare_valid && !packets_full))));
-  assign take = ftl_rd_tvalid && ftl_rd_tready;
+  assign take = ftl_rd_tvalid && tready_q;
   assign accept = take && !discard && !skip;
   assign first = accept && !open;
   assign beat_chunk = open ? packet_chunk : spare_chunk;
 
+  always_comb begin
+    open_next = open;
+    spare_next = spare_valid;
+    skip_next = skip;
+    if (discard || (accept && in_end)) open_next = 1'b0;
+    else if (first) open_next = 1'b1;
+    if (grant) spare_next = 1'b1;
+    else if (first) spare_next = 1'b0;
+    if (discard || (skip && take && ftl_rd_tlast)) skip_next = 1'b0;
+    else if (accept && in_end && !ftl_rd_tlast) skip_next = 1'b1;
+    if (clear) begin
+      open_next  = 1'b0;
+      spare_next = 1'b0;
+      skip_next  = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      open        <= 1'b0;
-      spare_valid <= 1'b0;
-      skip        <= 1'b0;
+    if (!rst_n) begin
+      open          <= 1'b0;
+      spare_valid   <= 1'b0;
+      skip          <= 1'b0;
+      discard       <= 1'b0;
+      alloc_valid_q <= 1'b0;
+      tready_q      <= 1'b0;
     end else begin
-      if (discard || (accept && in_end)) open <= 1'b0;
-      else if (first) open <= 1'b1;
-      if (grant) spare_valid <= 1'b1;
-      else if (first) spare_valid <= 1'b0;
-      if (discard || (skip && take && ftl_rd_tlast)) skip <= 1'b0;
-      else if (accept && in_end && !ftl_rd_tlast) skip <= 1'b1;
+      open          <= open_next;
+      spare_valid   <= spare_next;
+      skip          <= skip_next;
+      discard       <= discard_next;
+      alloc_valid_q <= !clear_next && !discard_next && !spare_next;
+      tready_q      <= !clear_next && (discard_next || skip_next ||
+                                       (room_next && (open_next || (spare_next && !packets_full_next))));
     end
   end
 
   // Packet opened at its first beat, for the unit's host segments
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       ing.open_valid <= 1'b0;
       blkchk.open_valid <= 1'b0;
     end else begin
@@ -326,7 +357,7 @@ module unv_pi_ing
 
   assign packet_new = '{cfg: cfg_read, ref_first: open_ref, first_blk: open_count[NLB_W-1:0]};
 
-  logic [1:0] packets_count_unused;
+  logic [1:0] packets_count;
   packet_t packets_entries_unused[2];
   logic [1:0] packets_entry_valid_unused;
 
@@ -342,8 +373,8 @@ module unv_pi_ing
       .pop        (packet_pop),
       .head       (packet_head),
       .empty      (packet_empty),
-      .full       (packets_full),
-      .count      (packets_count_unused),
+      .full       (packets_full_unused),
+      .count      (packets_count),
       .entries    (packets_entries_unused),
       .entry_valid(packets_entry_valid_unused)
   );
@@ -352,7 +383,7 @@ module unv_pi_ing
   beat_t queue_new;
   beat_t queue_head;
   logic  queue_empty;
-  logic  queue_full;
+  logic  queue_full_unused;
   logic  queue_pop;
 
   always_comb begin
@@ -368,7 +399,7 @@ module unv_pi_ing
     queue_new.bad       = in_bad;
   end
 
-  logic [$clog2(Depth + 1)-1:0] landing_count_unused;
+  logic [$clog2(Depth + 1)-1:0] landing_count;
   beat_t landing_entries_unused[Depth];
   logic [Depth-1:0] landing_entry_valid_unused;
 
@@ -384,13 +415,16 @@ module unv_pi_ing
       .pop        (queue_pop),
       .head       (queue_head),
       .empty      (queue_empty),
-      .full       (queue_full),
-      .count      (landing_count_unused),
+      .full       (queue_full_unused),
+      .count      (landing_count),
       .entries    (landing_entries_unused),
       .entry_valid(landing_entry_valid_unused)
   );
 
-  assign room = !queue_full;
+  assign room_next = clear || ((landing_count + ($clog2(Depth + 1))'(accept) -
+                                ($clog2(Depth + 1))'(queue_pop)) != ($clog2(Depth + 1))'(Depth));
+  assign packets_full_next = !clear &&
+      ((packets_count + 2'(packet_push) - 2'(packet_pop)) == 2'd2);
 
   // STAGE 1: BUFFER WRITES
   // The data word and the block's tuple go out on their own ports, and the beat moves on
@@ -415,24 +449,57 @@ module unv_pi_ing
   // A one-beat packet can leave for stage 1 as its settings are read, and is never queued
   assign packet_push = open_q && !(packet_empty && queue_pop && queue_head.last);
 
+  // The write valids are flops of the next stage 1 state
+  logic    wr_valid_q;
+  logic    pi_wr_valid_q;
+  logic    data_fire;
+  logic    pi_fire;
+  logic    s1_valid_next;
+  logic    s1_hold_next;
+  logic    s1_pi_hold_next;
+  logic    s1_pi_write_next;
+  packet_t s1_packet_new;
+
+  assign data_fire   = wr_valid_q && ing_wr.ready;
+  assign pi_fire     = pi_wr_valid_q && ing_pi_wr.ready;
   assign s1_pi_write = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
-  assign s1_data_ok  = s1_hold || (ing_wr.valid && ing_wr.ready);
-  assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || (ing_pi_wr.valid && ing_pi_wr.ready);
+  assign s1_data_ok  = s1_hold || data_fire;
+  assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || pi_fire;
+  assign s1_packet_new = packet_empty ? packet_new : packet_head;
   assign s1_done     = s1_data_ok && s1_pi_ok && !track_full;
   assign s1_advance  = s1_valid && s1_done && s2_ready;
 
+  always_comb begin
+    s1_valid_next   = s1_valid;
+    s1_hold_next    = s1_hold || data_fire;
+    s1_pi_hold_next = s1_pi_hold || pi_fire;
+    if (s1_ready) begin
+      s1_valid_next   = queue_pop;
+      s1_hold_next    = 1'b0;
+      s1_pi_hold_next = 1'b0;
+    end
+    if (clear) begin
+      s1_valid_next   = 1'b0;
+      s1_hold_next    = 1'b0;
+      s1_pi_hold_next = 1'b0;
+    end
+    s1_pi_write_next = queue_pop ?
+        (PI_EN && s1_packet_new.cfg.pi_en && queue_head.blk_end) : s1_pi_write;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s1_valid   <= 1'b0;
-      s1_hold    <= 1'b0;
-      s1_pi_hold <= 1'b0;
-    end else if (s1_ready) begin
-      s1_valid   <= queue_pop;
-      s1_hold    <= 1'b0;
-      s1_pi_hold <= 1'b0;
+    if (!rst_n) begin
+      s1_valid      <= 1'b0;
+      s1_hold       <= 1'b0;
+      s1_pi_hold    <= 1'b0;
+      wr_valid_q    <= 1'b0;
+      pi_wr_valid_q <= 1'b0;
     end else begin
-      if (ing_wr.valid && ing_wr.ready) s1_hold <= 1'b1;
-      if (ing_pi_wr.valid && ing_pi_wr.ready) s1_pi_hold <= 1'b1;
+      s1_valid      <= s1_valid_next;
+      s1_hold       <= s1_hold_next;
+      s1_pi_hold    <= s1_pi_hold_next;
+      wr_valid_q    <= !clear_next && s1_valid_next && !s1_hold_next;
+      pi_wr_valid_q <= !clear_next && s1_valid_next && s1_pi_write_next && !s1_pi_hold_next;
     end
   end
 
@@ -440,7 +507,7 @@ module unv_pi_ing
   always_ff @(posedge clk) begin
     if (queue_pop) begin
       s1_beat   <= queue_head;
-      s1_packet <= packet_empty ? packet_new : packet_head;
+      s1_packet <= s1_packet_new;
     end
   end
 
@@ -454,13 +521,13 @@ module unv_pi_ing
     end
   end
 
-  assign ing_wr.valid = s1_valid && !s1_hold && !clear;
+  assign ing_wr.valid = wr_valid_q;
   assign ing_wr.pi = 1'b0;
   assign ing_wr.addr = {s1_beat.chunk, s1_beat.word};
   assign ing_wr.data = s1_beat.data;
   assign ing_wr.be = '1;
 
-  assign ing_pi_wr.valid = s1_valid && s1_pi_write && !s1_pi_hold && !clear;
+  assign ing_pi_wr.valid = pi_wr_valid_q;
   assign ing_pi_wr.pi = 1'b1;
   assign ing_pi_wr.addr = BUF_WADDR_W'({s1_beat.chunk, s1_beat.blk[BLK_IN_UNIT_W-1]});
   assign ing_pi_wr.be = '1;
@@ -480,7 +547,7 @@ module unv_pi_ing
   end
 
   always_ff @(posedge clk) begin
-    if (ing_pi_wr.valid && ing_pi_wr.ready) word_tuples[s1_beat.blk[1:0]] <= host_tuple;
+    if (pi_fire) word_tuples[s1_beat.blk[1:0]] <= host_tuple;
   end
 
   // STAGE 2: BEAT CRC
@@ -600,7 +667,7 @@ module unv_pi_ing
       (BLK_IN_UNIT_W + 1)'(1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       blkchk.taken_valid <= 1'b0;
       blkchk.blk_valid   <= 1'b0;
     end else begin
@@ -623,15 +690,20 @@ module unv_pi_ing
 
   // LANDING
   // A piece or block end waits here until the buffer has reported its writes in the RAM
-  logic blocks_landed;
+  logic blocks_landed_next;
+  logic blk_valid_q;
+  logic report_pop;
+
+  assign report_pop = blk_valid_q && ing.blk_ready;
 
   unv_pi_land u_land (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
-      .data_take    (ing_wr.valid && ing_wr.ready),
+      .clear_next   (clear_next),
+      .data_take    (data_fire),
       .data_done    (ing_wr.done),
-      .pi_take      (ing_pi_wr.valid && ing_pi_wr.ready),
+      .pi_take      (pi_fire),
       .pi_done      (ing_pi_wr.done),
       .push         (s1_advance && (s1_piece_end || s1_beat.blk_end)),
       .push_chunk   (s1_beat.chunk),
@@ -642,15 +714,15 @@ module unv_pi_ing
       .land_valid   (blkchk.land_valid),
       .land_chunk   (blkchk.land_chunk),
       .land_count   (blkchk.land_count),
-      .report_taken (ing.blk_valid && ing.blk_ready),
-      .blocks_landed(blocks_landed)
+      .report_taken (report_pop),
+      .blocks_landed_next(blocks_landed_next)
   );
 
   // BLOCK REPORTS
   report_t report_head;
-  logic    report_empty;
+  logic    report_empty_unused;
 
-  logic [$clog2(ReportDepth + 1)-1:0] reports_count_unused;
+  logic [$clog2(ReportDepth + 1)-1:0] reports_count;
   report_t reports_entries_unused[ReportDepth];
   logic [ReportDepth-1:0] reports_entry_valid_unused;
 
@@ -663,17 +735,32 @@ module unv_pi_ing
       .flush      (clear),
       .push       (report_push),
       .push_data  (report_new),
-      .pop        (ing.blk_valid && ing.blk_ready),
+      .pop        (report_pop),
       .head       (report_head),
-      .empty      (report_empty),
+      .empty      (report_empty_unused),
       .full       (report_full),
-      .count      (reports_count_unused),
+      .count      (reports_count),
       .entries    (reports_entries_unused),
       .entry_valid(reports_entry_valid_unused)
   );
 
   // A block is reported once checked and landed
-  assign ing.blk_valid  = !report_empty && blocks_landed;
+  localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
+
+  logic report_waiting_next;
+
+  assign report_waiting_next = !clear && ((reports_count + ReportCountW'(report_push) -
+                                           ReportCountW'(report_pop)) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_valid_q <= 1'b0;
+    end else begin
+      blk_valid_q <= !clear_next && report_waiting_next && blocks_landed_next;
+    end
+  end
+
+  assign ing.blk_valid  = blk_valid_q;
   assign ing.blk_ctx    = report_head.ctx;
   assign ing.blk_chunk  = report_head.chunk;
   assign ing.blk_idx    = report_head.blk;

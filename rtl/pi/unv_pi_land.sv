@@ -5,6 +5,7 @@ module unv_pi_land
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   clear,
+    input  logic                   clear_next,
     // buffer writes taken and reported, each port in its own order
     input  logic                   data_take,
     input  logic [ BUF_DONE_W-1:0] data_done,
@@ -22,7 +23,7 @@ module unv_pi_land
     output logic [    CHUNK_W-1:0] land_chunk,
     output logic [BLK_IN_UNIT_W:0] land_count,
     input  logic                   report_taken,
-    output logic                   blocks_landed
+    output logic                   blocks_landed_next
 );
 
   // Each port reports its writes in the order it took them, so the number of writes taken
@@ -124,15 +125,19 @@ module unv_pi_land
   // A block's report may leave once its block has landed. Reports and landings both come in
   // block order, so a count of landed blocks not yet reported is enough.
   logic [BlocksW-1:0] landed_blocks;
+  logic [BlocksW-1:0] landed_blocks_next;
+
+  assign landed_blocks_next = clear ? '0 : landed_blocks +
+      BlocksW'(track_pop && track_head.block) - BlocksW'(report_taken);
+  assign blocks_landed_next = (landed_blocks_next != '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       land_valid    <= 1'b0;
       landed_blocks <= '0;
     end else begin
-      land_valid <= track_pop && track_head.piece;
-      landed_blocks <= landed_blocks + BlocksW'(track_pop && track_head.block) -
-          BlocksW'(report_taken);
+      land_valid    <= !clear_next && !clear && track_pop && track_head.piece;
+      landed_blocks <= landed_blocks_next;
     end
   end
 
@@ -143,6 +148,5 @@ module unv_pi_land
     end
   end
 
-  assign blocks_landed = (landed_blocks != '0);
 
 endmodule

@@ -202,12 +202,21 @@ module tb_unv_pi;
   int        last_due = 0;
   int        pi_last_due = 0;
 
+  // The unit's own clear and abort flops follow the sequencer's signals a cycle later
+  bit unit_clear_q = 1'b1;
+  bit discard_q = 1'b0;
+
+  always @(posedge clk) begin
+    unit_clear_q <= !rst_n || ctrl.clear_next;
+    discard_q    <= rst_n && ctrl.ftl_discard;
+  end
+
   // Like the buffer, nothing is taken during clear
   always @(negedge clk) begin
-    egr_rd.req_ready = !ctrl.clear && ($urandom_range(99) < rd_ready_pct);
-    egr_pi_rd.req_ready = !ctrl.clear && ($urandom_range(99) < rd_ready_pct);
-    ing_wr.ready = !ctrl.clear && ($urandom_range(99) < wr_ready_pct);
-    ing_pi_wr.ready = !ctrl.clear && ($urandom_range(99) < wr_ready_pct);
+    egr_rd.req_ready = !ctrl.clear_next && ($urandom_range(99) < rd_ready_pct);
+    egr_pi_rd.req_ready = !ctrl.clear_next && ($urandom_range(99) < rd_ready_pct);
+    ing_wr.ready = !ctrl.clear_next && ($urandom_range(99) < wr_ready_pct);
+    ing_pi_wr.ready = !ctrl.clear_next && ($urandom_range(99) < wr_ready_pct);
   end
 
   function automatic int read_due(int last);
@@ -217,7 +226,7 @@ module tb_unv_pi;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && ctrl.clear && (egr_rd.req_valid || egr_pi_rd.req_valid || ing_wr.valid ||
+    if (rst_n && unit_clear_q && (egr_rd.req_valid || egr_pi_rd.req_valid || ing_wr.valid ||
                                 ing_pi_wr.valid)) begin
       $error("buffer request during clear");
       errors++;
@@ -326,7 +335,7 @@ module tb_unv_pi;
       granted.push_back(chunk.alloc_chunk);
       alloc_taken = 1'b1;
       alloc_offer = 1'b0;
-      if (ctrl.ftl_discard) begin
+      if (discard_q) begin
         $error("chunk taken during ftl_discard");
         errors++;
       end
@@ -619,8 +628,8 @@ module tb_unv_pi;
   bit quiesce_q = 1'b0;
 
   always @(posedge clk) begin
-    if (ctrl.clear) packet_open = 1'b0;
-    if (rst_n && !ctrl.clear) begin
+    if (unit_clear_q) packet_open = 1'b0;
+    if (rst_n && !unit_clear_q) begin
       if (ctrl.pi_busy !== (packet_open || ftl_wr_tvalid)) begin
         $error("pi_busy is %0d with a packet %s and TVALID %0d", ctrl.pi_busy,
                packet_open ? "open" : "closed", ftl_wr_tvalid);
@@ -849,7 +858,7 @@ module tb_unv_pi;
 
   // A packet's first beat may be taken only once a chunk has been granted for it
   always @(posedge clk) begin
-    if (rst_n && ftl_rd_tvalid && ftl_rd_tready && !ctrl.ftl_discard && !ctrl.clear) begin
+    if (rst_n && ftl_rd_tvalid && ftl_rd_tready && !discard_q && !unit_clear_q) begin
       if (!rd_mid_packet) begin
         packets_opened++;
         if (granted.size() < packets_opened) begin
@@ -868,7 +877,7 @@ module tb_unv_pi;
       if (rd_first_cycle < 0) rd_first_cycle = cycle;
       rd_last_cycle = cycle;
     end
-    if (rst_n && ctrl.ftl_discard && ftl_rd_tvalid && !ftl_rd_tready) begin
+    if (rst_n && discard_q && ftl_rd_tvalid && !ftl_rd_tready) begin
       $error("FTL read beat held during ftl_discard");
       errors++;
     end
@@ -985,7 +994,7 @@ module tb_unv_pi;
     rate_check = rate_only != 0;
     void'($urandom(seed));
 
-    ctrl.clear = 1'b0;
+    ctrl.clear_next = 1'b0;
     ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
     ing.cfg_valid = 1'b0;
@@ -1101,10 +1110,10 @@ module tb_unv_pi;
     @(negedge clk);
     ctrl.ftl_discard = 1'b0;
     discard_quiet = 1'b0;
-    ctrl.clear = 1'b1;
+    ctrl.clear_next = 1'b1;
     repeat (NumCtx + 64) @(posedge clk);
     @(negedge clk);
-    ctrl.clear = 1'b0;
+    ctrl.clear_next = 1'b0;
     restart_after_clear();
   endtask
 
@@ -1155,7 +1164,7 @@ module tb_unv_pi;
       errors++;
     end
     @(negedge clk);
-    ctrl.clear   = 1'b1;
+    ctrl.clear_next   = 1'b1;
     ctrl.quiesce = 1'b0;
     unit_queue.delete();
     rd_stream.delete();
@@ -1167,7 +1176,7 @@ module tb_unv_pi;
     read_queue.delete();
     pi_queue.delete();
     @(negedge clk);
-    ctrl.clear   = 1'b0;
+    ctrl.clear_next   = 1'b0;
     egress_chunk = 1;
     restart_after_clear();
     $display("after the mid-traffic clear");
