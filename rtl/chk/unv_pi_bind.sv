@@ -46,6 +46,5 @@ bind unv_pi unv_pi_chk #(
     .blk_ready  (ing.blk_ready),
     .blk_ctx    (ing.blk_ctx),
     .blk_chunk  (ing.blk_chunk),
-    .egr_valid  (egr.valid),
     .egr_ready  (egr.ready)
 );

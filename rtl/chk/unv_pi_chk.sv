@@ -54,7 +54,6 @@ module unv_pi_chk
     input logic                   blk_ready,
     input logic [      CTX_W-1:0] blk_ctx,
     input logic [    CHUNK_W-1:0] blk_chunk,
-    input logic                   egr_valid,
     input logic                   egr_ready
 );
 

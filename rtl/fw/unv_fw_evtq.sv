@@ -61,17 +61,23 @@ module unv_fw_evtq
   assign src_event[0] = '{kind: db_evt.kind, qid: db_evt.qid, data: db_evt.data};
   assign src_event[1] = '{kind: fetch_evt.kind, qid: fetch_evt.qid, data: fetch_evt.data};
   assign src_event[2] = '{kind: dma_evt.kind, qid: dma_evt.qid, data: dma_evt.data};
-  assign src_take = src_valid & ~hold_valid;
+  logic [SOURCES-1:0] hold_valid_next;
+  logic [SOURCES-1:0] src_ready;  // flops, the inverse of hold_valid
 
-  assign db_evt.ready = !hold_valid[0];
-  assign fetch_evt.ready = !hold_valid[1];
-  assign dma_evt.ready = !hold_valid[2];
+  assign src_take = src_valid & src_ready;
+  assign hold_valid_next = (hold_valid & ~src_grant) | src_take;
+
+  assign db_evt.ready = src_ready[0];
+  assign fetch_evt.ready = src_ready[1];
+  assign dma_evt.ready = src_ready[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_valid <= '0;
+      src_ready  <= '1;
     end else begin
-      hold_valid <= (hold_valid & ~src_grant) | src_take;
+      hold_valid <= hold_valid_next;
+      src_ready  <= ~hold_valid_next;
     end
   end
 
