@@ -46,5 +46,9 @@ bind unv_pi unv_pi_chk #(
     .blk_ready  (ing.blk_ready),
     .blk_ctx    (ing.blk_ctx),
     .blk_chunk  (ing.blk_chunk),
-    .egr_ready  (egr.ready)
+    .egr_ready  (egr.ready),
+    .reftag_wrap(u_egr.issue && !u_egr.load && u_egr.tag_new.blk_end && !u_egr.unit_type3 &&
+                 (u_egr.block_reftag[7:0] == 8'hFF)),
+    .reftag_upper(u_egr.block_reftag[31:8]),
+    .reftag_upper_inc(u_egr.reftag_upper_inc)
 );

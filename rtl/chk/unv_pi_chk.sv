@@ -54,7 +54,10 @@ module unv_pi_chk
     input logic                   blk_ready,
     input logic [      CTX_W-1:0] blk_ctx,
     input logic [    CHUNK_W-1:0] blk_chunk,
-    input logic                   egr_ready
+    input logic                   egr_ready,
+    input logic                   reftag_wrap,       // a block end carries out of the low byte
+    input logic [           31:8] reftag_upper,
+    input logic [           31:8] reftag_upper_inc
 );
 
   default clocking cb @(posedge clk);
@@ -154,6 +157,11 @@ module unv_pi_chk
   a_egr_no_take_in_clear :
   assert property (disable iff (!rst_n) clear |-> !egr_ready)
   else $error("an egress unit was taken during clear");
+
+  // The upper bits' increment is made a cycle ahead and must be current when it is used
+  a_reftag_upper_current :
+  assert property (reftag_wrap |-> reftag_upper_inc == reftag_upper + 24'd1)
+  else $error("reference tag carry used a stale increment");
 
   // FTL READ STREAM
   a_chunk_first :

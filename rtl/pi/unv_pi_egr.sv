@@ -135,6 +135,7 @@ module unv_pi_egr
   logic                  unit_pi_words;
   logic                  unit_type3;
   logic [          31:0] block_reftag;  // expected reference tag of the block being read
+  logic [          31:8] reftag_upper_inc;
   logic [WORD_OFF_W-1:0] word;
   logic [WORD_OFF_W-1:0] last_word;
   logic                  finishing;
@@ -215,8 +216,18 @@ module unv_pi_egr
       last_word     <= next_last_word;
     end else if (issue) begin
       word <= word + WORD_OFF_W'(1);
-      if (tag_new.blk_end && !unit_type3) block_reftag <= block_reftag + 32'd1;
+      if (tag_new.blk_end && !unit_type3) begin
+        block_reftag[31:8] <= (block_reftag[7:0] == '1) ? reftag_upper_inc : block_reftag[31:8];
+        block_reftag[7:0]  <= block_reftag[7:0] + 8'd1;
+      end
     end
+  end
+
+  // The upper reference tag bits are incremented a cycle ahead, off the late issue enable.
+  // Block ends are at least 16 issues apart, the first one after a load included, so the
+  // value is always current when the low byte wraps.
+  always_ff @(posedge clk) begin
+    reftag_upper_inc <= block_reftag[31:8] + 24'd1;
   end
 
   // PI READ ISSUE
