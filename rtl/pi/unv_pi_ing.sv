@@ -346,7 +346,6 @@ module unv_pi_ing
   typedef struct packed {
     cfg_t             cfg;
     logic [31:0]      ref_first;
-    logic [31:BLK_IN_UNIT_W+1] ref_carried;  // upper bits of ref_first plus one
     logic [NLB_W-1:0] first_blk;
   } packet_t;
 
@@ -356,12 +355,7 @@ module unv_pi_ing
   logic    packet_pop;
   logic    packet_push;
 
-  assign packet_new = '{
-          cfg: cfg_read,
-          ref_first: open_ref,
-          ref_carried: open_ref[31:BLK_IN_UNIT_W+1] + 1'b1,
-          first_blk: open_count[NLB_W-1:0]
-      };
+  assign packet_new = '{cfg: cfg_read, ref_first: open_ref, first_blk: open_count[NLB_W-1:0]};
 
   logic [1:0] packets_count;
   packet_t packets_entries_unused[2];
@@ -573,17 +567,6 @@ module unv_pi_ing
   );
 
   assign s1_ready = !s1_valid || (s1_done && s2_ready);
-
-  // Reference tag of the beat's block. At most seven blocks are added, so the low sum carries
-  // at most once into the upper bits, whose increment was made with the packet's settings.
-  logic [BLK_IN_UNIT_W+1:0] s1_ref_low;
-  logic [             31:0] s1_ref_expected;
-
-  assign s1_ref_low = {1'b0, s1_packet.ref_first[BLK_IN_UNIT_W:0]} + (BLK_IN_UNIT_W + 2)'(s1_beat.blk);
-  assign s1_ref_expected = {
-    s1_ref_low[BLK_IN_UNIT_W+1] ? s1_packet.ref_carried : s1_packet.ref_first[31:BLK_IN_UNIT_W+1],
-    s1_ref_low[BLK_IN_UNIT_W:0]
-  };
   assign s1_check_on = PI_EN && s1_packet.cfg.pi_en && (s1_packet.cfg.picfg.pit != 2'd0);
 
   always_ff @(posedge clk) begin
@@ -620,7 +603,7 @@ module unv_pi_ing
           type3: s1_packet.cfg.picfg.pit == 2'd3,
           apptag: s1_packet.cfg.picfg.apptag,
           appmask: s1_packet.cfg.picfg.appmask,
-          ref_expected: s1_ref_expected
+          ref_expected: s1_packet.ref_first + 32'(s1_beat.blk)
       };
       s2_beat_crc <= s1_beat_crc;
     end
