@@ -478,6 +478,33 @@ module tb_top
     end
   end
 
+  // HANDSHAKES WHILE RST_N IS LOW
+  // Every handshake output is held low in each cycle in which rst_n is low, in every test
+  localparam int unsigned GATED_HANDSHAKES = 20;
+  logic [GATED_HANDSHAKES-1:0] gated_handshakes;
+  int unsigned gated_reports = 0;
+  longint unsigned reset_low_cycles = 0;
+
+  assign gated_handshakes = {
+    bar0_awready, bar0_wready, bar0_bvalid, bar0_arready, bar0_rvalid,
+    host_awvalid, host_wvalid, host_bready, host_arvalid, host_rready,
+    ftl_cmd_valid, ftl_cpl_ready, ftl_wr_tvalid, ftl_rd_tready, ftl_rd_pause_valid,
+    fw_awready, fw_wready, fw_bvalid, fw_arready, fw_rvalid
+  };
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_low_cycles++;
+      handshakes_in_reset: assert (gated_handshakes === '0)
+      else begin
+        gated_reports++;
+        if (gated_reports <= 4)
+          tb_fail($sformatf("handshake output not low while rst_n is low: %b", gated_handshakes));
+        else check_failures++;
+      end
+    end
+  end
+
   // FTL commands as issued, and the tags the FTL still owes a completion
   int unsigned ftl_log_tag[$];
   int unsigned ftl_log_opc[$];
