@@ -283,6 +283,12 @@ module unv_tb_bar0
 
   // A read driven by the caller itself, for the first cycle after a reset
 
+  // OFFERS AT A CHOSEN CYCLE
+  // The caller raises the valids by calling in the half period before the cycle it wants. The
+  // read and write channels are driven apart, so that one of each can be offered in one cycle,
+  // and neither waits for the bus to be free. A write offers its address a cycle ahead of its
+  // data beat, because the slave takes the beat in the cycle after the address at the earliest.
+
   // DOORBELLS
 
   // Releases the bus after a reset cut an access short
@@ -307,6 +313,81 @@ module unv_tb_bar0
       read_burst(addr, 1, 3'd2, data, response);
       value = addr[2] ? data[0][63:32] : data[0][31:0];
       if (response != 2'b00) tb_fail($sformatf("BAR0 read32 %h: response %0d", addr, response));
+    endtask
+
+    task automatic offer_read(input bit [31:0] addr, output longint unsigned ar_cycle,
+                              output bit [31:0] value);
+      int unsigned waited;
+      arid <= 8'hE0;
+      araddr <= addr;
+      arlen <= '0;
+      arsize <= 3'd2;
+      arburst <= 2'b01;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "BAR0 offered read of %h: no AR handshake", addr);
+      end while (!ar_taken);
+      ar_cycle = sample_cycle;
+      arvalid <= 1'b0;
+      rready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "BAR0 offered read of %h: no data", addr);
+      end while (!r_taken);
+      rready <= 1'b0;
+      value = addr[2] ? r_data[63:32] : r_data[31:0];
+      if (r_response != 2'b00) tb_fail($sformatf("BAR0 offered read of %h: response %0d", addr, r_response));
+    endtask
+
+    task automatic offer_write(input bit [31:0] addr, input bit [31:0] value,
+                               output longint unsigned aw_cycle, output longint unsigned w_cycle);
+      int unsigned waited;
+      bit address_done;
+      bit data_done;
+      awid <= 8'hE1;
+      awaddr <= addr;
+      awlen <= '0;
+      awsize <= 3'd2;
+      awburst <= 2'b01;
+      awvalid <= 1'b1;
+      address_done = 1'b0;
+      data_done = 1'b0;
+      waited = 1;
+      @(sampled);
+      if (aw_taken) begin
+        awvalid <= 1'b0;
+        address_done = 1'b1;
+        aw_cycle = sample_cycle;
+      end
+      wdata <= addr[2] ? {value, 32'h0} : {32'h0, value};
+      wstrb <= addr[2] ? 8'hF0 : 8'h0F;
+      wlast <= 1'b1;
+      wvalid <= 1'b1;
+      while (!(address_done && data_done)) begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "BAR0 offered write to %h: no handshake", addr);
+        if (aw_taken && !address_done) begin
+          awvalid <= 1'b0;
+          address_done = 1'b1;
+          aw_cycle = sample_cycle;
+        end
+        if (w_taken && !data_done) begin
+          wvalid <= 1'b0;
+          data_done = 1'b1;
+          w_cycle = sample_cycle;
+        end
+      end
+      last_write_cycle = w_cycle;
+      bready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "BAR0 offered write to %h: no response", addr);
+      end while (!b_taken);
+      bready <= 1'b0;
+      if (b_response != 2'b00)
+        tb_fail($sformatf("BAR0 offered write to %h: response %0d", addr, b_response));
     endtask
 
     task automatic access(input bit write, input bit [31:0] addr, input bit [63:0] value,
@@ -371,6 +452,16 @@ module unv_tb_bar0
 
   task automatic read32_now(input bit [31:0] addr, output bit [31:0] value);
     calls.read32_now(addr, value);
+  endtask
+
+  task automatic offer_read(input bit [31:0] addr, output longint unsigned ar_cycle,
+                            output bit [31:0] value);
+    calls.offer_read(addr, ar_cycle, value);
+  endtask
+
+  task automatic offer_write(input bit [31:0] addr, input bit [31:0] value,
+                             output longint unsigned aw_cycle, output longint unsigned w_cycle);
+    calls.offer_write(addr, value, aw_cycle, w_cycle);
   endtask
 
   task automatic access(input bit write, input bit [31:0] addr, input bit [63:0] value,

@@ -67,6 +67,10 @@ module unv_tb_ftl
   int unsigned pause_ready_pct = 100;
   int unsigned resume_delay = 0;  // cycles from taking a resume to its effect
   int unsigned prefer_blocks = 0;  // when not 0, a read of at least this many blocks goes first
+  bit hold_cpl = 1'b0;  // no completion is offered while set
+  bit hold_rd = 1'b0;  // no read beat is offered while set
+  bit hold_flush = 1'b0;  // as hold_cpl, for flushes alone
+  bit hold_abort_ack = 1'b0;  // the abort is acknowledged only once this is cleared
 
   // Counters for the tests
   int unsigned commands = 0;
@@ -395,7 +399,7 @@ module unv_tb_ftl
             if (tag_moved[packet_tag] == tag_blocks[packet_tag]) read_tags.delete(pick);
           end
         end
-        if (packet_tag >= 0 && packet_beats_left == 0 && chance(rd_valid_pct)) begin
+        if (!hold_rd && packet_tag >= 0 && packet_beats_left == 0 && chance(rd_valid_pct)) begin
           // beats past the end of a long packet
           read_busy = 1'b1;
           rd_tvalid <= 1'b1;
@@ -407,7 +411,7 @@ module unv_tb_ftl
           beat_ends_command = packet_extra == 1 && tag_moved[packet_tag] == tag_blocks[packet_tag];
           packet_extra--;
           if (packet_extra == 0) packet_tag = -1;
-        end else if (packet_tag >= 0 && chance(rd_valid_pct)) begin
+        end else if (!hold_rd && packet_tag >= 0 && chance(rd_valid_pct)) begin
           int unsigned size;
           bit [63:0] lba;
           bit [255:0] data;
@@ -456,10 +460,11 @@ module unv_tb_ftl
                              (cpl_tags.size() != 0 && cpl_ready_cycle[0] + 500 <= cycle)))
         batch_open = 1'b1;
       if (cpl_tags.size() == 0) batch_open = 1'b0;
-      if ((!cpl_valid || cpl_ready) && !aborting && (cpl_batch == 0 || batch_open)) begin
+      if ((!cpl_valid || cpl_ready) && !aborting && !hold_cpl && (cpl_batch == 0 || batch_open)) begin
         int candidates[$];
         candidates.delete();
         foreach (cpl_tags[i]) begin
+          if (hold_flush && tag_opc[cpl_tags[i]] == FTL_FLUSH) continue;
           if (cpl_ready_cycle[i] <= cycle) candidates.push_back(i);
           if (!out_of_order) break;
         end
@@ -482,7 +487,7 @@ module unv_tb_ftl
 
       // abort: finish the packet and completion in flight, then acknowledge
       if (abort_req && !aborting && !abort_ack) aborting = 1'b1;
-      if (aborting && packet_tag < 0 && !read_busy && !completion_busy) begin
+      if (aborting && packet_tag < 0 && !read_busy && !completion_busy && !hold_abort_ack) begin
         if (!abort_ack) aborts++;
         abort_ack <= 1'b1;
         rd_tvalid <= 1'b0;

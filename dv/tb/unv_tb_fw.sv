@@ -71,6 +71,7 @@ module unv_tb_fw
   bit [1:0] b_response;
   logic [FW_DATA_W-1:0] r_data;
   bit [1:0] r_response;
+  longint unsigned sample_cycle;
 
   always @(posedge clk) begin
     aw_taken = awvalid && awready;
@@ -81,6 +82,7 @@ module unv_tb_fw
     b_response = bresp;
     r_data = rdata;
     r_response = rresp;
+    sample_cycle = cycle;
     ->sampled;
   end
 
@@ -381,6 +383,66 @@ module unv_tb_fw
       busy = 1'b0;
     endtask
 
+    // Offers at a chosen cycle, called in the half period before it; the channels are
+    // driven apart and neither waits for the bus to be free
+    task automatic offer_read(input bit [15:0] addr, output longint unsigned ar_cycle,
+                              output bit [31:0] value);
+      int unsigned waited;
+      araddr <= addr;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware offered read %h: no handshake", addr);
+      end while (!ar_taken);
+      ar_cycle = sample_cycle;
+      arvalid <= 1'b0;
+      rready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware offered read %h: no data", addr);
+      end while (!r_taken);
+      rready <= 1'b0;
+      value = r_data;
+      if (r_response != 2'b00) tb_fail($sformatf("firmware offered read %h: response %0d", addr, r_response));
+    endtask
+
+    task automatic offer_write(input bit [15:0] addr, input bit [31:0] value,
+                               output longint unsigned aw_cycle, output longint unsigned w_cycle);
+      bit address_done;
+      bit data_done;
+      int unsigned waited;
+      awaddr <= addr;
+      awvalid <= 1'b1;
+      wdata <= value;
+      wstrb <= 4'hF;
+      wvalid <= 1'b1;
+      address_done = 1'b0;
+      data_done = 1'b0;
+      waited = 0;
+      while (!(address_done && data_done)) begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware offered write %h: no handshake", addr);
+        if (aw_taken && !address_done) begin
+          awvalid <= 1'b0;
+          address_done = 1'b1;
+          aw_cycle = sample_cycle;
+        end
+        if (w_taken && !data_done) begin
+          wvalid <= 1'b0;
+          data_done = 1'b1;
+          w_cycle = sample_cycle;
+        end
+      end
+      bready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware offered write %h: no response", addr);
+      end while (!b_taken);
+      bready <= 1'b0;
+      if (b_response != 2'b00) tb_fail($sformatf("firmware offered write %h: response %0d", addr, b_response));
+    endtask
+
     task automatic set_namespace(input int unsigned nsid);
       bit [15:0] entry;
       entry = FW_NS_TABLE + 16 * (nsid - 1);
@@ -444,6 +506,16 @@ module unv_tb_fw
 
   task automatic read(input bit [15:0] addr, output bit [31:0] value);
     calls.read(addr, value);
+  endtask
+
+  task automatic offer_read(input bit [15:0] addr, output longint unsigned ar_cycle,
+                            output bit [31:0] value);
+    calls.offer_read(addr, ar_cycle, value);
+  endtask
+
+  task automatic offer_write(input bit [15:0] addr, input bit [31:0] value,
+                             output longint unsigned aw_cycle, output longint unsigned w_cycle);
+    calls.offer_write(addr, value, aw_cycle, w_cycle);
   endtask
 
   task automatic set_namespace(input int unsigned nsid);
