@@ -172,12 +172,15 @@ task automatic offer_stray_beats();
   release ftl_rd_tuser;
 endtask
 
-// Offers stray beats from the cycle after the abort acknowledge
+// Offers stray beats from the first cycle of the clear. In A + 1, the cycle after the abort
+// acknowledge, the ports still take every beat and drop it.
 task automatic stray_after_abort(input longint unsigned limit = 200000);
   longint unsigned start;
   start = cycle;
   while (!abort_ack_seen && cycle - start < limit) @(posedge clk);
-  if (abort_ack_seen) offer_stray_beats();
+  if (!abort_ack_seen) return;
+  while (cycle < abort_ack_cycle + 2) @(posedge clk);
+  offer_stray_beats();
 endtask
 
 task automatic check_stray(input string name);
@@ -470,9 +473,10 @@ task automatic test_reset_load(input string kind);
       fork
         stray_after_abort();
       join_none
-      do fw.read(FW_GEN, value);
-      while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
-      finish = cycle;
+      poll_ready(1'b0, 200000, finish);
+      fw.read(FW_GEN, value);
+      if (value[GEN_W-1:0] == generation[GEN_W-1:0])
+        tb_fail("nssr: the reset generation did not advance");
       check_drain(kind, start, finish, aborts_before);
       first_cycle_accesses(kind, 32'd0);
       disable fork;
@@ -804,10 +808,15 @@ task automatic test_reset_meet(input string kind);
       watch_drain(start);
       wait_cycles(delay);
       bar0.write32(BAR0_CC, cc_value(1'b1));
-      // the reset runs to its end, then the controller enables again with the kept admin queues
-      do fw.read(FW_GEN, value);
-      while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
+      // the reset runs to its end, A + N + 2 by the abort handshake, then the controller
+      // enables again with the kept admin queues
+      while ((abort_ack_cycle == 0 || cycle < abort_ack_cycle + CTRL_CLEAR_CYCLES + 2) &&
+             cycle - start < 200000)
+        @(posedge clk);
       finish = cycle;
+      fw.read(FW_GEN, value);
+      if (value[GEN_W-1:0] == generation[GEN_W-1:0])
+        tb_fail("cc_reenable: the reset generation did not advance");
       check_drain(kind, start, finish, aborts_before);
       disable fork;
       host_forgets();

@@ -113,7 +113,10 @@ task automatic test_fw_state_events();
   mark = fw.event_kinds.size();
   bar0.write32(BAR0_NSSR, NSSR_MAGIC);
   start = cycle;
+  // the generation advances as the clear is announced, so the end of the reset is RDY falling
   do fw.read(FW_GEN, value); while (value[GEN_W-1:0] == generation[GEN_W-1:0] && cycle - start < 200000);
+  if (value[GEN_W-1:0] == generation[GEN_W-1:0]) tb_fail("NSSR: the reset generation did not advance");
+  wait_ready(1'b0, 200000);
   rules_wait_event(EVT_NSSR, mark, "NSSR", found);
   rules_bring_up_again();
 
