@@ -6,3 +6,4 @@
 `UNV_TB_GROUP(misc)
 `UNV_TB_GROUP(feat)
 `UNV_TB_GROUP(rules)
+`UNV_TB_GROUP(clear)
