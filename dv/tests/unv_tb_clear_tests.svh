@@ -437,7 +437,7 @@ task automatic clear_round(input string kind, input int unsigned round);
     bit raised;
     raised = clear_doorbell_event(kinds, values, doorbell_value[point]);
     if (offsets[point] == 1)
-      $display("%s: the doorbell at A + 1 %s an event", name, raised ? "raised" : "raised no");
+      $display("%s: the doorbell at A + 1 %s", name, raised ? "raised an event" : "raised no event");
     else if (raised != (offsets[point] == CLEAR_AFTER))
       tb_fail($sformatf("%s: the doorbell write at A + %0d %s EVT_DB_NO_QUEUE", name, offsets[point],
                         raised ? "raised" : "did not raise"));
@@ -769,8 +769,9 @@ endtask
 // DR-20: GRANTS AGAINST A COUNT SEEN LATE
 // Four weighted SQs fill the contexts outside the reserve while the FTL holds every completion,
 // so that landing space stays taken. Two of them are then rung together and an urgent SQ right
-// after. The urgent fetch must meet the urgent bound with k = 0, and no SQE read may exceed one
-// burst, the max read request size or a 4 KiB boundary.
+// after. The urgent fetch must meet the urgent bound with k = 0, the weighted commands may hold
+// no context of the reserve, and no SQE read may exceed one burst, the max read request size or
+// a 4 KiB boundary.
 longint unsigned clear_fetch_addr[$];
 int unsigned clear_fetch_bytes[$];
 
@@ -795,6 +796,7 @@ task automatic test_clear_late_count();
   int unsigned classes[$];
   int unsigned delays[3];
   int unsigned max_sqes;
+  int unsigned weighted_share;
   longint unsigned doorbell;
   longint unsigned bound;
   int found;
@@ -805,6 +807,7 @@ task automatic test_clear_late_count();
   classes = '{0, 1, 1, 2, 3};
   bring_up_wrr(5, 256, classes, {8'd3, 8'd1, 8'd0, 8'd6});
   max_sqes = 2 << 5;
+  weighted_share = CTRL_CONTEXTS - CTRL_CONTEXTS / 16 - CTRL_CONTEXTS / 64;
   delays = '{0, 40, 2000};
 
   for (int trial = 0; trial < 3; trial++) begin
@@ -842,6 +845,16 @@ task automatic test_clear_late_count();
         tb_fail($sformatf("clear_late_count trial %0d: urgent fetch %0d cycles after its doorbell, bound %0d",
                           trial, fetch_log_cycle[found] - doorbell, bound));
     end
+    // every Flush stays open at the FTL, so the weighted ones show the contexts they were given
+    wait_cycles(3000);
+    $display("clear_late_count trial %0d: %0d weighted commands open, share %0d", trial,
+             ftl_open - 1, weighted_share);
+    if (ftl_open - 1 > weighted_share)
+      tb_fail($sformatf("clear_late_count trial %0d: %0d weighted commands hold contexts, above the %0d outside the reserve",
+                        trial, ftl_open - 1, weighted_share));
+    if (trial == 2 && ftl_open - 1 < weighted_share)
+      tb_fail($sformatf("clear_late_count: the weighted SQs took %0d contexts, not the whole share of %0d",
+                        ftl_open - 1, weighted_share));
     ftl.hold_cpl = 1'b0;
     drain(1000000);
   end
