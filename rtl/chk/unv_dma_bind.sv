@@ -3,7 +3,7 @@ bind unv_dma unv_dma_chk #(
 ) dma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .clear        (ctrl.clear),
+    .clear        (clear),
     .hold_new     (hold_new),
     .dma_busy     (ctrl.dma_busy),
     .arid         (m_host_arid),
@@ -41,6 +41,16 @@ bind unv_dma unv_dma_chk #(
     .seg_err      (seg.err),
     .seg_haddr    (seg.haddr),
     .seg_len      (seg.len),
+    .seg_h2c      (seg.dir == DIR_H2C),
+    .rd_seg_count (rd_seg_count),
+    .wr_seg_count (wr_seg_count),
+    .fetch_ready  (fetch_rd.req_ready),
+    .list_ready   (list_rd.req_ready),
+    .fetch_rsp_valid(fetch_rd.rsp_valid),
+    .list_rsp_valid(list_rd.rsp_valid),
+    .irq_ready    (irq_wr.ready),
+    .xdone_valid  (xdone.valid),
+    .fail_valid   (seg.fail_valid),
     .piece_valid  (blkchk.land_valid),
     .piece_count  (blkchk.land_count),
     .rel_valid    (rel_valid),
@@ -70,5 +80,8 @@ bind unv_dma unv_dma_chk #(
     .rd_acc_valid (u_rd.acc_valid),
     .rd_acc_lane  (u_rd.acc_addr[4:0]),
     .rd_acc_bytes (u_rd.acc_bytes),
-    .rd_acc_tail  (u_rd.acc_tail)
+    .rd_acc_tail  (u_rd.acc_tail),
+    .rd_same_page (u_rd.acc_same_page),
+    .rd_cur_page  (u_rd.cur_haddr[HADDR_W-1:12]),
+    .rd_acc_page  (u_rd.acc_addr[HADDR_W-1:12])
 );

@@ -46,6 +46,18 @@ module unv_dma_chk
     input logic                   seg_err,
     input logic [    HADDR_W-1:0] seg_haddr,
     input logic [     XLEN_W-1:0] seg_len,
+    input logic                   seg_h2c,
+    input logic [            5:0] rd_seg_count,
+    input logic [            5:0] wr_seg_count,
+
+    // Client ports closed by the clear
+    input logic                   fetch_ready,
+    input logic                   list_ready,
+    input logic                   fetch_rsp_valid,
+    input logic                   list_rsp_valid,
+    input logic                   irq_ready,
+    input logic                   xdone_valid,
+    input logic                   fail_valid,
 
     // Read units
     input logic                   piece_valid,
@@ -77,11 +89,48 @@ module unv_dma_chk
     input logic                   rd_acc_valid,
     input logic [            4:0] rd_acc_lane,
     input logic [           12:0] rd_acc_bytes,
-    input logic [           12:0] rd_acc_tail
+    input logic [           12:0] rd_acc_tail,
+    input logic                   rd_same_page,
+    input logic [HADDR_W-1:12]    rd_cur_page,
+    input logic [HADDR_W-1:12]    rd_acc_page
 );
 
   logic active;
   assign active = rst_n && !clear;
+
+  // THE CLEAR AT THE PORTS
+  // The clear is the unit's own flop. Every ready and valid is low in its cycles, and the
+  // readies that need no room are high again in the first cycle after it.
+  a_clear_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !(seg_ready || rready ||
+      bready || fetch_ready || list_ready || cqe_ready || irq_ready || land_valid ||
+      src_req_valid || fetch_rsp_valid || list_rsp_valid || xdone_valid || issued_valid ||
+      fail_valid))
+  else $error("a ready or valid is high during the clear");
+
+  a_clear_reopen :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && $past(clear) |->
+      seg_ready && rready && fetch_ready && list_ready && cqe_ready && irq_ready)
+  else $error("a ready is low in the first cycle after the clear");
+
+  // SEGMENT PORT SHARED READY
+  // The one ready covers both queues, so a full queue also holds segments of the other
+  // direction. The cycles lost that way are counted and printed at the end.
+  int unsigned seg_held_by_other;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_held_by_other <= 0;
+    end else if (!clear && seg_valid && !seg_ready &&
+                 ((seg_h2c ? rd_seg_count : wr_seg_count) < 6'd32)) begin
+      seg_held_by_other <= seg_held_by_other + 1;
+    end
+  end
+
+  final begin
+    $display("dma_chk: segment port held %0d cycles by the other direction's full queue",
+             seg_held_by_other);
+  end
 
   // AXI HANDSHAKES
   a_ar_hold :
@@ -277,7 +326,7 @@ module unv_dma_chk
 
   // REGISTER COPIES
   a_fetch_open_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_open == !fetch_held)
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |-> fetch_open == !fetch_held)
   else $error("fetch ready copy differs from the held flag");
 
   a_head_mask :
@@ -294,6 +343,11 @@ module unv_dma_chk
   assert property (@(posedge clk) disable iff (!active) rd_acc_valid |-> rd_acc_tail ==
       13'(rd_acc_lane) + rd_acc_bytes - 13'd1)
   else $error("open read's last byte %0d does not match its start and length", rd_acc_tail);
+
+  a_same_page :
+  assert property (@(posedge clk) disable iff (!active) rd_active && rd_acc_valid |->
+      rd_same_page == (rd_cur_page == rd_acc_page))
+  else $error("read splitter's page flag does not match the open read");
 
   // The write splitter steps a new burst's room with the address
   a_new_limit :

@@ -58,9 +58,26 @@ module unv_dma
   localparam int unsigned UnitSegs = 20;  // an extended-LBA unit with its page cuts
 
   logic clear;
+  logic clear_next;
+  logic clear_start;
+  logic clear_func;
+  logic unused_clear;
   logic hold_new;
 
-  assign clear = ctrl.clear;
+  // CLEAR
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start),
+      .clear_func      (clear_func)
+  );
+
+  assign clear_next = ctrl.clear_next;
+  assign unused_clear = clear_start ^ clear_func;
   assign hold_new = ctrl.quiesce || !ep_bus_master_en;
 
   // SEGMENT INPUT
@@ -91,7 +108,6 @@ module unv_dma
   logic wr_seg_push;
   logic rd_seg_pop;
   logic wr_seg_pop;
-  logic seg_room;  // both queues take a segment next cycle
 
   assign seg_in = '{
           ctx: seg.ctx,
@@ -110,20 +126,19 @@ module unv_dma
   // unv_xlat starts a request only while its direction's queue has room for a whole unit.
   // Otherwise the generator would sit on a full queue, which happens when read data waits for
   // the FTL or host reads wait for tags, and hold up the other direction.
-  // The port's ready comes from a register and covers both queues, so that no path runs from
-  // the offered direction to the ready. A queue that fills holds both directions until it
-  // takes a segment out.
-  assign seg.ready = !clear && seg_room;
+  // The port's ready is a flop and covers both queues, so that no path runs from the offered
+  // direction to the ready. A queue that fills holds both directions until it takes a segment
+  // out.
   assign rd_seg_push = seg.valid && seg.ready && (seg.dir == DIR_H2C);
   assign wr_seg_push = seg.valid && seg.ready && (seg.dir != DIR_H2C);
   assign rd_seg_pop = !rd_seg_empty && rd_seg_ready;
   assign wr_seg_pop = !wr_seg_empty && wr_seg_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      seg_room <= 1'b0;
+    if (!rst_n || clear_next) begin
+      seg.ready <= 1'b0;
     end else begin
-      seg_room <= (SegCountW'(rd_seg_count + rd_seg_push - rd_seg_pop) < SegCountW'(SegDepth)) &&
+      seg.ready <= (SegCountW'(rd_seg_count + rd_seg_push - rd_seg_pop) < SegCountW'(SegDepth)) &&
           (SegCountW'(wr_seg_count + wr_seg_push - wr_seg_pop) < SegCountW'(SegDepth));
     end
   end
@@ -147,7 +162,7 @@ module unv_dma
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       seg.h2c_room <= 1'b0;
       seg.c2h_room <= 1'b0;
     end else begin
@@ -188,6 +203,7 @@ module unv_dma
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
+      .clear_next  (clear_next),
       .hold_new    (hold_new),
       .max_read_req(ep_max_read_req),
       .seg_valid   (!rd_seg_empty),
@@ -258,6 +274,10 @@ module unv_dma
   logic rel_drop;
   logic rel_join;
   logic rel_mark;
+  logic rel_bytes;
+  logic [12:0] rel_stop;
+  logic [12:0] rel_end;
+  logic [11:0] rel_skew;
   logic [BLK_IN_UNIT_W:0] rel_need;
   unv_status_t rel_status;
 
@@ -296,6 +316,10 @@ module unv_dma
       .out_drop  (rel_drop),
       .out_join  (rel_join),
       .out_mark  (rel_mark),
+      .out_bytes (rel_bytes),
+      .out_stop  (rel_stop),
+      .out_end   (rel_end),
+      .out_skew  (rel_skew),
       .out_need  (rel_need),
       .out_status(rel_status)
   );
@@ -304,6 +328,7 @@ module unv_dma
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (clear),
+      .clear_next    (clear_next),
       .hold_new      (hold_new),
       .max_payload   (ep_max_payload),
       .seg_valid     (rel_valid),
@@ -320,6 +345,10 @@ module unv_dma
       .seg_drop      (rel_drop),
       .seg_join      (rel_join),
       .seg_mark      (rel_mark),
+      .seg_bytes     (rel_bytes),
+      .seg_stop      (rel_stop),
+      .seg_end       (rel_end),
+      .seg_skew      (rel_skew),
       .seg_status    (rel_status),
       .seg_need      (rel_need),
       .open_valid    (blkchk.open_valid),
@@ -377,11 +406,17 @@ module unv_dma
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       xdone.valid <= 1'b0;
-      turn_write  <= 1'b0;
     end else begin
       xdone.valid <= rd_done_ready || wr_done_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      turn_write <= 1'b0;
+    end else begin
       if (rd_done_ready) begin
         turn_write <= 1'b1;
       end else if (wr_done_ready) begin

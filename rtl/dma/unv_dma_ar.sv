@@ -5,7 +5,8 @@ module unv_dma_ar
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic hold_new, // quiesce or bus mastering off
+    input logic clear_next,
+    input logic hold_new,    // quiesce or bus mastering off
 
     // Client reads
     unv_rd_if.dma fetch_rd,
@@ -36,17 +37,18 @@ module unv_dma_ar
 
   // CLIENT REQUEST REGISTERS
   logic fetch_held;
-  logic fetch_open;  // !fetch_held, kept apart for the ready alone
+  logic fetch_open;  // !fetch_held outside the clear, kept apart for the ready alone
   logic [HADDR_W-1:0] fetch_addr;
   logic [XLEN_W-1:0] fetch_len;
   logic [FetchTagW-1:0] fetch_tag;
   logic list_held;
+  logic list_open;
   logic [HADDR_W-1:0] list_addr;
   logic [XLEN_W-1:0] list_len;
   logic [ListTagW-1:0] list_tag;
 
-  assign fetch_rd.req_ready = fetch_open && !clear;
-  assign list_rd.req_ready  = !list_held && !clear;
+  assign fetch_rd.req_ready = fetch_open;
+  assign list_rd.req_ready  = list_open;
 
   // ARBITER: fetch, then list, then data
   logic ar_free;
@@ -66,15 +68,28 @@ module unv_dma_ar
     return 8'((13'(lane) + 13'(len) - 13'd1) >> 5);
   endfunction
 
-  // The fetch ready comes from a register of its own, because the held flag fans out to the
-  // arbiter and the request registers, and the ready reaches the whole of fetch's issue stage.
+  // The readies are registers of their own, low in the clear's cycles.
+  // The held flags fan out to the arbiter and the request registers, and the fetch ready
+  // reaches the whole of fetch's issue stage. The held flags are dropped in the clear's last
+  // cycle, so the readies open with them.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fetch_open <= 1'b1;
-    end else if (fetch_rd.req_valid && fetch_rd.req_ready) begin
+    if (!rst_n || clear_next) begin
       fetch_open <= 1'b0;
-    end else if (pick_fetch) begin
+      list_open  <= 1'b0;
+    end else if (clear) begin
       fetch_open <= 1'b1;
+      list_open  <= 1'b1;
+    end else begin
+      if (fetch_rd.req_valid && fetch_rd.req_ready) begin
+        fetch_open <= 1'b0;
+      end else if (pick_fetch) begin
+        fetch_open <= 1'b1;
+      end
+      if (list_rd.req_valid && list_rd.req_ready) begin
+        list_open <= 1'b0;
+      end else if (pick_list) begin
+        list_open <= 1'b1;
+      end
     end
   end
 
@@ -148,14 +163,20 @@ module unv_dma_ar
   assign r_list  = (rid[HID_W-1:ListTagW] == ARID_LIST_BASE[HID_W-1:ListTagW]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       fetch_rd.rsp_valid <= 1'b0;
-      list_rd.rsp_valid <= 1'b0;
-      fetch_err <= '0;
-      list_err <= '0;
+      list_rd.rsp_valid  <= 1'b0;
     end else begin
       fetch_rd.rsp_valid <= r_take && r_fetch;
       list_rd.rsp_valid  <= r_take && r_list;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fetch_err <= '0;
+      list_err  <= '0;
+    end else begin
       if (r_take && r_fetch) begin
         fetch_err[FetchTagW'(rid)] <= rlast ? 1'b0 : (fetch_err[FetchTagW'(rid)] || rerr);
       end

@@ -7,6 +7,7 @@ module unv_dma_bresp
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear_next,
 
     input  logic                          aw_take,
     input  logic            [       31:0] aw_addr,
@@ -24,12 +25,22 @@ module unv_dma_bresp
   logic unused_b_full;
   logic unused_bresp;
   logic evt_empty;
-  logic evt_full;
+  logic unused_evt_full;
   logic [31:0] evt_head;
 
-  // B waits while four error events are unread, so no error response is lost; the event
-  // FIFO takes one within a few cycles whether or not it has room
-  assign bready = !evt_full;
+  // B waits while four error events are unread, so no error response is lost. The ready is a
+  // flop and is low in the clear's cycles. The event FIFO takes one within a few cycles
+  // whether or not it has room.
+  logic [2:0] evt_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      bready <= 1'b0;
+    end else begin
+      bready <= (evt_count + 3'(b_take && bresp[1]) - 3'(evt.valid && evt.ready)) != 3'd4;
+    end
+  end
+
   assign b_take = bvalid && bready;
   assign unused_bresp = bresp[0];
 
@@ -73,8 +84,8 @@ module unv_dma_bresp
       .pop(evt.valid && evt.ready),
       .head(evt_head),
       .empty(evt_empty),
-      .full(evt_full),
-      .count(),
+      .full(unused_evt_full),
+      .count(evt_count),
       .entries(),
       .entry_valid()
   );

@@ -9,6 +9,7 @@ module unv_dma_land
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // TAG DESCRIPTOR, WRITTEN AT ISSUE
     input logic               desc_we,
@@ -83,6 +84,7 @@ module unv_dma_land
   logic b_err;
   logic b_bypass;
   logic [LeftW-1:0] bypass_left;
+  logic [7:0] b_index;  // the beat's number in its tag
 
   desc_t desc;
   logic [DescW-1:0] desc_rdata;
@@ -116,7 +118,7 @@ module unv_dma_land
   logic need_word;
   logic need_flush;
 
-  assign index = beat_index[b_tag];
+  assign index = b_index;
   assign final_beat = (index == desc.last_beat);
 
   always_comb begin
@@ -181,12 +183,19 @@ module unv_dma_land
     end
   end
 
+  // The beat number is looked up as the beat is taken, from the progress table or, for a beat
+  // of the tag that finishes this cycle, from the stage itself
   always_ff @(posedge clk) begin
     if (pop) begin
       b_tag <= in_tag;
       b_data <= in_data;
       b_err <= in_err;
       bypass_left <= {left_mask, rot_data};
+      if (b_done && (b_tag == in_tag)) begin
+        b_index <= final_beat ? 8'd0 : index + 8'd1;
+      end else begin
+        b_index <= beat_index[in_tag];
+      end
     end
   end
 
@@ -265,7 +274,7 @@ module unv_dma_land
   assign load_final = final_beat && ((load_word && !need_flush) || load_flush);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       land_valid <= 1'b0;
       out_final  <= 1'b0;
       done_valid <= 1'b0;

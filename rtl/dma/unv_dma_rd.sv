@@ -8,6 +8,7 @@ module unv_dma_rd
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
+    input logic             clear_next,
     input logic             hold_new,     // quiesce or bus mastering off
     input logic [MPS_W-1:0] max_read_req,
 
@@ -138,8 +139,10 @@ module unv_dma_rd
   logic can_join;
   logic [XLEN_W-1:0] new_base;
 
-  assign contiguous = acc_valid && (cur_haddr[HADDR_W-1:12] == acc_addr[HADDR_W-1:12]) &&
-      (13'(cur_haddr[11:0]) == acc_end) && (acc_count != 3'(JoinMax));
+  logic acc_same_page;  // the splitter's segment is in the open read's host page
+
+  assign contiguous = acc_valid && acc_same_page && (13'(cur_haddr[11:0]) == acc_end) &&
+      (acc_count != 3'(JoinMax));
 
   // The max read request size is a power of two of at least 128 bytes and the lead is below
   // 64, so a new read's budget is put together from registers
@@ -369,7 +372,7 @@ module unv_dma_rd
   // tag of it has landed, so the tell always comes before the command can complete. Firmware
   // transfers are left out, since the firmware decides what follows a failed one.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       fail_valid <= 1'b0;
     end else begin
       fail_valid <= tag_done && tag_done_err && (slot_chunk[tag_done_slot] != FW_CHUNK);
@@ -595,6 +598,16 @@ module unv_dma_rd
     end
   end
 
+  // The page compare is made when a segment is taken, since the splitter's page stays put
+  // along a segment and a new read starts in it
+  always_ff @(posedge clk) begin
+    if (issue && !can_join) begin
+      acc_same_page <= 1'b1;
+    end else if (seg_take) begin
+      acc_same_page <= (seg_haddr[HADDR_W-1:12] == acc_addr[HADDR_W-1:12]);
+    end
+  end
+
   // PIECES OF A READ
   logic [12:0] span_base;
 
@@ -639,6 +652,7 @@ module unv_dma_rd
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .clear_next(clear_next),
       .tag_next  (tag_next),
       .issue     (issue),
       .can_join  (can_join),
@@ -677,6 +691,7 @@ module unv_dma_rd
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .clear_next(clear_next),
       .hold_new  (hold_new),
       .fetch_rd  (fetch_rd),
       .list_rd   (list_rd),

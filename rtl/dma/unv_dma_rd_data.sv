@@ -9,6 +9,7 @@ module unv_dma_rd_data
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // PIECE ISSUED
     input logic [  TAG_W-1:0] tag_next,
@@ -61,6 +62,8 @@ module unv_dma_rd_data
   logic [7:0] span_start[NUM_RTAGS];
   logic [7:0] span_end[NUM_RTAGS];
   logic [TAG_W-1:0] read_piece[NUM_RTAGS];  // by read ID: the piece now landing
+  logic [NUM_RTAGS-1:0] read_link;  // and that piece's link
+  logic [TAG_W-1:0] read_next[NUM_RTAGS];
   logic [7:0] read_beat[NUM_RTAGS];
 
   always_ff @(posedge clk) begin
@@ -91,7 +94,7 @@ module unv_dma_rd_data
     logic               err;
   } beat_t;
 
-  logic land_fifo_full;
+  logic unused_land_full;
   logic land_fifo_empty;
   logic land_fifo_valid;
   logic land_fifo_pop;
@@ -106,7 +109,9 @@ module unv_dma_rd_data
   // The oldest beat waits here with its piece, its beat number and its piece's link already
   // looked up, so the landing FIFO's read pointer reaches the piece and beat tables through
   // one lookup a cycle. The beat loaded behind a beat of the same read takes the values the
-  // tables are written with in that cycle.
+  // tables are written with in that cycle. The link of the piece after the head's is looked up
+  // from the head register ahead of the choice, and each read keeps its landing piece's link
+  // beside the piece, so that no link lookup waits on the piece chosen.
   logic land_take;
   logic head_valid;
   logic [TAG_W-1:0] head_tag;
@@ -122,7 +127,12 @@ module unv_dma_rd_data
   logic [TAG_W-1:0] load_piece;
   logic [7:0] load_beat;
   logic [TAG_W-1:0] after_piece;
+  logic after_link;
+  logic [TAG_W-1:0] after_next;
   logic [7:0] after_beat;
+  logic next_link;  // link of the piece after the head's
+  logic [TAG_W-1:0] next_next;
+  logic step_piece;  // the head's piece ends on this beat and the next piece takes over
 
   // Each piece of a read sees exactly the beats it overlaps; a beat shared by pieces is
   // handed to them one after the other
@@ -132,7 +142,12 @@ module unv_dma_rd_data
   assign piece_ends = (span_end[head_piece] == head_beat);
   assign next_same_beat = piece_ends && head_link && (span_start[head_next] == head_beat);
   assign head_consume = head_valid && land_take;
-  assign after_piece = (piece_ends && head_link) ? head_next : head_piece;
+  assign next_link = link_valid[head_next];
+  assign next_next = link_next[head_next];
+  assign step_piece = piece_ends && head_link;
+  assign after_piece = step_piece ? head_next : head_piece;
+  assign after_link = step_piece ? next_link : head_link;
+  assign after_next = step_piece ? next_next : head_next;
   assign after_beat = (piece_ends && !head_link) ? 8'd0 : head_beat + 8'd1;
 
   assign head_load = land_fifo_valid && (!head_valid || (head_consume && !next_same_beat));
@@ -158,12 +173,12 @@ module unv_dma_rd_data
       head_err   <= land_head_err;
       head_piece <= load_piece;
       head_beat  <= load_beat;
-      head_link  <= link_valid[load_piece];
-      head_next  <= link_next[load_piece];
+      head_link  <= head_forward ? after_link : read_link[land_head_tag];
+      head_next  <= head_forward ? after_next : read_next[land_head_tag];
     end else if (head_consume && next_same_beat) begin
       head_piece <= head_next;
-      head_link  <= link_valid[head_next];
-      head_next  <= link_next[head_next];
+      head_link  <= next_link;
+      head_next  <= next_next;
     end
   end
 
@@ -182,12 +197,17 @@ module unv_dma_rd_data
     end
   end
 
+  // A read's links are complete once it is queued, since nothing joins it after that
   always_ff @(posedge clk) begin
     if (ar_push) begin
       read_piece[acc_last] <= acc_first;
+      read_link[acc_last]  <= link_valid[acc_first];
+      read_next[acc_last]  <= link_next[acc_first];
     end
-    if (head_consume && piece_ends && head_link) begin
+    if (head_consume && step_piece) begin
       read_piece[head_tag] <= head_next;
+      read_link[head_tag]  <= next_link;
+      read_next[head_tag]  <= next_next;
     end
   end
 
@@ -229,6 +249,7 @@ module unv_dma_rd_data
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .clear_next(clear_next),
       .desc_we   (desc_we),
       .desc_tag  (desc_tag),
       .desc_pi   (desc_pi),
@@ -257,7 +278,20 @@ module unv_dma_rd_data
   );
 
   // LANDING FIFO
-  assign beat_ready = !land_fifo_full;
+  // The R ready is a flop of its own, low in the clear's cycles
+  localparam int unsigned LandCountW = $clog2(LandDepth + 1);
+
+  logic [LandCountW-1:0] land_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      beat_ready <= 1'b0;
+    end else begin
+      beat_ready <= (land_count + LandCountW'(beat_valid) - LandCountW'(land_fifo_pop)) !=
+          LandCountW'(LandDepth);
+    end
+  end
+
   assign land_in = '{tag: beat_tag, data: beat_data, err: beat_err};
   assign land_fifo_valid = !land_fifo_empty;
   assign land_head_tag = land_head.tag;
@@ -276,8 +310,8 @@ module unv_dma_rd_data
       .pop(land_fifo_pop),
       .head(land_head),
       .empty(land_fifo_empty),
-      .full(land_fifo_full),
-      .count(),
+      .full(unused_land_full),
+      .count(land_count),
       .entries(),
       .entry_valid()
   );

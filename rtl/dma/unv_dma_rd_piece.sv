@@ -173,16 +173,16 @@ module unv_dma_rd_piece
   end
 
   // READ AFTER THE PIECE
+  // A new read's budget runs from its first host byte to the end of the buffer word before its
+  // lead, which is also where its last whole buffer word ends. Its cut budget therefore equals
+  // the budget, which is put together from registers, and needs no lane arithmetic.
   logic [XLEN_W-1:0] room_new;
   logic [XLEN_W:0] cut_new;
   logic [12:0] new_last;  // host lane of a new read's first byte, less one
-  logic [4:0] lane_skew;
 
-  assign lane_skew = buf_offset[4:0] - host_offset[4:0];
-
-  assign room_new  = mrrs_bytes - XLEN_W'(host_offset[4:0]);
-  assign cut_new   = (XLEN_W + 1)'(room_new) - (XLEN_W + 1)'(lane_skew);
-  assign new_last  = 13'(host_offset[4:0]) - 13'd1;
+  assign room_new = mrrs_bytes - XLEN_W'(host_offset[4:0]);
+  assign cut_new  = (XLEN_W + 1)'(new_base);
+  assign new_last = 13'(host_offset[4:0]) - 13'd1;
 
   // Joined
   (* keep *) logic [12:0] join_bytes_left;
@@ -213,7 +213,6 @@ module unv_dma_rd_piece
   (* keep *) logic [XLEN_W-1:0] new_room_new;
   (* keep *) logic [XLEN_W:0] new_cut_left;
   (* keep *) logic [XLEN_W:0] new_cut_page;
-  (* keep *) logic [XLEN_W:0] new_cut_new;
   (* keep *) logic [12:0] new_last_left;
   (* keep *) logic [12:0] new_last_page;
   (* keep *) logic [12:0] new_last_new;
@@ -223,7 +222,6 @@ module unv_dma_rd_piece
   assign new_room_new  = room_new - new_base;
   assign new_cut_left  = cut_new - (XLEN_W + 1)'(cur_left);
   assign new_cut_page  = cut_new - (XLEN_W + 1)'(page_left);
-  assign new_cut_new   = cut_new - (XLEN_W + 1)'(new_base);
   assign new_last_left = new_last + cur_left;
   assign new_last_page = new_last + page_left;
   assign new_last_new  = new_last + new_base;
@@ -267,7 +265,7 @@ module unv_dma_rd_piece
         default: begin
           bytes_after = new_base;
           room_after  = new_room_new;
-          cut_after   = new_cut_new;
+          cut_after   = '0;
           piece_last  = new_last_new;
         end
       endcase

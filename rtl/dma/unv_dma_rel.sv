@@ -45,6 +45,10 @@ module unv_dma_rel
     output logic                              out_drop,
     output logic                              out_join,    // the next piece of the unit follows on
     output logic                              out_mark,    // the head follows on
+    output logic                              out_bytes,   // host bytes to write, unless dropped
+    output logic            [           12:0] out_stop,    // page offset after the part
+    output logic            [           12:0] out_end,     // page offset of its last byte
+    output logic            [           11:0] out_skew,    // buffer offset less page offset
     output logic            [BLK_IN_UNIT_W:0] out_need,    // pieces landed before its reads
     output unv_status_t                       out_status
 );
@@ -69,6 +73,9 @@ module unv_dma_rel
     logic               free;    // firmware chunk, empty or error: no block to wait for
     logic [CountW-1:0]  need;    // PI: pieces of the chunk taken before release
     logic               bytes;   // host bytes to write: not an error, bit bucket or empty
+    logic [12:0]        skew;    // buffer offset less page offset
+    logic [12:0]        stop;    // page offset after the segment
+    logic [12:0]        last_byte;  // page offset of its last byte
   } held_t;
 
   // INTAKE
@@ -108,6 +115,9 @@ module unv_dma_rel
     in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_len == '0);
     in_rec.need = CountW'(pi_slot) + CountW'(1);
     in_rec.bytes = !in_err && (in_target != SEG_DISCARD) && (in_len != '0);
+    in_rec.skew = 13'(in_boff) - 13'(in_haddr[11:0]);
+    in_rec.stop = 13'(in_haddr[11:0]) + 13'(in_len);
+    in_rec.last_byte = 13'(in_haddr[11:0]) + 13'(in_len) - 13'd1;
   end
 
   assign in_follows = prev_open && in_rec.bytes && (in_ctx == prev_ctx) &&
@@ -237,6 +247,7 @@ module unv_dma_rel
   logic [12:0] head_end;
   logic [12:0] part_end;
   logic head_ready;
+  logic part_cut;  // the part ends at the pieces taken, before the segment's end
   logic part_final;
 
   assign head_count = (blkchk.taken_valid && blkchk.taken_chunk == head.chunk) ?
@@ -247,14 +258,12 @@ module unv_dma_rel
 
   always_comb begin
     head_ready = 1'b0;
-    part_end   = head_end;
+    part_cut   = 1'b0;
     if (head.free) begin
       head_ready = 1'b1;
     end else if (head.target == SEG_DATA) begin
       head_ready = ready_end > 13'(part_boff);
-      if (ready_end < head_end) begin
-        part_end = ready_end;
-      end
+      part_cut   = ready_end < head_end;
     end else if (head.target == SEG_DISCARD) begin
       // A bit bucket waits for its bytes, so that a PI segment behind it, whose unit's data
       // all go to bit buckets, still waits for its block's last piece and the tuple with it
@@ -264,7 +273,8 @@ module unv_dma_rel
     end
   end
 
-  assign part_final = (part_end == head_end);
+  assign part_end = part_cut ? ready_end : head_end;
+  assign part_final = !part_cut;
   assign out_drop = !head.free && (chunk_failed[head.chunk] || ctx_failed[CtxAddrW'(head.ctx)]
       || (blk_fail && blkchk.blk_chunk == head.chunk));
   assign out_valid = !store_empty && !clear && (out_drop || head_ready);
@@ -289,6 +299,13 @@ module unv_dma_rel
   assign out_more = head.more;
   assign out_err = head.err;
   assign out_status = head.status;
+  assign out_bytes = head.bytes;
+
+  // The part's ends in its host page come from the stored segment's ends and skew, which keeps
+  // the adds of the part's address and length off the write splitter's load
+  assign out_stop = part_cut ? ready_end - head.skew : head.stop;
+  assign out_end = part_cut ? ready_end + ~head.skew : head.last_byte;
+  assign out_skew = head.skew[11:0];
 
   // A part's reads wait for every piece taken when it left. A 4 KiB block's tuple sits in
   // slot 0 but arrives with the block's last piece. The unit's data segments ahead of it leave

@@ -9,6 +9,7 @@ module unv_dma_wr
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
+    input logic             clear_next,
     input logic             hold_new,
     input logic [MPS_W-1:0] max_payload,
 
@@ -27,6 +28,10 @@ module unv_dma_wr
     input  logic                              seg_drop,
     input  logic                              seg_join,    // next piece of the unit follows on
     input  logic                              seg_mark,    // the head follows on
+    input  logic                              seg_bytes,   // host bytes to write, unless dropped
+    input  logic            [           12:0] seg_stop,    // page offset after the segment
+    input  logic            [           12:0] seg_end,     // page offset of its last byte
+    input  logic            [           11:0] seg_skew,    // buffer offset less page offset
     input  unv_status_t                       seg_status,
     input  logic            [BLK_IN_UNIT_W:0] seg_need,    // pieces landed before its reads
 
@@ -82,13 +87,14 @@ module unv_dma_wr
   // A CQE enters the ordered queue in the cycle it is offered, to keep its address path short.
   // The interrupt write goes through a holding register.
   logic irq_held;
+  logic irq_open;  // !irq_held outside the clear, for the ready
   logic [HADDR_W-1:0] irq_addr;
   logic [127:0] irq_data;
   logic [4:0] irq_len;
   logic take_cqe;
   logic take_irq;
 
-  assign irq_wr.ready = !irq_held && !clear;
+  assign irq_wr.ready = irq_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -97,6 +103,19 @@ module unv_dma_wr
       irq_held <= 1'b1;
     end else if (take_irq) begin
       irq_held <= 1'b0;
+    end
+  end
+
+  // The held flag drops in the clear's last cycle, so the ready opens with it
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      irq_open <= 1'b0;
+    end else if (clear) begin
+      irq_open <= 1'b1;
+    end else if (irq_wr.valid && irq_wr.ready) begin
+      irq_open <= 1'b0;
+    end else if (take_irq) begin
+      irq_open <= 1'b1;
     end
   end
 
@@ -123,7 +142,7 @@ module unv_dma_wr
   logic cur_more;
   logic cur_err;
   logic cur_join;
-  logic cur_skip;  // failed, dropped or bit bucket: no host write
+  logic cur_bytes;  // pieces left to take: not failed, dropped, bit bucket or empty
   logic unit_drained;  // a segment of the request so far was dropped or failed
   unv_status_t cur_status;
   logic [BLK_IN_UNIT_W:0] cur_need;
@@ -157,7 +176,10 @@ module unv_dma_wr
     logic                   more;
     logic                   err;
     logic                   follow;
-    logic                   skip;
+    logic                   bytes;
+    logic [12:0]            stop;
+    logic [12:0]            last_byte;
+    logic [11:0]            skew;
     unv_status_t            status;
     logic [BLK_IN_UNIT_W:0] need;
   } split_seg_t;
@@ -182,7 +204,10 @@ module unv_dma_wr
           more: seg_more,
           err: seg_err,
           follow: seg_join,
-          skip: seg_err || seg_drop || (seg_target == SEG_DISCARD),
+          bytes: seg_bytes && !seg_drop,
+          stop: seg_stop,
+          last_byte: seg_end,
+          skew: seg_skew,
           status: seg_status,
           need: seg_need
       };
@@ -249,14 +274,14 @@ module unv_dma_wr
       cur_pi <= load_seg.pi;
       cur_chunk <= load_seg.chunk;
       cur_boff <= load_seg.boff;
-      cur_end <= 13'(load_seg.haddr[11:0]) + load_seg.len - 13'd1;
-      cur_stop <= 13'(load_seg.haddr[11:0]) + load_seg.len;
-      cur_skew <= load_seg.boff - load_seg.haddr[11:0];
+      cur_end <= load_seg.last_byte;
+      cur_stop <= load_seg.stop;
+      cur_skew <= load_seg.skew;
       cur_last <= load_seg.last;
       cur_more <= load_seg.more;
       cur_err <= load_seg.err;
       cur_join <= load_seg.follow;
-      cur_skip <= load_seg.skip;
+      cur_bytes <= load_seg.bytes;
       cur_status <= load_seg.status;
       cur_need <= load_seg.need;
     end else if (take_piece) begin
@@ -319,14 +344,15 @@ module unv_dma_wr
   logic split_busy;
 
   assign queues_room = !aw_full && !w_full && !r_full && !clear;
-  assign cur_pieces = cur_active && !cur_skip && (cur_left != '0);
+  // A piece cut at its room leaves bytes behind, so the flag from the load holds for the segment
+  assign cur_pieces = cur_active && cur_bytes;
   assign split_busy = cur_pieces || next_valid || burst_open;
   assign cqe_wr.ready = queues_room && !split_busy;
   assign take_cqe = cqe_wr.valid && cqe_wr.ready;
   assign take_irq = queues_room && !take_cqe && irq_held && !burst_open;
   assign take_piece = queues_room && (!irq_held || burst_open) && cur_pieces;
   assign take_close = queues_room && !take_cqe && (!irq_held || burst_open) && cur_active &&
-      (cur_skip || (cur_left == '0));
+      !cur_bytes;
   assign take_flush = take_close && burst_open;
 
   // The segment after the current one is in the next register, or is the head of rel, or is
@@ -439,14 +465,18 @@ module unv_dma_wr
   assign unit_end = seg_last && !seg_more;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      unit_drained <= 1'b0;
+    if (!rst_n || clear_next) begin
       issued_valid <= 1'b0;
     end else begin
       issued_valid <= seg_take && unit_end;
-      if (seg_take) begin
-        unit_drained <= !seg_last && (unit_drained || seg_skip);
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      unit_drained <= 1'b0;
+    end else if (seg_take) begin
+      unit_drained <= !seg_last && (unit_drained || seg_skip);
     end
   end
 
@@ -551,6 +581,7 @@ module unv_dma_wr
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear),
+      .clear_next (clear_next),
       .open_valid (open_valid),
       .open_chunk (open_chunk),
       .land_valid (land_valid),
@@ -606,6 +637,7 @@ module unv_dma_wr
   ) u_bresp (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear_next(clear_next),
       .aw_take   (aw_take),
       .aw_addr   (awaddr[31:0]),
       .bresp     (bresp),

@@ -8,6 +8,7 @@ module unv_dma_wr_src
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // READ PIECES LANDED IN THE BUFFER
     input logic                   open_valid,
@@ -98,17 +99,21 @@ module unv_dma_wr_src
   assign r_pop = report_direct || (req_load && (rq_word == r_head.last_word));
 
   always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      src_rd.req_valid <= 1'b0;
+    end else if (!src_rd.req_valid || src_rd.req_ready) begin
+      src_rd.req_valid <= req_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       rq_word <= '0;
-      src_rd.req_valid <= 1'b0;
       credit_used <= '0;
       done_pending <= '0;
     end else begin
       if (req_load) begin
         rq_word <= (rq_word == r_head.last_word) ? 8'd0 : rq_word + 8'd1;
-      end
-      if (!src_rd.req_valid || src_rd.req_ready) begin
-        src_rd.req_valid <= req_load;
       end
       credit_used <= credit_used + CountW'(req_load) - CountW'(data_pop);
       done_pending <= done_pending + CountW'((req_load && req_done_flag) || report_direct) -

@@ -1138,9 +1138,9 @@ module tb_unv_dma;
     offer_held(1'b1);
     repeat (16) @(negedge clk);
     if (ctrl.dma_busy) fail("dma_busy held up by client requests that never reached AR");
-    ctrl.clear = 1'b1;
+    ctrl.clear_next = 1'b1;
     repeat (64 + 16) @(negedge clk);
-    ctrl.clear   = 1'b0;
+    ctrl.clear_next = 1'b0;
     ctrl.quiesce = 1'b0;
     hold_forced  = 1'b0;
     repeat (300) @(negedge clk);
@@ -1244,8 +1244,9 @@ module tb_unv_dma;
     ctrl.run = 1'b0;
     ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
-    ctrl.clear = 1'b0;
-    ctrl.clear_func = 1'b0;
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b0;
+    ctrl.clear_func_next = 1'b0;
     ctrl.gen = '0;
     ctrl.iosqes = 4'd6;
     ctrl.iocqes = 4'd4;
@@ -1278,9 +1279,8 @@ module tb_unv_dma;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    ctrl.clear <= 1'b1;
     repeat (20) @(posedge clk);
-    ctrl.clear <= 1'b0;
+    ctrl.clear_next <= 1'b0;
     @(negedge clk);
 
     clients_on   = !perf;
@@ -1322,17 +1322,24 @@ module tb_unv_dma;
 
     if (!perf && !join_run) held_requests_cleared();
 
-    // Soft clear once drained, then traffic again, with a segment offered in the first cycle
+    // Soft clear once drained, then traffic again, with a segment offered in the first cycle.
+    // The announcement comes a cycle ahead, so every cycle checked in the loop is a clear
+    // cycle, and the cycle after the last one is the first after the clear.
     if (!perf && !join_run) begin
-      ctrl.clear = 1'b1;
+      ctrl.clear_next = 1'b1;
       repeat (64 + 16) begin
         @(negedge clk);
         if (seg.ready || cqe_wr.ready || irq_wr.ready || fetch_rd.req_ready ||
-            list_rd.req_ready) begin
+            list_rd.req_ready || rready || bready) begin
           fail("a port is ready during clear");
         end
       end
-      ctrl.clear = 1'b0;
+      ctrl.clear_next = 1'b0;
+      @(negedge clk);
+      if (!(seg.ready && cqe_wr.ready && irq_wr.ready && fetch_rd.req_ready &&
+            list_rd.req_ready && rready && bready)) begin
+        fail("a port is not ready in the first cycle after the clear");
+      end
       for (int unsigned n = 0; n < 40; n++) issue_request();
       while (pending.size() != 0) @(negedge clk);
       while (ctrl.dma_busy || b_due.size() != 0 || (evt_slow && evt_expected.size() != 0))
