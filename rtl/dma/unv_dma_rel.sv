@@ -200,7 +200,8 @@ module unv_dma_rel
   logic err_pop;
 
   assign blk_fail = blkchk.blk_valid && !blkchk.blk_ok;
-  assign err_pop  = pop && head.err;
+  // A failed segment is free, so it is never dropped and leaves whole once the splitter takes it
+  assign err_pop  = head.err && !store_empty && !clear && out_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -239,9 +240,13 @@ module unv_dma_rel
   // the cycle, so the write addresses of a block's last piece go out while the piece is still
   // on its way into the RAM and its check is being made. The part's buffer reads wait for the
   // pieces to land. A failed block stops what is left. Segments never cross a host page, so a
-  // part's address needs no carry past bit 11.
+  // part's address needs no carry past bit 11. A part that does not end its segment ends at
+  // the pieces taken, and the next part's offsets are kept from it, which keeps adds off the
+  // head's path to the splitter.
   logic [CountW-1:0] head_count;
-  logic [11:0] head_sent;  // bytes of the head segment already out
+  logic head_split;  // the head segment has parts out already
+  logic [11:0] split_haddr;  // page offset of its next part
+  logic [11:0] split_boff;  // buffer offset of its next part
   logic [11:0] part_boff;
   logic [12:0] ready_end;  // chunk data offset up to which the pieces are taken
   logic [12:0] head_end;
@@ -252,7 +257,7 @@ module unv_dma_rel
 
   assign head_count = (blkchk.taken_valid && blkchk.taken_chunk == head.chunk) ?
       blkchk.taken_count : taken[head.chunk];
-  assign part_boff = head.boff + head_sent;
+  assign part_boff = head_split ? split_boff : head.boff;
   assign ready_end = {head_count, 9'd0};
   assign head_end = 13'(head.boff) + 13'(head.len);
 
@@ -282,16 +287,23 @@ module unv_dma_rel
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      head_sent <= '0;
+      head_split <= 1'b0;
     end else if (out_valid && out_ready) begin
-      head_sent <= pop ? '0 : head_sent + out_len[11:0];
+      head_split <= !pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && out_ready && !pop) begin
+      split_haddr <= out_stop[11:0];
+      split_boff  <= ready_end[11:0];
     end
   end
 
   // A dropped segment goes whole
   assign out_ctx = head.ctx;
-  assign out_haddr = {head.haddr[HADDR_W-1:12], head.haddr[11:0] + head_sent};
-  assign out_len = out_drop ? head.len - XLEN_W'(head_sent) : XLEN_W'(part_end - 13'(part_boff));
+  assign out_haddr = {head.haddr[HADDR_W-1:12], head_split ? split_haddr : head.haddr[11:0]};
+  assign out_len = XLEN_W'((out_drop ? head_end : part_end) - 13'(part_boff));
   assign out_target = head.target;
   assign out_chunk = head.chunk;
   assign out_boff = part_boff;
