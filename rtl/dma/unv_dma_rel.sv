@@ -203,6 +203,37 @@ module unv_dma_rel
   // A failed segment is free, so it is never dropped and leaves whole once the splitter takes it
   assign err_pop  = head.err && !store_empty && !clear && out_ready;
 
+  function automatic logic ctx_failed_next(input logic failed, input logic [CTX_W-1:0] ctx);
+    return (failed && !(open_valid && CtxAddrW'(open_ctx) == CtxAddrW'(ctx))) ||
+        (blk_fail && CtxAddrW'(blkchk.blk_ctx) == CtxAddrW'(ctx)) ||
+        (err_pop && CtxAddrW'(head.ctx) == CtxAddrW'(ctx));
+  endfunction
+
+  // Each stored segment keeps a copy of its command's failed flag, updated as ctx_failed is,
+  // so that the head's drop decision needs no lookup by context behind the store's read
+  logic [CTX_W-1:0] slot_ctx[DEPTH];
+  logic [DEPTH-1:0] slot_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slot_failed <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (in_valid && in_ready && (tail_ptr == PtrW'(i))) begin
+          slot_failed[i] <= ctx_failed_next(ctx_failed[CtxAddrW'(in_ctx)], in_ctx);
+        end else begin
+          slot_failed[i] <= ctx_failed_next(slot_failed[i], slot_ctx[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      slot_ctx[tail_ptr] <= in_ctx;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       chunk_failed <= '0;
@@ -280,8 +311,8 @@ module unv_dma_rel
 
   assign part_end = part_cut ? ready_end : head_end;
   assign part_final = !part_cut;
-  assign out_drop = !head.free && (chunk_failed[head.chunk] || ctx_failed[CtxAddrW'(head.ctx)]
-      || (blk_fail && blkchk.blk_chunk == head.chunk));
+  assign out_drop = !head.free && (chunk_failed[head.chunk] || slot_failed[head_ptr] ||
+      (blk_fail && blkchk.blk_chunk == head.chunk));
   assign out_valid = !store_empty && !clear && (out_drop || head_ready);
   assign pop = out_valid && out_ready && (out_drop || part_final);
 
