@@ -45,6 +45,10 @@ module unv_dma_rel
     output logic                              out_drop,
     output logic                              out_join,    // the next piece of the unit follows on
     output logic                              out_mark,    // the head follows on
+    output logic                              out_bytes,   // host bytes to write, unless dropped
+    output logic            [           12:0] out_stop,    // page offset after the part
+    output logic            [           12:0] out_end,     // page offset of its last byte
+    output logic            [           11:0] out_skew,    // buffer offset less page offset
     output logic            [BLK_IN_UNIT_W:0] out_need,    // pieces landed before its reads
     output unv_status_t                       out_status
 );
@@ -69,6 +73,9 @@ module unv_dma_rel
     logic               free;    // firmware chunk, empty or error: no block to wait for
     logic [CountW-1:0]  need;    // PI: pieces of the chunk taken before release
     logic               bytes;   // host bytes to write: not an error, bit bucket or empty
+    logic [12:0]        skew;    // buffer offset less page offset
+    logic [12:0]        stop;    // page offset after the segment
+    logic [12:0]        last_byte;  // page offset of its last byte
   } held_t;
 
   // INTAKE
@@ -108,6 +115,9 @@ module unv_dma_rel
     in_rec.free = in_err || (in_chunk == FW_CHUNK) || (in_len == '0);
     in_rec.need = CountW'(pi_slot) + CountW'(1);
     in_rec.bytes = !in_err && (in_target != SEG_DISCARD) && (in_len != '0);
+    in_rec.skew = 13'(in_boff) - 13'(in_haddr[11:0]);
+    in_rec.stop = 13'(in_haddr[11:0]) + 13'(in_len);
+    in_rec.last_byte = 13'(in_haddr[11:0]) + 13'(in_len) - 13'd1;
   end
 
   assign in_follows = prev_open && in_rec.bytes && (in_ctx == prev_ctx) &&
@@ -190,7 +200,39 @@ module unv_dma_rel
   logic err_pop;
 
   assign blk_fail = blkchk.blk_valid && !blkchk.blk_ok;
-  assign err_pop  = pop && head.err;
+  // A failed segment is free, so it is never dropped and leaves whole once the splitter takes it
+  assign err_pop  = head.err && !store_empty && !clear && out_ready;
+
+  function automatic logic ctx_failed_next(input logic failed, input logic [CTX_W-1:0] ctx);
+    return (failed && !(open_valid && CtxAddrW'(open_ctx) == CtxAddrW'(ctx))) ||
+        (blk_fail && CtxAddrW'(blkchk.blk_ctx) == CtxAddrW'(ctx)) ||
+        (err_pop && CtxAddrW'(head.ctx) == CtxAddrW'(ctx));
+  endfunction
+
+  // Each stored segment keeps a copy of its command's failed flag, updated as ctx_failed is,
+  // so that the head's drop decision needs no lookup by context behind the store's read
+  logic [CTX_W-1:0] slot_ctx[DEPTH];
+  logic [DEPTH-1:0] slot_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slot_failed <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (in_valid && in_ready && (tail_ptr == PtrW'(i))) begin
+          slot_failed[i] <= ctx_failed_next(ctx_failed[CtxAddrW'(in_ctx)], in_ctx);
+        end else begin
+          slot_failed[i] <= ctx_failed_next(slot_failed[i], slot_ctx[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      slot_ctx[tail_ptr] <= in_ctx;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -229,32 +271,35 @@ module unv_dma_rel
   // the cycle, so the write addresses of a block's last piece go out while the piece is still
   // on its way into the RAM and its check is being made. The part's buffer reads wait for the
   // pieces to land. A failed block stops what is left. Segments never cross a host page, so a
-  // part's address needs no carry past bit 11.
+  // part's address needs no carry past bit 11. A part that does not end its segment ends at
+  // the pieces taken, and the next part's offsets are kept from it, which keeps adds off the
+  // head's path to the splitter.
   logic [CountW-1:0] head_count;
-  logic [11:0] head_sent;  // bytes of the head segment already out
+  logic head_split;  // the head segment has parts out already
+  logic [11:0] split_haddr;  // page offset of its next part
+  logic [11:0] split_boff;  // buffer offset of its next part
   logic [11:0] part_boff;
   logic [12:0] ready_end;  // chunk data offset up to which the pieces are taken
   logic [12:0] head_end;
   logic [12:0] part_end;
   logic head_ready;
+  logic part_cut;  // the part ends at the pieces taken, before the segment's end
   logic part_final;
 
   assign head_count = (blkchk.taken_valid && blkchk.taken_chunk == head.chunk) ?
       blkchk.taken_count : taken[head.chunk];
-  assign part_boff = head.boff + head_sent;
+  assign part_boff = head_split ? split_boff : head.boff;
   assign ready_end = {head_count, 9'd0};
   assign head_end = 13'(head.boff) + 13'(head.len);
 
   always_comb begin
     head_ready = 1'b0;
-    part_end   = head_end;
+    part_cut   = 1'b0;
     if (head.free) begin
       head_ready = 1'b1;
     end else if (head.target == SEG_DATA) begin
       head_ready = ready_end > 13'(part_boff);
-      if (ready_end < head_end) begin
-        part_end = ready_end;
-      end
+      part_cut   = ready_end < head_end;
     end else if (head.target == SEG_DISCARD) begin
       // A bit bucket waits for its bytes, so that a PI segment behind it, whose unit's data
       // all go to bit buckets, still waits for its block's last piece and the tuple with it
@@ -264,24 +309,32 @@ module unv_dma_rel
     end
   end
 
-  assign part_final = (part_end == head_end);
-  assign out_drop = !head.free && (chunk_failed[head.chunk] || ctx_failed[CtxAddrW'(head.ctx)]
-      || (blk_fail && blkchk.blk_chunk == head.chunk));
+  assign part_end = part_cut ? ready_end : head_end;
+  assign part_final = !part_cut;
+  assign out_drop = !head.free && (chunk_failed[head.chunk] || slot_failed[head_ptr] ||
+      (blk_fail && blkchk.blk_chunk == head.chunk));
   assign out_valid = !store_empty && !clear && (out_drop || head_ready);
   assign pop = out_valid && out_ready && (out_drop || part_final);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      head_sent <= '0;
+      head_split <= 1'b0;
     end else if (out_valid && out_ready) begin
-      head_sent <= pop ? '0 : head_sent + out_len[11:0];
+      head_split <= !pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && out_ready && !pop) begin
+      split_haddr <= out_stop[11:0];
+      split_boff  <= ready_end[11:0];
     end
   end
 
   // A dropped segment goes whole
   assign out_ctx = head.ctx;
-  assign out_haddr = {head.haddr[HADDR_W-1:12], head.haddr[11:0] + head_sent};
-  assign out_len = out_drop ? head.len - XLEN_W'(head_sent) : XLEN_W'(part_end - 13'(part_boff));
+  assign out_haddr = {head.haddr[HADDR_W-1:12], head_split ? split_haddr : head.haddr[11:0]};
+  assign out_len = XLEN_W'((out_drop ? head_end : part_end) - 13'(part_boff));
   assign out_target = head.target;
   assign out_chunk = head.chunk;
   assign out_boff = part_boff;
@@ -289,6 +342,13 @@ module unv_dma_rel
   assign out_more = head.more;
   assign out_err = head.err;
   assign out_status = head.status;
+  assign out_bytes = head.bytes;
+
+  // The part's ends in its host page come from the stored segment's ends and skew, which keeps
+  // the adds of the part's address and length off the write splitter's load
+  assign out_stop = part_cut ? ready_end - head.skew : head.stop;
+  assign out_end = part_cut ? ready_end + ~head.skew : head.last_byte;
+  assign out_skew = head.skew[11:0];
 
   // A part's reads wait for every piece taken when it left. A 4 KiB block's tuple sits in
   // slot 0 but arrives with the block's last piece. The unit's data segments ahead of it leave
