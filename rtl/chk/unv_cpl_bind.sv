@@ -4,7 +4,7 @@ bind unv_cpl unv_cpl_chk #(
 ) cpl_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .take(s2_advance && s2_take),
     .take_cq(QID_W'(s2.cq)),
     .take_tail_next(s2_tail_next),
@@ -24,6 +24,7 @@ bind unv_cpl unv_cpl_chk #(
     .base_ready(cq_base.req_ready),
     .base_qid(cq_base.req_qid),
     .done_valid(cplreq.done_valid),
+    .cpl_ready(cplreq.ready),
     .slot_valid(s2_valid),
     .slot_list_tail(s2_list_tail),
     .list_tail_now(list_tail[s2.cq]),

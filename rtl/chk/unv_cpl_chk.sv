@@ -27,6 +27,7 @@ module unv_cpl_chk
     input logic                          base_ready,
     input logic [  QID_W-1:0]            base_qid,
     input logic                          done_valid,
+    input logic                          cpl_ready,
     input logic                          slot_valid,      // stage 2 holds a completion
     input logic [   CtxW-1:0]            slot_list_tail,  // its CQ's list tail as read early
     input logic [   CtxW-1:0]            list_tail_now,
@@ -81,6 +82,16 @@ module unv_cpl_chk
       cqe_valid && cqe_ready
   ))
   else $error("context done without its CQE accepted");
+
+  // CLEAR
+  a_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !cpl_ready && !cqe_valid && !irq_valid && !done_valid && !base_valid)
+  else $error("completion unit accepted or issued during clear");
+
+  a_ready_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(clear) |-> cpl_ready)
+  else $error("completion port not ready in the first cycle after a clear");
 
   // SLOTS
   // The slot taken never makes the tail meet the host's head, so no CQE lands on it.

@@ -4,7 +4,7 @@ bind unv_irq unv_irq_chk #(
 ) u_irq_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .ev_valid(irqev.valid),
     .ev_ready(irqev.ready),
     .ev_cqid(irqev.cqid),

@@ -39,8 +39,10 @@ module unv_irq_chk
   default disable iff (!rst_n);
 
   // HANDSHAKES
+  // The clear drops an event still offered
   a_ev_hold :
-  assert property (ev_valid && !ev_ready |=> ev_valid && $stable({ev_cqid, ev_vector, ev_ien}))
+  assert property (disable iff (!rst_n || clear)
+      ev_valid && !ev_ready |=> ev_valid && $stable({ev_cqid, ev_vector, ev_ien}))
   else $error("interrupt event changed before it was taken");
 
   a_wr_hold :
@@ -56,6 +58,11 @@ module unv_irq_chk
   a_nothing_in_clear :
   assert property (clear |-> !ev_ready && !mx_ready && !wr_valid)
   else $error("interrupt unit accepted or issued during clear");
+
+  // The output queue is empty after a clear
+  a_ready_after_clear :
+  assert property ($fell(clear) |-> ev_ready)
+  else $error("interrupt events not taken in the first cycle after a clear");
 
   // Every beat that leaves belongs to a write the dma accepted
   logic [7:0] beats_owed;

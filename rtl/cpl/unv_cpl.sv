@@ -34,8 +34,24 @@ module unv_cpl
     logic           resumed;  // popped from the CQ wait list
   } entry_t;
 
+  // CLEAR
+  logic clear;
+  logic clear_start_unused;
+  logic clear_func_unused;
   logic soft_reset;
-  assign soft_reset = ctrl.clear;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start_unused),
+      .clear_func      (clear_func_unused)
+  );
+
+  assign soft_reset = clear;
 
   function automatic logic [CqW-1:0] cq_index(input logic [QID_W-1:0] qid);
     return (int'(qid) < NQ) ? CqW'(qid) : '0;
@@ -104,11 +120,13 @@ module unv_cpl
       .entry_valid()
   );
 
+  // The FIFO is empty by the last cycle of a clear, so the ready rises for the first cycle after
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n) begin
       cplreq.ready <= 1'b0;
     end else begin
-      cplreq.ready <= (int'(in_count) + (in_push ? 1 : 0) - (in_pop ? 1 : 0)) < InDepth;
+      cplreq.ready <= !ctrl.clear_next &&
+          ((int'(in_count) + (in_push ? 1 : 0) - (in_pop ? 1 : 0)) < InDepth);
     end
   end
 
@@ -261,7 +279,7 @@ module unv_cpl
   assign cq_base.req_qid = QID_W'(req_prep ? prep_cq : s1.cq);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || soft_reset || ctrl.clear_next) begin
       s1_valid <= 1'b0;
       s1_base_sent <= 1'b0;
       s1_known <= 1'b0;
@@ -589,6 +607,7 @@ module unv_cpl
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (soft_reset),
+      .clear_next    (ctrl.clear_next),
       .slot_valid    (s2_advance),
       .slot_room     (out_room),
       .slot_take     (s2_take),
@@ -633,11 +652,11 @@ module unv_cpl
 
   // CREDITS AND BUSY COUNTS
   logic [CqW-1:0] grant_cq;
-  ptr_t [ NQ-1:0] credit;
-  logic [ NQ-1:0] sq_busy;
+  logic [ NQ-1:0] created;
 
   // Fetch names the grant's CQ, so the credits need no lookup of the SQ's CQ
   assign grant_cq = cq_index(qstate.grant_cqid);
+  assign created  = qstate.cq_valid & ~cq_valid_q;
 
   unv_cpl_credit #(
       .NQ(NQ)
@@ -649,18 +668,13 @@ module unv_cpl
       .grant_sqid (qstate.grant_sqid),
       .grant_cq   (grant_cq),
       .grant_count(qstate.grant_count),
-      .take_valid (s2_advance && s2_take),
-      .take_cq    (s2.cq),
       .cqe_valid  (cqe_accept),
       .cqe_sqid   (cqe_sqid),
+      .created    (created),
       .cq_head    (qstate.cq_head),
       .cq_size    (qstate.cq_size),
-      .cq_tail    (tail),
-      .credit     (credit),
-      .sq_busy    (sq_busy)
+      .credit     (qstate.cq_credit),
+      .sq_busy    (qstate.sq_busy)
   );
-
-  assign qstate.cq_credit = credit;
-  assign qstate.sq_busy   = sq_busy;
 
 endmodule

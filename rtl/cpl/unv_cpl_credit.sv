@@ -9,116 +9,228 @@ module unv_cpl_credit
     input logic rst_n,
     input logic clear,
 
-    // Fetch grants, CQ slots taken and CQE writes issued
+    // Fetch grants and CQE writes issued
     input logic             grant_valid,
     input logic [QID_W-1:0] grant_sqid,
     input logic [  CqW-1:0] grant_cq,
     input logic [QSZ_W-1:0] grant_count,
-    input logic             take_valid,
-    input logic [  CqW-1:0] take_cq,
     input logic             cqe_valid,
     input logic [QID_W-1:0] cqe_sqid,
 
     // CQ pointers
+    input logic [NQ-1:0]            created,  // CQ valid from this cycle, head and size given
     input logic [NQ-1:0][QSZ_W-1:0] cq_head,
     input logic [NQ-1:0][QSZ_W-1:0] cq_size,
-    input logic [NQ-1:0][QSZ_W-1:0] cq_tail,
 
     output logic [NQ-1:0][QSZ_W-1:0] credit,  // free slots not promised to a fetched command
     output logic [NQ-1:0]            sq_busy
 );
 
+  localparam int unsigned Group = 16;
+  localparam int unsigned Groups = (NQ + Group - 1) / Group;
+
   typedef logic [QSZ_W-1:0] ptr_t;
+  typedef logic [QSZ_W:0] count_t;  // signed, for a grant beyond the free slots
 
-  // A slot taken lowers the pending count one cycle late, so it meets the free count
-  // computed from the advanced tail in the same cycle and the credit never jumps up.
-  ptr_t [ NQ-1:0] pending;
-  ptr_t [ NQ-1:0] free_q;
+  // The credit of a CQ is its free slots less the slots promised to fetched commands. A slot
+  // taken lowers both, so only a grant and a head doorbell change it, and each updates the one
+  // CQ it names through a shared read, add and write. The credit is held with a sign and
+  // reads zero while negative, as a grant past the free slots would leave it.
+  count_t [NQ-1:0] balance;
+  ptr_t   [NQ-1:0] busy;
 
-  // The free count takes each CQ head a cycle late, with its size already added, so that either
-  // case is a single subtract from the tail. A late head only holds back slots the host has just
-  // freed, and a CQ's size changes only while no SQ uses it.
-  ptr_t [ NQ-1:0] head_q;
-  ptr_t [ NQ-1:0] head_size_q;
-  ptr_t [ NQ-1:0] busy;
-  logic           take_q;
-  logic [CqW-1:0] take_cq_q;
+  function automatic ptr_t pick_word(input ptr_t [NQ-1:0] words, input logic [NQ-1:0] hot);
+    ptr_t word;
+    word = '0;
+    for (int c = 0; c < NQ; c++) begin
+      word = word | (words[c] & {QSZ_W{hot[c]}});
+    end
+    return word;
+  endfunction
 
-  // The busy counts take grants and CQE writes one cycle late, from registered one-hot SQ
-  // selects, because the fan-out to every SQ counter leaves no room for the add. Queue
-  // deletion waits far longer than that for a grant to show.
-  logic [ NQ-1:0] busy_grant_q;
-  logic [ NQ-1:0] busy_done_q;
-  ptr_t           busy_count_q;
+  function automatic count_t pick_count(input count_t [NQ-1:0] words, input logic [NQ-1:0] hot);
+    count_t word;
+    word = '0;
+    for (int c = 0; c < NQ; c++) begin
+      word = word | (words[c] & {(QSZ_W + 1) {hot[c]}});
+    end
+    return word;
+  endfunction
+
+  // GRANTS AND CQE WRITES
+  // Both are registered with one-hot selects before they update a queue, which keeps the
+  // fan-out to the per-queue flops off the input paths.
+  logic           grant_q;
+  logic [NQ-1:0]  grant_cq_hot_q;
+  logic [CqW-1:0] grant_cq_q;
+  logic [NQ-1:0]  grant_sq_hot_q;
+  ptr_t           grant_count_q;
+  logic           cqe_q;
+  logic [NQ-1:0]  cqe_sq_hot_q;
+  logic           same_sq_q;  // the grant and the CQE name one SQ
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      take_q <= 1'b0;
-      take_cq_q <= '0;
-      busy_grant_q <= '0;
-      busy_done_q <= '0;
+      grant_q        <= 1'b0;
+      grant_cq_hot_q <= '0;
+      grant_sq_hot_q <= '0;
+      cqe_q          <= 1'b0;
+      cqe_sq_hot_q   <= '0;
+      same_sq_q      <= 1'b0;
     end else begin
-      take_q <= take_valid;
-      take_cq_q <= take_cq;
-      for (int s = 0; s < NQ; s++) begin
-        busy_grant_q[s] <= grant_valid && (int'(grant_sqid) == s);
-        busy_done_q[s]  <= cqe_valid && (int'(cqe_sqid) == s);
+      grant_q   <= grant_valid;
+      cqe_q     <= cqe_valid;
+      same_sq_q <= grant_valid && cqe_valid && (grant_sqid == cqe_sqid);
+      for (int q = 0; q < NQ; q++) begin
+        grant_cq_hot_q[q] <= grant_valid && (int'(grant_cq) == q);
+        grant_sq_hot_q[q] <= grant_valid && (int'(grant_sqid) == q);
+        cqe_sq_hot_q[q]   <= cqe_valid && (int'(cqe_sqid) == q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    busy_count_q <= grant_count;
+    grant_cq_q    <= grant_cq;
+    grant_count_q <= grant_count;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      head_q <= '0;
-      head_size_q <= '0;
-    end else begin
-      for (int c = 0; c < NQ; c++) begin
-        head_q[c] <= cq_head[c];
-        head_size_q[c] <= cq_head[c] + cq_size[c];
-      end
-    end
-  end
+  // HEAD DOORBELLS
+  // A head that differs from the one last counted marks its CQ, and the lowest marked CQ is
+  // counted each cycle. Its step is taken against the head of the pick cycle, so a head
+  // written again meanwhile is counted once. A created CQ starts from its given head.
+  ptr_t   [    NQ-1:0] seen_head;
+  logic   [    NQ-1:0] moved_q;
+  logic   [Groups-1:0] group_any;
+  logic   [Groups-1:0] lower_any;
+  logic   [    NQ-1:0] step_hot;
+  logic   [   CqW-1:0] step_cq;
+  ptr_t                step_head;
+  ptr_t                step_seen;
+  ptr_t                step_size;
+  logic   [   QSZ_W:0] step_diff;
+  ptr_t                step;
+  logic                step_q;
+  logic   [    NQ-1:0] step_hot_q;
+  logic   [   CqW-1:0] step_cq_q;
+  ptr_t                step_value_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      pending <= '0;
-      free_q  <= '0;
-      credit  <= '0;
-      busy    <= '0;
-    end else begin
-      for (int c = 0; c < NQ; c++) begin
-        ptr_t add;
-        ptr_t sub;
-        add = (grant_valid && (int'(grant_cq) == c)) ? grant_count : '0;
-        sub = (take_q && (int'(take_cq_q) == c)) ? ptr_t'(1) : '0;
-        pending[c] <= pending[c] + add - sub;
-
-        if (head_q[c] > cq_tail[c]) begin
-          free_q[c] <= head_q[c] + ~cq_tail[c];
-        end else begin
-          free_q[c] <= head_size_q[c] - cq_tail[c];
+  // Lowest marked CQ, by groups
+  always_comb begin
+    logic below;
+    group_any = '0;
+    for (int g = 0; g < Groups; g++) begin
+      for (int k = 0; k < Group; k++) begin
+        if (g * Group + k < NQ) begin
+          group_any[g] = group_any[g] | moved_q[g*Group+k];
         end
-
-        credit[c] <= (free_q[c] > pending[c]) ? free_q[c] - pending[c] : '0;
       end
+    end
+    below = 1'b0;
+    for (int g = 0; g < Groups; g++) begin
+      lower_any[g] = below;
+      below = below | group_any[g];
+    end
+    step_hot = '0;
+    for (int g = 0; g < Groups; g++) begin
+      logic earlier;
+      earlier = lower_any[g];
+      for (int k = 0; k < Group; k++) begin
+        if (g * Group + k < NQ) begin
+          step_hot[g*Group+k] = moved_q[g*Group+k] && !earlier;
+          earlier = earlier | moved_q[g*Group+k];
+        end
+      end
+    end
+    step_cq = '0;
+    for (int c = 0; c < NQ; c++) begin
+      step_cq = step_cq | (CqW'(c) & {CqW{step_hot[c]}});
+    end
+  end
 
-      for (int s = 0; s < NQ; s++) begin
-        ptr_t add;
-        ptr_t sub;
-        add = busy_grant_q[s] ? busy_count_q : '0;
-        sub = busy_done_q[s] ? ptr_t'(1) : '0;
-        busy[s] <= busy[s] + add - sub;
+  // Slots freed, modulo the CQ size
+  assign step_head = pick_word(cq_head, step_hot);
+  assign step_seen = pick_word(seen_head, step_hot);
+  assign step_size = pick_word(cq_size, step_hot);
+  assign step_diff = {1'b0, step_head} - {1'b0, step_seen};
+  assign step = step_diff[QSZ_W-1:0] + (step_size & {QSZ_W{step_diff[QSZ_W]}}) + ptr_t'(step_diff[QSZ_W]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seen_head  <= '0;
+      moved_q    <= '0;
+      step_q     <= 1'b0;
+      step_hot_q <= '0;
+    end else begin
+      step_q     <= |moved_q;
+      step_hot_q <= step_hot;
+      for (int c = 0; c < NQ; c++) begin
+        moved_q[c] <= (cq_head[c] != seen_head[c]) && !step_hot[c] && !created[c];
+        if (created[c] || step_hot[c]) begin
+          seen_head[c] <= cq_head[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_cq_q    <= step_cq;
+    step_value_q <= step;
+  end
+
+  // CREDIT UPDATE
+  // A grant and a step of the same CQ in one cycle go through the grant's adder together.
+  count_t grant_balance;
+  count_t step_balance;
+  logic   step_with_grant;
+
+  assign step_with_grant = step_q && grant_q && (step_cq_q == grant_cq_q);
+  assign grant_balance = pick_count(balance, grant_cq_hot_q) - count_t'(grant_count_q) +
+      (step_with_grant ? count_t'(step_value_q) : '0);
+  assign step_balance = pick_count(balance, step_hot_q) + count_t'(step_value_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      balance <= '0;
+    end else begin
+      for (int c = 0; c < NQ; c++) begin
+        if (created[c]) begin
+          balance[c] <= count_t'(cq_size[c]);
+        end else if (grant_q && grant_cq_hot_q[c]) begin
+          balance[c] <= grant_balance;
+        end else if (step_q && step_hot_q[c]) begin
+          balance[c] <= step_balance;
+        end
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < NQ; s++) begin
-      sq_busy[s] = (busy[s] != '0);
+    for (int c = 0; c < NQ; c++) begin
+      credit[c] = balance[c][QSZ_W] ? '0 : balance[c][QSZ_W-1:0];
+    end
+  end
+
+  // BUSY COUNTS
+  ptr_t grant_busy;
+  ptr_t cqe_busy;
+
+  assign grant_busy = pick_word(busy, grant_sq_hot_q) + grant_count_q - ptr_t'(same_sq_q);
+  assign cqe_busy   = pick_word(busy, cqe_sq_hot_q) - ptr_t'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      busy    <= '0;
+      sq_busy <= '0;
+    end else begin
+      for (int s = 0; s < NQ; s++) begin
+        if (grant_q && grant_sq_hot_q[s]) begin
+          busy[s]    <= grant_busy;
+          sq_busy[s] <= (grant_busy != '0);
+        end else if (cqe_q && cqe_sq_hot_q[s]) begin
+          busy[s]    <= cqe_busy;
+          sq_busy[s] <= (cqe_busy != '0);
+        end
+      end
     end
   end
 

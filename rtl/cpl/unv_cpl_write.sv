@@ -11,6 +11,7 @@ module unv_cpl_write
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Slot decision from the slot stage
     input logic slot_valid,
@@ -162,7 +163,7 @@ module unv_cpl_write
   assign cqe_load = (out_direct || w_pop) && cqe_next.take;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || clear_next) begin
       cqe_wr.valid <= 1'b0;
     end else if (cqe_load) begin
       cqe_wr.valid <= 1'b1;
@@ -202,7 +203,7 @@ module unv_cpl_write
       done_valid <= 1'b0;
       done_ctx   <= '0;
     end else begin
-      done_valid <= cqe_accept;
+      done_valid <= cqe_accept && !clear_next;
       done_ctx   <= CTX_W'(cqe_ctx);
     end
   end
@@ -212,9 +213,10 @@ module unv_cpl_write
   logic [VEC_W-1:0] irq_vector;
   logic irq_ien;
   irq_t irq_head;
-  logic irq_empty;
+  logic irq_empty_unused;
   logic irq_full_unused;
   logic irq_pop;
+  logic irq_valid;
 
   unv_cpl_select #(
       .NQ   (NQ),
@@ -236,7 +238,7 @@ module unv_cpl_write
 
   assign irq_in = '{cqid: QID_W'(cqe_cq), vector: irq_vector, ien: irq_ien};
   assign irq_pop = irqev.valid && irqev.ready;
-  assign irqev.valid = !irq_empty;
+  assign irqev.valid = irq_valid;
   assign irqev.cqid = irq_head.cqid;
   assign irqev.vector = irq_head.vector;
   assign irqev.ien = irq_head.ien;
@@ -252,11 +254,20 @@ module unv_cpl_write
       .push_data  (irq_in),
       .pop        (irq_pop),
       .head       (irq_head),
-      .empty      (irq_empty),
+      .empty      (irq_empty_unused),
       .full       (irq_full_unused),
       .count      (irq_count),
       .entries    (),
       .entry_valid()
   );
+
+  // The valid is a flop of its own, low from the first cycle of a clear
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || clear_next) begin
+      irq_valid <= 1'b0;
+    end else begin
+      irq_valid <= (int'(irq_count) + int'(cqe_accept) - int'(irq_pop)) != 0;
+    end
+  end
 
 endmodule

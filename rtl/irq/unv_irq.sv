@@ -55,6 +55,22 @@ module unv_irq
     logic [31:0]        data;
   } message_t;
 
+  // CLEAR
+  logic clear;
+  logic clear_start_unused;
+  logic clear_func;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start_unused),
+      .clear_func      (clear_func)
+  );
+
   // INTERRUPT MODE
   logic          msix_mode;
   logic          msi_mode;
@@ -113,8 +129,7 @@ module unv_irq
   // EVENT INTAKE
   logic                   irqev_ready_q;
   logic [VindexWidth-1:0] ev_vec;
-  logic                   ev_use;
-  logic                   ev_take;  // ev_use before the clear
+  logic                   ev_take;
   logic [         NQ-1:0] ev_select;
   logic                   ev_admin;
   logic [         NQ-1:0] now_by_vector;  // an event on the vector would fire at once
@@ -125,11 +140,11 @@ module unv_irq
   logic                   ev_now;
   logic                   ev_send;
 
-  assign irqev.ready = irqev_ready_q && !ctrl.clear;
+  // The ready is low in every clear cycle, so an event taken is never one the clear drops
+  assign irqev.ready = irqev_ready_q;
   assign ev_vec = VindexWidth'(irqev.vector);
   assign ev_take = irqev.valid && irqev_ready_q && irqev.ien && (msix_mode || msi_mode) &&
       (int'(irqev.vector) < NQ);
-  assign ev_use = ev_take && !ctrl.clear;
 
   // Per-vector bits are looked up first and the interrupt mode applied last, so the
   // mode and threshold logic stays off the path from the event to the table RAMs
@@ -139,7 +154,7 @@ module unv_irq
   assign ev_intm_bit = msix.intm[5'(ev_vec)&msi_fold_mask];
   assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
   assign ev_now = |(now_by_vector & ev_select);
-  assign ev_send = ev_use && ev_now && !ev_masked;
+  assign ev_send = ev_take && ev_now && !ev_masked;
 
   // The threshold is compared for every vector at once, so the per-vector updates below
   // use their own bit and not the looked-up one
@@ -212,7 +227,7 @@ module unv_irq
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= scan_found && !ctrl.clear;
+      pick_valid_q <= scan_found && !ctrl.clear_next;
     end
   end
 
@@ -233,7 +248,6 @@ module unv_irq
   logic                   s1_msi_q;
   logic                   scan_claim;
   logic                   scan_send;
-  logic                   scan_take;  // scan_send before the clear
   logic                   scan_pending;  // the registered pick is still pending
   logic                   scan_unmasked;
   logic                   scan_masked;
@@ -249,12 +263,11 @@ module unv_irq
   assign scan_pending = |(pick_select_q & pending_q);
   assign scan_unmasked = !scan_masked;
   assign scan_room = (int'(out_count_q) + int'(s1_valid_q)) < OutDepth;
-  assign scan_claim = pick_valid_q && scan_pending && scan_room && !ev_use && !ctrl.clear;
+  assign scan_claim = pick_valid_q && scan_pending && scan_room && !ev_take;
   assign scan_send = scan_claim && scan_unmasked;
-  assign scan_take = pick_valid_q && scan_pending && scan_room && !ev_take && scan_unmasked;
   assign send_valid = ev_send || scan_send;
   assign port_busy = irqev.valid || scan_claim;
-  assign send_vec = ev_use ? ev_vec : pick_vec_q;
+  assign send_vec = ev_take ? ev_vec : pick_vec_q;
 
   // The pick's mask bit is looked up in the stored mask and the forwarded write apart, which
   // keeps the wide forwarding of mask_now off the table port. A pick is always a vector
@@ -278,7 +291,7 @@ module unv_irq
       s1_valid_q   <= 1'b0;
       last_group_q <= '0;
     end else begin
-      s1_valid_q <= send_valid && !ctrl.clear;
+      s1_valid_q <= send_valid && !ctrl.clear_next;
       if (scan_send) begin
         last_group_q <= pick_group_q;
       end
@@ -363,18 +376,23 @@ module unv_irq
   assign out_count_next = out_count_q + (OutPtrWidth + 1)'(s1_valid_q) -
       (OutPtrWidth + 1)'(out_pop);
 
-  // An event accepted now may need a slot two cycles later, behind the one in stage one
+  // An event accepted now may need a slot two cycles later, behind the one in stage one. The
+  // queue is empty after a clear, so the ready rises for the first cycle after it.
+  logic irq_wr_valid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_wr_ptr_q  <= '0;
-      out_rd_ptr_q  <= '0;
-      out_count_q   <= '0;
-      irqev_ready_q <= 1'b0;
-    end else if (ctrl.clear) begin
-      out_wr_ptr_q  <= '0;
-      out_rd_ptr_q  <= '0;
-      out_count_q   <= '0;
-      irqev_ready_q <= 1'b0;
+      out_wr_ptr_q   <= '0;
+      out_rd_ptr_q   <= '0;
+      out_count_q    <= '0;
+      irqev_ready_q  <= 1'b0;
+      irq_wr_valid_q <= 1'b0;
+    end else if (clear) begin
+      out_wr_ptr_q   <= '0;
+      out_rd_ptr_q   <= '0;
+      out_count_q    <= '0;
+      irqev_ready_q  <= !ctrl.clear_next;
+      irq_wr_valid_q <= 1'b0;
     end else begin
       if (s1_valid_q) begin
         out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
@@ -382,8 +400,10 @@ module unv_irq
       if (out_pop) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
       end
-      out_count_q   <= out_count_next;
-      irqev_ready_q <= (int'(out_count_next) + int'(send_valid) + 1) <= OutDepth;
+      out_count_q    <= out_count_next;
+      irqev_ready_q  <= !ctrl.clear_next &&
+          ((int'(out_count_next) + int'(send_valid) + 1) <= OutDepth);
+      irq_wr_valid_q <= !ctrl.clear_next && (out_count_next != '0);
     end
   end
 
@@ -393,7 +413,7 @@ module unv_irq
     end
   end
 
-  assign irq_wr.valid = (out_count_q != '0) && !ctrl.clear;
+  assign irq_wr.valid = irq_wr_valid_q;
   assign irq_wr.addr  = out_mem[out_rd_ptr_q].addr;
   assign irq_wr.data  = 128'(out_mem[out_rd_ptr_q].data);
   assign irq_wr.len   = 5'(MessageBytes);
@@ -405,14 +425,12 @@ module unv_irq
       armed_q     <= '0;
       agg_count_q <= '0;
       agg_ticks_q <= '0;
-    end else if (ctrl.clear) begin
+    end else if (clear) begin
       pending_q   <= '0;
       armed_q     <= '0;
       agg_count_q <= '0;
       agg_ticks_q <= '0;
     end else begin
-      // The clear already holds these registers in reset, so their updates use the event and
-      // the pick before the clear's gating, which keeps the clear's fan-out tree off them.
       for (int v = 0; v < NQ; v++) begin
         if (ev_take && ev_select[v]) begin
           if (now_by_vector[v]) begin
@@ -437,7 +455,7 @@ module unv_irq
         // A message sent covers a pending request raised in the same cycle. The event terms
         // use the vector's own bits, which equal the looked-up ones for the selected vector.
         if ((ev_take && ev_select[v] && now_by_vector[v] && !eff_mask[v]) ||
-            (scan_take && pick_select_q[v])) begin
+            (scan_send && pick_select_q[v])) begin
           pending_q[v] <= 1'b0;
         end else if ((ev_take && ev_select[v] && now_by_vector[v] && eff_mask[v]) || expire[v]) begin
           pending_q[v] <= 1'b1;
@@ -455,9 +473,13 @@ module unv_irq
   logic [BAR0_DATA_W-1:0] mx_rsp_q;
   logic                   req_fire;
 
-  assign msix.req_ready = (mx_state_q == MX_IDLE) && !ctrl.clear;
+  mx_state_e              mx_state_next;
+  logic                   mx_ready_q;
+  logic                   mx_rsp_valid_q;
+
+  assign msix.req_ready = mx_ready_q;
   assign req_fire       = msix.req_valid && msix.req_ready;
-  assign msix.rsp_valid = (mx_state_q == MX_RESP);
+  assign msix.rsp_valid = mx_rsp_valid_q;
   assign msix.rsp_rdata = mx_rsp_q;
 
   always_comb begin
@@ -482,26 +504,35 @@ module unv_irq
   end
 
   // An access taken before a clear still finishes, so the BAR0 read gets its answer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mx_state_q <= MX_IDLE;
-    end else begin
-      unique case (mx_state_q)
-        MX_IDLE: begin
-          if (req_fire) begin
-            if (msix.req_pba || int'(msix.req_offset[11:4]) >= NQ) begin
-              mx_state_q <= msix.req_write ? MX_IDLE : MX_RESP;
-            end else begin
-              mx_state_q <= MX_READ;
-            end
+  always_comb begin
+    mx_state_next = mx_state_q;
+    unique case (mx_state_q)
+      MX_IDLE: begin
+        if (req_fire) begin
+          if (msix.req_pba || int'(msix.req_offset[11:4]) >= NQ) begin
+            mx_state_next = msix.req_write ? MX_IDLE : MX_RESP;
+          end else begin
+            mx_state_next = MX_READ;
           end
         end
-        MX_READ:  if (mx_ram_read) mx_state_q <= MX_MERGE;
-        MX_MERGE: mx_state_q <= mx_write_q ? MX_WRITE : MX_RESP;
-        MX_WRITE: if (mx_ram_write) mx_state_q <= MX_IDLE;
-        MX_RESP:  mx_state_q <= MX_IDLE;
-        default:  mx_state_q <= MX_IDLE;
-      endcase
+      end
+      MX_READ:  if (mx_ram_read) mx_state_next = MX_MERGE;
+      MX_MERGE: mx_state_next = mx_write_q ? MX_WRITE : MX_RESP;
+      MX_WRITE: if (mx_ram_write) mx_state_next = MX_IDLE;
+      MX_RESP:  mx_state_next = MX_IDLE;
+      default:  mx_state_next = MX_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mx_state_q     <= MX_IDLE;
+      mx_ready_q     <= 1'b0;
+      mx_rsp_valid_q <= 1'b0;
+    end else begin
+      mx_state_q     <= mx_state_next;
+      mx_ready_q     <= (mx_state_next == MX_IDLE) && !ctrl.clear_next;
+      mx_rsp_valid_q <= (mx_state_next == MX_RESP);
     end
   end
 
@@ -550,7 +581,7 @@ module unv_irq
       mask_q         <= '1;
       addr_written_q <= '0;
       data_written_q <= '0;
-    end else if (ctrl.clear && ctrl.clear_func) begin
+    end else if (clear && clear_func) begin
       mask_q         <= '1;
       addr_written_q <= '0;
       data_written_q <= '0;
@@ -578,7 +609,7 @@ module unv_irq
         posted_q[q] <= qstate.cq_valid[q] && qstate.cq_ien[q] &&
             (qstate.cq_tail[q] != qstate.cq_head[q]);
       end
-      intx_q <= (posted_q != '0) && !msix.intm[0] && !ep_msix_en && !ep_msi_en && !ctrl.clear;
+      intx_q <= (posted_q != '0) && !msix.intm[0] && !ep_msix_en && !ep_msi_en && !ctrl.clear_next;
     end
   end
 

@@ -263,16 +263,27 @@ module tb_unv_cpl;
   end
 
   // NOTHING MOVES DURING CLEAR
-  int clear_cycles = 0;
+  // The unit clears in the cycles after each announcement, and its ports are closed in every
+  // one of them. The completion port is open again in the first cycle after.
+  bit unit_clear = 1'b1;
+  bit unit_clear_q = 1'b1;
 
   always @(posedge clk) begin
-    clear_cycles <= ctrl.clear ? clear_cycles + 1 : 0;
-    if (ctrl.clear && clear_cycles > 0) begin
+    unit_clear   <= !rst_n || ctrl.clear_next;
+    unit_clear_q <= unit_clear;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && unit_clear) begin
       if (cplreq.ready || cqe_wr.valid || irqev.valid || cplreq.done_valid
           || cq_base.req_valid) begin
         $error("completion unit active during clear");
         errors++;
       end
+    end
+    if (rst_n && unit_clear_q && !unit_clear && !cplreq.ready) begin
+      $error("completion port not ready in the first cycle after a clear");
+      errors++;
     end
   end
 
@@ -366,8 +377,8 @@ module tb_unv_cpl;
     end
   endtask
 
-  // Host doorbells are held while the counters settle, since the credit follows a head
-  // doorbell two cycles late.
+  // Host doorbells are held while the counters settle. The credit follows a head doorbell
+  // three cycles late, one cycle more for each other CQ head written in the same cycle.
   task automatic check_counters();
     bit stall_saved[CqCount];
     stall_saved = host_stall;
@@ -425,7 +436,7 @@ module tb_unv_cpl;
   // Soft clear under traffic: everything in flight is dropped and every CQ starts again empty
   task automatic clear_under_traffic();
     clearing = 1'b1;
-    ctrl.clear <= 1'b1;
+    ctrl.clear_next <= 1'b1;
     repeat (Contexts + 64) @(posedge clk);
     send_queue.delete();
     for (int c = 0; c < CqCount; c++) begin
@@ -453,7 +464,7 @@ module tb_unv_cpl;
     end
     sent_count = 0;
     written_count = 0;
-    ctrl.clear <= 1'b0;
+    ctrl.clear_next <= 1'b0;
     clearing = 1'b0;
   endtask
 
@@ -488,8 +499,9 @@ module tb_unv_cpl;
     ctrl.run = 1'b1;
     ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
-    ctrl.clear = 1'b0;
-    ctrl.clear_func = 1'b0;
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b0;
+    ctrl.clear_func_next = 1'b0;
     ctrl.gen = '0;
     ctrl.iosqes = 4'd6;
     ctrl.iocqes = 4'd4;
@@ -529,9 +541,9 @@ module tb_unv_cpl;
     // Reset, then a soft clear as the sequencer gives after reset
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    ctrl.clear <= 1'b1;
+    ctrl.clear_next <= 1'b1;
     repeat (Contexts + 64) @(posedge clk);
-    ctrl.clear <= 1'b0;
+    ctrl.clear_next <= 1'b0;
     for (int c = 0; c < CqCount; c++) begin
       qstate.cq_size[c] <= QSZ_W'(cq_entries[c] - 1);
       qstate.cq_vector[c] <= cq_vec[c];
