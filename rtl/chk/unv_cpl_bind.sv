@@ -31,5 +31,12 @@ bind unv_cpl unv_cpl_chk #(
     .grant_valid(qstate.grant_valid),
     .grant_sqid(qstate.grant_sqid),
     .grant_cqid(qstate.grant_cqid),
-    .sq_cqid(qstate.sq_cqid)
+    .sq_cqid(qstate.sq_cqid),
+    .cq_size(qstate.cq_size),
+    .created(created),
+    .seen_head(u_credit.seen_head),
+    .balance(u_credit.balance),
+    .step_hot(u_credit.step_hot),
+    .step(u_credit.step),
+    .step_size(u_credit.step_size)
 );

@@ -34,7 +34,14 @@ module unv_cpl_chk
     input logic                          grant_valid,
     input logic [  QID_W-1:0]            grant_sqid,
     input logic [  QID_W-1:0]            grant_cqid,
-    input logic [     NQ-1:0][QID_W-1:0] sq_cqid
+    input logic [     NQ-1:0][QID_W-1:0] sq_cqid,
+    input logic [     NQ-1:0][QSZ_W-1:0] cq_size,
+    input logic [     NQ-1:0]            created,         // CQ valid from this cycle
+    input logic [     NQ-1:0][QSZ_W-1:0] seen_head,       // heads the credits count
+    input logic [     NQ-1:0][  QSZ_W:0] balance,         // signed credits
+    input logic [     NQ-1:0]            step_hot,        // CQ whose head is counted
+    input logic [  QSZ_W-1:0]            step,
+    input logic [  QSZ_W-1:0]            step_size
 );
 
   logic active;
@@ -141,5 +148,49 @@ module unv_cpl_chk
   a_irq_after_cqe :
   assert property (@(posedge clk) disable iff (!active) irq_valid |-> irq_count < cqe_count)
   else $error("interrupt event raised before its CQE was accepted");
+
+  // CREDIT HEAD STEPS
+  a_step_one_hot :
+  assert property (@(posedge clk) disable iff (!active) $onehot0(step_hot))
+  else $error("more than one CQ head counted in a cycle");
+
+  a_step_in_ring :
+  assert property (@(posedge clk) disable iff (!active) (step_hot != '0) |-> step <= step_size)
+  else $error("head step of %0d slots on a ring of %0d", step, step_size + 1);
+
+  // Every CQ head is counted within NQ + 2 cycles of its last change
+  int unsigned quiet;
+  logic [NQ-1:0][QSZ_W-1:0] head_q;
+  logic heads_still;
+
+  assign heads_still = (cq_head == head_q) && (created == '0);
+
+  always_ff @(posedge clk) begin
+    head_q <= cq_head;
+    if (!active || !heads_still) begin
+      quiet <= 0;
+    end else if (quiet < NQ + 2) begin
+      quiet <= quiet + 1;
+    end
+  end
+
+  a_heads_counted :
+  assert property (@(posedge clk) disable iff (!active)
+      (quiet >= NQ + 2) && heads_still |-> seen_head == cq_head)
+  else $error("a CQ head is still uncounted %0d cycles after the last change", quiet);
+
+  // CREDIT
+  // A credit above the CQ's free slots would let a CQE reach the head
+  logic [NQ-1:0] over;
+
+  always_comb begin
+    for (int c = 0; c < NQ; c++) begin
+      over[c] = !created[c] && !balance[c][QSZ_W] && (balance[c][QSZ_W-1:0] > cq_size[c]);
+    end
+  end
+
+  a_credit_in_ring :
+  assert property (@(posedge clk) disable iff (!active) over == '0)
+  else $error("credit above the CQ size, CQs %b", over);
 
 endmodule
