@@ -180,12 +180,23 @@ module unv_cpl_chk
   else $error("a CQ head is still uncounted %0d cycles after the last change", quiet);
 
   // CREDIT
-  // A credit above the CQ's free slots would let a CQE reach the head
+  // A credit above the CQ's free slots would let a CQE reach the head. The size of a CQ
+  // never created holds no value, so only CQs created since the clear are checked.
+  logic [NQ-1:0] sized;
   logic [NQ-1:0] over;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      sized <= '0;
+    end else begin
+      sized <= sized | created;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NQ; c++) begin
-      over[c] = !created[c] && !balance[c][QSZ_W] && (balance[c][QSZ_W-1:0] > cq_size[c]);
+      over[c] = sized[c] && !created[c] && !balance[c][QSZ_W] &&
+          (balance[c][QSZ_W-1:0] > cq_size[c]);
     end
   end
 
