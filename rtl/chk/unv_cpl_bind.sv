@@ -37,6 +37,7 @@ bind unv_cpl unv_cpl_chk #(
     .seen_head(u_credit.seen_head),
     .balance(u_credit.balance),
     .step_hot(u_credit.step_hot),
-    .step(u_credit.step),
-    .step_size(u_credit.step_size)
+    .step_valid(u_credit.pick_q),
+    .step(u_credit.step_wraps ? u_credit.step_wrapped : u_credit.step_direct),
+    .step_size(u_credit.pick_size_q)
 );

@@ -40,6 +40,7 @@ module unv_cpl_chk
     input logic [     NQ-1:0][QSZ_W-1:0] seen_head,       // heads the credits count
     input logic [     NQ-1:0][  QSZ_W:0] balance,         // signed credits
     input logic [     NQ-1:0]            step_hot,        // CQ whose head is counted
+    input logic                          step_valid,      // slots freed being worked out
     input logic [  QSZ_W-1:0]            step,
     input logic [  QSZ_W-1:0]            step_size
 );
@@ -155,7 +156,7 @@ module unv_cpl_chk
   else $error("more than one CQ head counted in a cycle");
 
   a_step_in_ring :
-  assert property (@(posedge clk) disable iff (!active) (step_hot != '0) |-> step <= step_size)
+  assert property (@(posedge clk) disable iff (!active) step_valid |-> step <= step_size)
   else $error("head step of %0d slots on a ring of %0d", step, step_size + 1);
 
   // Every CQ head is counted within NQ + 2 cycles of its last change

@@ -96,23 +96,33 @@ module unv_cpl_credit
 
   // HEAD DOORBELLS
   // A head that differs from the one last counted marks its CQ, and the lowest marked CQ is
-  // counted each cycle. Its step is taken against the head of the pick cycle, so a head
-  // written again meanwhile is counted once. A created CQ starts from its given head.
+  // picked in the same cycle, its head taken as counted and its old and new heads and size
+  // registered. The slots freed are worked out in the next cycle and added in the one after.
+  // A created CQ starts from its given head.
   ptr_t   [    NQ-1:0] seen_head;
-  logic   [    NQ-1:0] moved_q;
+  logic   [    NQ-1:0] moved;
   logic   [Groups-1:0] group_any;
   logic   [Groups-1:0] lower_any;
   logic   [    NQ-1:0] step_hot;
   logic   [   CqW-1:0] step_cq;
-  ptr_t                step_head;
-  ptr_t                step_seen;
   ptr_t                step_size;
-  logic   [   QSZ_W:0] step_diff;
-  ptr_t                step;
+  logic                pick_q;
+  logic   [    NQ-1:0] pick_hot_q;
+  logic   [   CqW-1:0] pick_cq_q;
+  ptr_t                pick_head_q;
+  ptr_t                pick_seen_q;
+  ptr_t                pick_size_q;
   logic                step_q;
   logic   [    NQ-1:0] step_hot_q;
   logic   [   CqW-1:0] step_cq_q;
   ptr_t                step_value_q;
+  logic                step_hold;  // the step waits a cycle behind a grant to its CQ
+
+  always_comb begin
+    for (int c = 0; c < NQ; c++) begin
+      moved[c] = (cq_head[c] != seen_head[c]) && !created[c];
+    end
+  end
 
   // Lowest marked CQ, by groups
   always_comb begin
@@ -121,7 +131,7 @@ module unv_cpl_credit
     for (int g = 0; g < Groups; g++) begin
       for (int k = 0; k < Group; k++) begin
         if (g * Group + k < NQ) begin
-          group_any[g] = group_any[g] | moved_q[g*Group+k];
+          group_any[g] = group_any[g] | moved[g*Group+k];
         end
       end
     end
@@ -136,8 +146,8 @@ module unv_cpl_credit
       earlier = lower_any[g];
       for (int k = 0; k < Group; k++) begin
         if (g * Group + k < NQ) begin
-          step_hot[g*Group+k] = moved_q[g*Group+k] && !earlier;
-          earlier = earlier | moved_q[g*Group+k];
+          step_hot[g*Group+k] = moved[g*Group+k] && !earlier;
+          earlier = earlier | moved[g*Group+k];
         end
       end
     end
@@ -147,45 +157,70 @@ module unv_cpl_credit
     end
   end
 
-  // Slots freed, modulo the CQ size
-  assign step_head = pick_word(cq_head, step_hot);
-  assign step_seen = pick_word(seen_head, step_hot);
   assign step_size = pick_word(cq_size, step_hot);
-  assign step_diff = {1'b0, step_head} - {1'b0, step_seen};
-  assign step = step_diff[QSZ_W-1:0] + (step_size & {QSZ_W{step_diff[QSZ_W]}}) + ptr_t'(step_diff[QSZ_W]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       seen_head  <= '0;
-      moved_q    <= '0;
+      pick_q     <= 1'b0;
+      pick_hot_q <= '0;
       step_q     <= 1'b0;
       step_hot_q <= '0;
     end else begin
-      step_q     <= |moved_q;
-      step_hot_q <= step_hot;
       for (int c = 0; c < NQ; c++) begin
-        moved_q[c] <= (cq_head[c] != seen_head[c]) && !step_hot[c] && !created[c];
-        if (created[c] || step_hot[c]) begin
+        if (created[c] || (step_hot[c] && !step_hold)) begin
           seen_head[c] <= cq_head[c];
         end
+      end
+      if (!step_hold) begin
+        pick_q     <= |moved;
+        pick_hot_q <= step_hot;
+        step_q     <= pick_q;
+        step_hot_q <= pick_hot_q;
       end
     end
   end
 
+  // Slots freed, modulo the CQ size. The wrapped case adds the size plus one less the old
+  // head through two carry-save rows, so that both cases take one adder.
+  localparam ptr_t Two = ptr_t'(2);
+
+  ptr_t     step_direct;
+  ptr_t     step_wrapped;
+  logic     step_wraps;
+  ptr_t     save_sum;
+  ptr_t     save_carry;
+  ptr_t     save_sum2;
+  ptr_t     save_carry2;
+
+  assign {step_wraps, step_direct} = {1'b0, pick_head_q} - {1'b0, pick_seen_q};
+  assign save_sum = pick_head_q ^ ~pick_seen_q ^ pick_size_q;
+  assign save_carry = {(pick_head_q[QSZ_W-2:0] & ~pick_seen_q[QSZ_W-2:0]) |
+                       (pick_head_q[QSZ_W-2:0] & pick_size_q[QSZ_W-2:0]) |
+                       (~pick_seen_q[QSZ_W-2:0] & pick_size_q[QSZ_W-2:0]), 1'b0};
+  assign save_sum2 = save_sum ^ save_carry ^ Two;
+  assign save_carry2 = {(save_sum[QSZ_W-2:0] & save_carry[QSZ_W-2:0]) |
+                        (save_sum[QSZ_W-2:0] & Two[QSZ_W-2:0]) |
+                        (save_carry[QSZ_W-2:0] & Two[QSZ_W-2:0]), 1'b0};
+  assign step_wrapped = save_sum2 + save_carry2;
+
   always_ff @(posedge clk) begin
-    step_cq_q    <= step_cq;
-    step_value_q <= step;
+    if (!step_hold) begin
+      pick_cq_q    <= step_cq;
+      pick_head_q  <= pick_word(cq_head, step_hot);
+      pick_seen_q  <= pick_word(seen_head, step_hot);
+      pick_size_q  <= step_size;
+      step_cq_q    <= pick_cq_q;
+      step_value_q <= step_wraps ? step_wrapped : step_direct;
+    end
   end
 
   // CREDIT UPDATE
-  // A grant and a step of the same CQ in one cycle go through the grant's adder together.
   count_t grant_balance;
   count_t step_balance;
-  logic   step_with_grant;
 
-  assign step_with_grant = step_q && grant_q && (step_cq_q == grant_cq_q);
-  assign grant_balance = pick_count(balance, grant_cq_hot_q) - count_t'(grant_count_q) +
-      (step_with_grant ? count_t'(step_value_q) : '0);
+  assign step_hold = step_q && grant_q && (step_cq_q == grant_cq_q);
+  assign grant_balance = pick_count(balance, grant_cq_hot_q) - count_t'(grant_count_q);
   assign step_balance = pick_count(balance, step_hot_q) + count_t'(step_value_q);
 
   always_ff @(posedge clk) begin
