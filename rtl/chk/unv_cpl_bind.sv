@@ -36,7 +36,7 @@ bind unv_cpl unv_cpl_chk #(
     .created(created),
     .seen_head(u_credit.seen_head),
     .balance(u_credit.balance),
-    .step_hot(u_credit.step_hot),
+    .step_hot(u_credit.first_hot),
     .step_valid(u_credit.pick_q),
     .step(u_credit.step_wraps ? u_credit.step_wrapped : u_credit.step_direct),
     .step_size(u_credit.pick_size_q)

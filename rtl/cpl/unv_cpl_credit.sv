@@ -34,8 +34,8 @@ module unv_cpl_credit
 
   // The credit of a CQ is its free slots less the slots promised to fetched commands. A slot
   // taken lowers both, so only a grant and a head doorbell change it, and each updates the one
-  // CQ it names through a shared read, add and write. The credit is held with a sign and
-  // reads zero while negative, as a grant past the free slots would leave it.
+  // CQ it names through a shared read, add and write. The balance is held with a sign, and
+  // the credit reads zero while it is negative, as a grant past the free slots would leave it.
   count_t [NQ-1:0] balance;
   ptr_t   [NQ-1:0] busy;
 
@@ -65,6 +65,7 @@ module unv_cpl_credit
   logic [CqW-1:0] grant_cq_q;
   logic [NQ-1:0]  grant_sq_hot_q;
   ptr_t           grant_count_q;
+  count_t         grant_negated_q;
   logic           cqe_q;
   logic [NQ-1:0]  cqe_sq_hot_q;
   logic           same_sq_q;  // the grant and the CQE name one SQ
@@ -89,92 +90,103 @@ module unv_cpl_credit
     end
   end
 
+  // The count is negated here, so that each update below is a single add
   always_ff @(posedge clk) begin
-    grant_cq_q    <= grant_cq;
-    grant_count_q <= grant_count;
+    grant_cq_q      <= grant_cq;
+    grant_count_q   <= grant_count;
+    grant_negated_q <= -count_t'(grant_count);
   end
 
   // HEAD DOORBELLS
   // A head that differs from the one last counted marks its CQ, and the lowest marked CQ is
-  // picked in the same cycle, its head taken as counted and its old and new heads and size
-  // registered. The slots freed are worked out in the next cycle and added in the one after.
-  // A created CQ starts from its given head.
+  // registered. In the next cycle its old and new heads and its size are read and its head
+  // taken as counted, in the one after the slots freed are worked out, and in the last they
+  // are added. The four steps move together and wait together while a grant to the same CQ
+  // holds the last one. A created CQ starts from its given head.
   ptr_t   [    NQ-1:0] seen_head;
   logic   [    NQ-1:0] moved;
   logic   [Groups-1:0] group_any;
   logic   [Groups-1:0] lower_any;
-  logic   [    NQ-1:0] step_hot;
-  logic   [   CqW-1:0] step_cq;
-  ptr_t                step_size;
+  logic   [    NQ-1:0] first_hot;
+  logic   [   CqW-1:0] first_cq;
+  logic                read_q;
+  logic   [    NQ-1:0] read_hot_q;
+  logic   [   CqW-1:0] read_cq_q;
   logic                pick_q;
-  logic   [    NQ-1:0] pick_hot_q;
   logic   [   CqW-1:0] pick_cq_q;
   ptr_t                pick_head_q;
   ptr_t                pick_seen_q;
   ptr_t                pick_size_q;
+  logic   [    NQ-1:0] pick_hot_q;
   logic                step_q;
   logic   [    NQ-1:0] step_hot_q;
   logic   [   CqW-1:0] step_cq_q;
   ptr_t                step_value_q;
-  logic                step_hold;  // the step waits a cycle behind a grant to its CQ
+  logic                step_hold;  // a grant to the same CQ takes the update this cycle
 
+  // The CQ being read has its head counted at the end of this cycle
   always_comb begin
     for (int c = 0; c < NQ; c++) begin
-      moved[c] = (cq_head[c] != seen_head[c]) && !created[c];
+      moved[c] = (cq_head[c] != seen_head[c]) && !created[c] && !read_hot_q[c];
     end
   end
 
-  // Lowest marked CQ, by groups
+  // Lowest marked CQ, by groups. Every "any lower" term is its own OR tree, not a chain, as
+  // the pick shares its cycle with the compare of the late head input.
+  localparam int unsigned SlotW = $clog2(Group);
+
+  logic [Groups-1:0][Group-1:0] group_moved;
+  logic [Groups-1:0][Group-1:0] group_first;
+  logic [Groups-1:0][SlotW-1:0] group_slot;
+  logic [Groups-1:0]            group_hot;
+
   always_comb begin
-    logic below;
-    group_any = '0;
-    for (int g = 0; g < Groups; g++) begin
-      for (int k = 0; k < Group; k++) begin
-        if (g * Group + k < NQ) begin
-          group_any[g] = group_any[g] | moved[g*Group+k];
-        end
-      end
-    end
-    below = 1'b0;
-    for (int g = 0; g < Groups; g++) begin
-      lower_any[g] = below;
-      below = below | group_any[g];
-    end
-    step_hot = '0;
-    for (int g = 0; g < Groups; g++) begin
-      logic earlier;
-      earlier = lower_any[g];
-      for (int k = 0; k < Group; k++) begin
-        if (g * Group + k < NQ) begin
-          step_hot[g*Group+k] = moved[g*Group+k] && !earlier;
-          earlier = earlier | moved[g*Group+k];
-        end
-      end
-    end
-    step_cq = '0;
+    group_moved = '0;
     for (int c = 0; c < NQ; c++) begin
-      step_cq = step_cq | (CqW'(c) & {CqW{step_hot[c]}});
+      group_moved[c/Group][c%Group] = moved[c];
+    end
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = |group_moved[g];
+      lower_any[g] = (g == 0) ? 1'b0 : |(group_any & ((Groups)'(1) << g) - (Groups)'(1));
+      group_hot[g] = group_any[g] && !lower_any[g];
+      for (int k = 0; k < Group; k++) begin
+        group_first[g][k] = group_moved[g][k] && !(|(group_moved[g] & ((Group)'(1) << k) - (Group)'(1)));
+      end
+      group_slot[g] = '0;
+      for (int k = 0; k < Group; k++) begin
+        group_slot[g] = group_slot[g] | (SlotW'(k) & {SlotW{group_first[g][k]}});
+      end
+    end
+    first_hot = '0;
+    for (int c = 0; c < NQ; c++) begin
+      first_hot[c] = group_first[c/Group][c%Group] && group_hot[c/Group];
+    end
+    first_cq = '0;
+    for (int g = 0; g < Groups; g++) begin
+      first_cq = first_cq | (CqW'(g * Group + int'(group_slot[g])) & {CqW{group_hot[g]}});
     end
   end
-
-  assign step_size = pick_word(cq_size, step_hot);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       seen_head  <= '0;
+      read_q     <= 1'b0;
+      read_hot_q <= '0;
       pick_q     <= 1'b0;
       pick_hot_q <= '0;
       step_q     <= 1'b0;
       step_hot_q <= '0;
     end else begin
       for (int c = 0; c < NQ; c++) begin
-        if (created[c] || (step_hot[c] && !step_hold)) begin
+        if (created[c] || (read_hot_q[c] && !step_hold)) begin
           seen_head[c] <= cq_head[c];
         end
       end
       if (!step_hold) begin
-        pick_q     <= |moved;
-        pick_hot_q <= step_hot;
+        read_q     <= |moved;
+        read_hot_q <= first_hot;
+        pick_q     <= read_q;
+        pick_hot_q <= read_hot_q;
         step_q     <= pick_q;
         step_hot_q <= pick_hot_q;
       end
@@ -185,13 +197,13 @@ module unv_cpl_credit
   // head through two carry-save rows, so that both cases take one adder.
   localparam ptr_t Two = ptr_t'(2);
 
-  ptr_t     step_direct;
-  ptr_t     step_wrapped;
-  logic     step_wraps;
-  ptr_t     save_sum;
-  ptr_t     save_carry;
-  ptr_t     save_sum2;
-  ptr_t     save_carry2;
+  ptr_t step_direct;
+  ptr_t step_wrapped;
+  logic step_wraps;
+  ptr_t save_sum;
+  ptr_t save_carry;
+  ptr_t save_sum2;
+  ptr_t save_carry2;
 
   assign {step_wraps, step_direct} = {1'b0, pick_head_q} - {1'b0, pick_seen_q};
   assign save_sum = pick_head_q ^ ~pick_seen_q ^ pick_size_q;
@@ -206,42 +218,59 @@ module unv_cpl_credit
 
   always_ff @(posedge clk) begin
     if (!step_hold) begin
-      pick_cq_q    <= step_cq;
-      pick_head_q  <= pick_word(cq_head, step_hot);
-      pick_seen_q  <= pick_word(seen_head, step_hot);
-      pick_size_q  <= step_size;
+      read_cq_q    <= first_cq;
+      pick_cq_q    <= read_cq_q;
+      pick_head_q  <= pick_word(cq_head, read_hot_q);
+      pick_seen_q  <= pick_word(seen_head, read_hot_q);
+      pick_size_q  <= pick_word(cq_size, read_hot_q);
       step_cq_q    <= pick_cq_q;
       step_value_q <= step_wraps ? step_wrapped : step_direct;
     end
   end
 
   // CREDIT UPDATE
+  // Each add is split in two halves, the upper one worked out for both carries, to keep the
+  // add between the read of the credit and its write short.
+  function automatic count_t add_split(input count_t a, input count_t b);
+    localparam int unsigned Low = (QSZ_W + 1) / 2;
+    logic [Low:0] low;
+    logic [QSZ_W-Low:0] high;
+    logic [QSZ_W-Low:0] high_carry;
+    low = {1'b0, a[Low-1:0]} + {1'b0, b[Low-1:0]};
+    high = a[QSZ_W:Low] + b[QSZ_W:Low];
+    high_carry = a[QSZ_W:Low] + b[QSZ_W:Low] + 1'b1;
+    return {low[Low] ? high_carry : high, low[Low-1:0]};
+  endfunction
+
   count_t grant_balance;
   count_t step_balance;
 
   assign step_hold = step_q && grant_q && (step_cq_q == grant_cq_q);
-  assign grant_balance = pick_count(balance, grant_cq_hot_q) - count_t'(grant_count_q);
-  assign step_balance = pick_count(balance, step_hot_q) + count_t'(step_value_q);
+  assign grant_balance = add_split(pick_count(balance, grant_cq_hot_q), grant_negated_q);
+  assign step_balance = add_split(pick_count(balance, step_hot_q), count_t'(step_value_q));
+
+  // The credit port has flops of its own, written with the clamped balance
+  function automatic ptr_t clamp(input count_t value);
+    return value[QSZ_W] ? '0 : value[QSZ_W-1:0];
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       balance <= '0;
+      credit  <= '0;
     end else begin
       for (int c = 0; c < NQ; c++) begin
         if (created[c]) begin
           balance[c] <= count_t'(cq_size[c]);
+          credit[c]  <= cq_size[c];
         end else if (grant_q && grant_cq_hot_q[c]) begin
           balance[c] <= grant_balance;
+          credit[c]  <= clamp(grant_balance);
         end else if (step_q && step_hot_q[c]) begin
           balance[c] <= step_balance;
+          credit[c]  <= clamp(step_balance);
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NQ; c++) begin
-      credit[c] = balance[c][QSZ_W] ? '0 : balance[c][QSZ_W-1:0];
     end
   end
 
