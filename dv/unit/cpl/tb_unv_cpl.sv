@@ -378,7 +378,7 @@ module tb_unv_cpl;
   endtask
 
   // Host doorbells are held while the counters settle. The credit follows a head doorbell
-  // three cycles late, one cycle more for each other CQ head written in the same cycle.
+  // four cycles late, one cycle more for each lower CQ head written in the same cycle.
   task automatic check_counters();
     bit stall_saved[CqCount];
     stall_saved = host_stall;
