@@ -4,7 +4,7 @@ bind unv_cpl unv_cpl_chk #(
 ) cpl_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .take(s2_advance && s2_take),
     .take_cq(QID_W'(s2.cq)),
     .take_tail_next(s2_tail_next),
@@ -24,11 +24,20 @@ bind unv_cpl unv_cpl_chk #(
     .base_ready(cq_base.req_ready),
     .base_qid(cq_base.req_qid),
     .done_valid(cplreq.done_valid),
+    .cpl_ready(cplreq.ready),
     .slot_valid(s2_valid),
     .slot_list_tail(s2_list_tail),
     .list_tail_now(list_tail[s2.cq]),
     .grant_valid(qstate.grant_valid),
     .grant_sqid(qstate.grant_sqid),
     .grant_cqid(qstate.grant_cqid),
-    .sq_cqid(qstate.sq_cqid)
+    .sq_cqid(qstate.sq_cqid),
+    .cq_size(qstate.cq_size),
+    .created(created),
+    .seen_head(u_credit.seen_head),
+    .balance(u_credit.balance),
+    .step_hot(u_credit.first_hot),
+    .step_valid(u_credit.pick_q),
+    .step(u_credit.step_wraps ? u_credit.step_wrapped : u_credit.step_direct),
+    .step_size(u_credit.pick_size_q)
 );

@@ -27,13 +27,22 @@ module unv_cpl_chk
     input logic                          base_ready,
     input logic [  QID_W-1:0]            base_qid,
     input logic                          done_valid,
+    input logic                          cpl_ready,
     input logic                          slot_valid,      // stage 2 holds a completion
     input logic [   CtxW-1:0]            slot_list_tail,  // its CQ's list tail as read early
     input logic [   CtxW-1:0]            list_tail_now,
     input logic                          grant_valid,
     input logic [  QID_W-1:0]            grant_sqid,
     input logic [  QID_W-1:0]            grant_cqid,
-    input logic [     NQ-1:0][QID_W-1:0] sq_cqid
+    input logic [     NQ-1:0][QID_W-1:0] sq_cqid,
+    input logic [     NQ-1:0][QSZ_W-1:0] cq_size,
+    input logic [     NQ-1:0]            created,         // CQ valid from this cycle
+    input logic [     NQ-1:0][QSZ_W-1:0] seen_head,       // heads the credits count
+    input logic [     NQ-1:0][  QSZ_W:0] balance,         // signed credits
+    input logic [     NQ-1:0]            step_hot,        // CQ whose head is counted
+    input logic                          step_valid,      // slots freed being worked out
+    input logic [  QSZ_W-1:0]            step,
+    input logic [  QSZ_W-1:0]            step_size
 );
 
   logic active;
@@ -81,6 +90,16 @@ module unv_cpl_chk
       cqe_valid && cqe_ready
   ))
   else $error("context done without its CQE accepted");
+
+  // CLEAR
+  a_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !cpl_ready && !cqe_valid && !irq_valid && !done_valid && !base_valid)
+  else $error("completion unit accepted or issued during clear");
+
+  a_ready_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(clear) |-> cpl_ready)
+  else $error("completion port not ready in the first cycle after a clear");
 
   // SLOTS
   // The slot taken never makes the tail meet the host's head, so no CQE lands on it.
@@ -130,5 +149,60 @@ module unv_cpl_chk
   a_irq_after_cqe :
   assert property (@(posedge clk) disable iff (!active) irq_valid |-> irq_count < cqe_count)
   else $error("interrupt event raised before its CQE was accepted");
+
+  // CREDIT HEAD STEPS
+  a_step_one_hot :
+  assert property (@(posedge clk) disable iff (!active) $onehot0(step_hot))
+  else $error("more than one CQ head counted in a cycle");
+
+  a_step_in_ring :
+  assert property (@(posedge clk) disable iff (!active) step_valid |-> step <= step_size)
+  else $error("head step of %0d slots on a ring of %0d", step, step_size + 1);
+
+  // Every CQ head is counted within NQ + 2 cycles of its last change
+  int unsigned quiet;
+  logic [NQ-1:0][QSZ_W-1:0] head_q;
+  logic heads_still;
+
+  assign heads_still = (cq_head == head_q) && (created == '0);
+
+  always_ff @(posedge clk) begin
+    head_q <= cq_head;
+    if (!active || !heads_still) begin
+      quiet <= 0;
+    end else if (quiet < NQ + 2) begin
+      quiet <= quiet + 1;
+    end
+  end
+
+  a_heads_counted :
+  assert property (@(posedge clk) disable iff (!active)
+      (quiet >= NQ + 2) && heads_still |-> seen_head == cq_head)
+  else $error("a CQ head is still uncounted %0d cycles after the last change", quiet);
+
+  // CREDIT
+  // A credit above the CQ's free slots would let a CQE reach the head. The size of a CQ
+  // never created holds no value, so only CQs created since the clear are checked.
+  logic [NQ-1:0] sized;
+  logic [NQ-1:0] over;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      sized <= '0;
+    end else begin
+      sized <= sized | created;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NQ; c++) begin
+      over[c] = sized[c] && !created[c] && !balance[c][QSZ_W] &&
+          (balance[c][QSZ_W-1:0] > cq_size[c]);
+    end
+  end
+
+  a_credit_in_ring :
+  assert property (@(posedge clk) disable iff (!active) over == '0)
+  else $error("credit above the CQ size, CQs %b", over);
 
 endmodule
