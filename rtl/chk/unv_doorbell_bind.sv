@@ -3,7 +3,7 @@ bind unv_doorbell unv_doorbell_chk #(
 ) u_doorbell_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .db_valid(db.valid),
     .db_ready(db.ready),
     .db_qid(db.qid),

@@ -44,6 +44,24 @@ module unv_doorbell
     return result;
   endfunction
 
+  // CLEAR
+  logic clear;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic clear_start;
+  logic clear_func;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start),
+      .clear_func      (clear_func)
+  );
+
   // QUEUE CONTEXT FLOPS
   logic [NQ-1:0]            sq_valid_q;
   logic [NQ-1:0][QSZ_W-1:0] sq_tail_q;
@@ -85,7 +103,7 @@ module unv_doorbell
   logic                   cfg_sq_write;
   logic                   cfg_cq_write;
 
-  assign qcfg.ready = qcfg_ready_q && !ctrl.clear;
+  assign qcfg.ready = qcfg_ready_q;
   assign qcfg_fire  = qcfg.valid && qcfg.ready;
 
   always_ff @(posedge clk) begin
@@ -93,7 +111,7 @@ module unv_doorbell
       qcfg_ready_q <= 1'b0;
       cfg_valid_q  <= 1'b0;
     end else begin
-      qcfg_ready_q <= !ctrl.clear && !qcfg_fire;
+      qcfg_ready_q <= !ctrl.clear_next && !qcfg_fire;
       cfg_valid_q  <= qcfg_fire;
     end
   end
@@ -156,8 +174,8 @@ module unv_doorbell
   logic [HADDR_W-1:0] sq_rsp_base_q;
   logic [HADDR_W-1:0] cq_rsp_base_q;
 
-  assign sq_base.req_ready = sq_rd_ready_q && !ctrl.clear;
-  assign cq_base.req_ready = cq_rd_ready_q && !ctrl.clear;
+  assign sq_base.req_ready = sq_rd_ready_q;
+  assign cq_base.req_ready = cq_rd_ready_q;
   assign sq_rd_fire = sq_base.req_valid && sq_base.req_ready;
   assign cq_rd_fire = cq_base.req_valid && cq_base.req_ready;
   assign sq_rd_hit = sq_rd_fire && (int'(sq_base.req_qid) < NQ);
@@ -170,8 +188,8 @@ module unv_doorbell
       sq_rd_pipe_q  <= '0;
       cq_rd_pipe_q  <= '0;
     end else begin
-      sq_rd_ready_q <= !ctrl.clear && !(qcfg_fire && (qcfg.op == QOP_CREATE_SQ));
-      cq_rd_ready_q <= !ctrl.clear && !(qcfg_fire && (qcfg.op == QOP_CREATE_CQ));
+      sq_rd_ready_q <= !ctrl.clear_next && !(qcfg_fire && (qcfg.op == QOP_CREATE_SQ));
+      cq_rd_ready_q <= !ctrl.clear_next && !(qcfg_fire && (qcfg.op == QOP_CREATE_CQ));
       sq_rd_pipe_q  <= {sq_rd_pipe_q[0], sq_rd_fire};
       cq_rd_pipe_q  <= {cq_rd_pipe_q[0], cq_rd_fire};
     end
@@ -227,7 +245,7 @@ module unv_doorbell
   logic [   NQ-1:0] cap_sq_select_q;  // one-hot queue, all zero past the last queue
   logic [   NQ-1:0] cap_cq_select_q;
 
-  assign db.ready = db_ready_q && !ctrl.clear;
+  assign db.ready = db_ready_q;
   assign db_fire  = db.valid && db.ready;
 
   always_ff @(posedge clk) begin
@@ -290,7 +308,7 @@ module unv_doorbell
     if (!rst_n) begin
       look_valid_q <= 1'b0;
     end else begin
-      look_valid_q <= cap_valid_q && !ctrl.clear;
+      look_valid_q <= cap_valid_q && !clear;
     end
   end
 
@@ -345,10 +363,10 @@ module unv_doorbell
       upd_to_look_q  <= 1'b0;
       upd_to_check_q <= 1'b0;
     end else begin
-      upd_sq_q <= sq_update && !ctrl.clear;
-      upd_cq_q <= cq_update && !ctrl.clear;
-      upd_to_look_q <= cq_update && !ctrl.clear && db_fire && db.is_cq && (db.qid == look_qid_q);
-      upd_to_check_q <= cq_update && !ctrl.clear && cap_valid_q && cap_is_cq_q &&
+      upd_sq_q <= sq_update && !clear;
+      upd_cq_q <= cq_update && !clear;
+      upd_to_look_q <= cq_update && !clear && db_fire && db.is_cq && (db.qid == look_qid_q);
+      upd_to_check_q <= cq_update && !clear && cap_valid_q && cap_is_cq_q &&
           (cap_qid_q == look_qid_q);
     end
   end
@@ -366,7 +384,7 @@ module unv_doorbell
       cq_valid_q <= '0;
       sq_tail_q  <= '0;
       cq_head_q  <= '0;
-    end else if (ctrl.clear) begin
+    end else if (clear) begin
       sq_valid_q <= '0;
       cq_valid_q <= '0;
       sq_tail_q  <= '0;
@@ -425,6 +443,7 @@ module unv_doorbell
   logic                       evt_push;
   logic                       evt_push_q;
   logic                       evt_pop;
+  logic                       evt_valid_q;
   event_t                     evt_new;
   event_t                     evt_new_q;
 
@@ -455,12 +474,14 @@ module unv_doorbell
       evt_rd_ptr_q <= '0;
       evt_count_q  <= '0;
       db_ready_q   <= 1'b0;
+      evt_valid_q  <= 1'b0;
       evt_push_q   <= 1'b0;
-    end else if (ctrl.clear) begin
+    end else if (clear) begin
       evt_wr_ptr_q <= '0;
       evt_rd_ptr_q <= '0;
       evt_count_q  <= '0;
-      db_ready_q   <= 1'b0;
+      db_ready_q   <= !ctrl.clear_next;
+      evt_valid_q  <= 1'b0;
       evt_push_q   <= 1'b0;
     end else begin
       evt_push_q <= evt_push;
@@ -471,8 +492,9 @@ module unv_doorbell
         evt_rd_ptr_q <= evt_rd_ptr_q + 1'b1;
       end
       evt_count_q <= evt_count_next;
-      db_ready_q  <= (int'(evt_count_next) + int'(look_valid_q) + int'(cap_valid_q) +
-                      int'(db_fire)) < EventDepth;
+      evt_valid_q <= (evt_count_next != '0) && !ctrl.clear_next;
+      db_ready_q  <= !ctrl.clear_next && ((int'(evt_count_next) + int'(look_valid_q)
+          + int'(cap_valid_q) + int'(db_fire)) < EventDepth);
     end
   end
 
@@ -483,7 +505,7 @@ module unv_doorbell
     end
   end
 
-  assign evt.valid = (evt_count_q != '0) && !ctrl.clear;
+  assign evt.valid = evt_valid_q;
   assign evt.kind  = evt_mem[evt_rd_ptr_q].kind;
   assign evt.qid   = evt_mem[evt_rd_ptr_q].qid;
   assign evt.data  = evt_mem[evt_rd_ptr_q].data;
