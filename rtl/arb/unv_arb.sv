@@ -3,7 +3,10 @@ module unv_arb
   import unv_pkg::*;
 #(
     parameter int unsigned NQ = 129,
-    parameter bit WRR_EN = 1'b1
+    parameter bit WRR_EN = 1'b1,
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned NUM_TAGS = FTAG_NUM,
+    parameter int unsigned LAND_SQES = 128
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -35,13 +38,25 @@ module unv_arb
     logic [3:0]        index;
   } position_t;
 
+  logic clear;
   logic soft_reset;
   logic allowed;
   logic wrr_mode;
   logic accept;
 
-  assign soft_reset = ctrl.clear;
-  assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear;
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (),
+      .clear_func      ()
+  );
+
+  assign soft_reset = clear;
+  assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear_next;
   // CC.AMS changes only while the controller is disabled, so the mode is taken from a register
   // to keep its fan-out to every SQ's class off the register unit's path
   always_ff @(posedge clk) begin
@@ -72,7 +87,7 @@ module unv_arb
   // GRANT PACING
   // A grant is loaded at most every LoadGap cycles. By then the SQ mask, the CQ hold, the
   // round-robin positions and the class credits written by the last grant have reached the
-  // group winners, and the fetch unit's room flags count that grant.
+  // group winners.
   logic                       load_grant;
   logic                       load_q;
   logic [$clog2(LoadGap)-1:0] gap_q;
@@ -172,6 +187,90 @@ module unv_arb
     end
   end
 
+  // FETCH RESOURCES
+  // Free fetch tags, landing space and contexts are kept here, so that a grant checks and
+  // debits them in one cycle. A grant takes its whole size, and fetch returns what the burst
+  // left unused and, later, what a delivered or dropped burst releases. Weighted grants
+  // leave a reserve of one full burst for admin and urgent grants.
+  localparam int unsigned MaxBurst = 64;
+  localparam int unsigned TagCntW = $clog2(NUM_TAGS + 1);
+  localparam int unsigned LandCntW = $clog2(LAND_SQES + 1);
+  localparam int unsigned CtxCntW = $clog2(NUM_CTX + 1);
+  localparam int unsigned LandReserve = (LAND_SQES >= 2 * MaxBurst) ? MaxBurst : LAND_SQES / 2;
+  localparam int unsigned TagReserve = (NUM_TAGS >= 8) ? 2 : 1;
+  localparam int unsigned CtxReserveAdmin = (NUM_CTX >= 128) ? NUM_CTX / 64 : 1;
+  localparam int unsigned CtxReserveAll = CtxReserveAdmin + ((NUM_CTX >= 32) ? NUM_CTX / 16 : 1);
+
+  logic [ TagCntW-1:0] tags_free;
+  logic [LandCntW-1:0] land_free;
+  logic [ CtxCntW-1:0] ctx_free;
+  logic [ TagCntW-1:0] tags_free_next;
+  logic [LandCntW-1:0] land_free_next;
+  logic [ CtxCntW-1:0] ctx_free_next;
+  logic [         6:0] size_admin_q;  // SQEs a grant of each class may take now
+  logic [         6:0] size_urgent_q;
+  logic [         6:0] size_normal_q;
+  logic                room_admin_q;
+  logic                room_urgent_q;
+  logic                room_normal_q;
+  logic [         6:0] win_size;  // size of the grant being loaded
+
+  function automatic logic [6:0] room_size(input logic [6:0] burst, input int unsigned land,
+                                           input int unsigned ctx);
+    int unsigned size;
+    size = (burst > 7'(MaxBurst)) ? MaxBurst : int'(burst);
+    size = (land < size) ? land : size;
+    size = (ctx < size) ? ctx : size;
+    return 7'(size);
+  endfunction
+
+  function automatic int unsigned over_reserve(input int unsigned free, input int unsigned reserve);
+    return (free > reserve) ? free - reserve : 0;
+  endfunction
+
+  assign tags_free_next = tags_free - TagCntW'(load_grant) + TagCntW'(grant.free_tags);
+  assign land_free_next = land_free - (load_grant ? LandCntW'(win_size) : '0)
+      + LandCntW'(grant.free_land);
+  assign ctx_free_next = ctx_free - (load_grant ? CtxCntW'(win_size) : '0)
+      + CtxCntW'(grant.free_ctx);
+
+  // The sizes are found from the next counts, so they always match the counts they sit beside
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      tags_free     <= TagCntW'(NUM_TAGS);
+      land_free     <= LandCntW'(LAND_SQES);
+      ctx_free      <= CtxCntW'(NUM_CTX);
+      size_admin_q  <= '0;
+      size_urgent_q <= '0;
+      size_normal_q <= '0;
+      room_admin_q  <= 1'b0;
+      room_urgent_q <= 1'b0;
+      room_normal_q <= 1'b0;
+    end else begin
+      logic [6:0] admin;
+      logic [6:0] urgent;
+      logic [6:0] normal;
+      admin  = (tags_free_next != '0)
+          ? room_size(grant.burst, int'(land_free_next), int'(ctx_free_next)) : '0;
+      urgent = (tags_free_next != '0) ? room_size(
+          grant.burst, int'(land_free_next), over_reserve(int'(ctx_free_next), CtxReserveAdmin)) : '0;
+      normal = (int'(tags_free_next) > TagReserve) ? room_size(
+          grant.burst,
+          over_reserve(int'(land_free_next), LandReserve),
+          over_reserve(int'(ctx_free_next), CtxReserveAll)
+      ) : '0;
+      tags_free     <= tags_free_next;
+      land_free     <= land_free_next;
+      ctx_free      <= ctx_free_next;
+      size_admin_q  <= admin;
+      size_urgent_q <= urgent;
+      size_normal_q <= normal;
+      room_admin_q  <= (admin != '0);
+      room_urgent_q <= (urgent != '0);
+      room_normal_q <= (normal != '0);
+    end
+  end
+
   // STAGE 1: NON-EMPTY AND CQ CREDIT
   logic [NQ-1:0] nonempty_q;
   logic [NQ-1:0] credit_ok_q;
@@ -228,7 +327,7 @@ module unv_arb
         cq_free = (int'(qstate.sq_cqid[s]) < NQ) ? cq_open[qstate.sq_cqid[s]] : 1'b0;
         pending[cls][s] = nonempty_q[s] && cq_ok;
         req[cls][s] = nonempty_q[s] && cq_free && !mask_next[s] &&
-            class_room(cls, s == 0, grant.res_admin, grant.res_reserve, grant.res_normal);
+            class_room(cls, s == 0, room_admin_q, room_urgent_q, room_normal_q);
       end
       class_req_q <= req;
       for (int k = 0; k < Classes; k++) begin
@@ -433,9 +532,17 @@ module unv_arb
   assign next_found = |any_q;
   assign win_group = stay ? last_group_q : next_group;
   assign win_qid = QID_W'(int'(win_group) * GroupSize + int'(win_index));
-  assign win_room = class_room(
-      class_q, sq0_wins_q, grant.res_admin, grant.res_reserve, grant.res_normal
-  );
+  assign win_room = class_room(class_q, sq0_wins_q, room_admin_q, room_urgent_q, room_normal_q);
+
+  always_comb begin
+    if ((class_q == CLS_ADMIN) || sq0_wins_q) begin
+      win_size = size_admin_q;
+    end else if (class_q == CLS_URGENT) begin
+      win_size = size_urgent_q;
+    end else begin
+      win_size = size_normal_q;
+    end
+  end
 
   // Requests exist only below NQ, so the winner needs no range check here
   assign load_grant = allowed && next_found && win_room && !grant.valid && (gap_q == '0);
@@ -445,10 +552,14 @@ module unv_arb
       grant.valid   <= 1'b0;
       grant.qid     <= '0;
       grant.reserve <= 1'b0;
+      grant.count   <= '0;
+    end else if (ctrl.clear_next) begin
+      grant.valid <= 1'b0;
     end else if (load_grant) begin
       grant.valid   <= 1'b1;
       grant.qid     <= win_qid;
       grant.reserve <= (class_q == CLS_ADMIN) || (class_q == CLS_URGENT);
+      grant.count   <= win_size;
     end else if (accept) begin
       grant.valid <= 1'b0;
     end

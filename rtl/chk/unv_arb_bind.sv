@@ -1,9 +1,15 @@
 bind unv_arb unv_arb_chk #(
-    .NQ(NQ)
+    .NQ(NQ),
+    .NUM_CTX(NUM_CTX),
+    .NUM_TAGS(NUM_TAGS),
+    .LAND_SQES(LAND_SQES),
+    .TagCntW(TagCntW),
+    .LandCntW(LandCntW),
+    .CtxCntW(CtxCntW)
 ) arb_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .run(ctrl.run),
     .quiesce(ctrl.quiesce),
     .shutdown(ctrl.shutdown),
@@ -15,5 +21,11 @@ bind unv_arb unv_arb_chk #(
     .done_qid(grant.done_qid),
     .load_grant(load_grant),
     .win_qid(win_qid),
-    .sq0_wins(sq0_wins_q)
+    .sq0_wins(sq0_wins_q),
+    .weighted(load_grant && (class_q != CLS_ADMIN) && (class_q != CLS_URGENT) && !sq0_wins_q),
+    .win_size(win_size),
+    .grant_count(grant.count),
+    .tags_free(tags_free),
+    .land_free(land_free),
+    .ctx_free(ctx_free)
 );

@@ -2,7 +2,13 @@
 module unv_arb_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NQ = 129
+    parameter int unsigned NQ = 129,
+    parameter int unsigned NUM_CTX = 1024,
+    parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned LAND_SQES = 128,
+    parameter int unsigned TagCntW = 6,
+    parameter int unsigned LandCntW = 8,
+    parameter int unsigned CtxCntW = 11
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -18,8 +24,20 @@ module unv_arb_chk
     input logic [QID_W-1:0] done_qid,
     input logic             load_grant,
     input logic [QID_W-1:0] win_qid,
-    input logic             sq0_wins
+    input logic             sq0_wins,
+    input logic             weighted,  // a grant loaded outside the admin and urgent classes
+    input logic [      6:0] win_size,
+    input logic [      6:0] grant_count,
+    input logic [TagCntW-1:0] tags_free,
+    input logic [LandCntW-1:0] land_free,
+    input logic [CtxCntW-1:0] ctx_free
 );
+
+  localparam int unsigned MaxBurst = 64;
+  localparam int unsigned LandReserve = (LAND_SQES >= 2 * MaxBurst) ? MaxBurst : LAND_SQES / 2;
+  localparam int unsigned TagReserve = (NUM_TAGS >= 8) ? 2 : 1;
+  localparam int unsigned CtxReserveAdmin = (NUM_CTX >= 128) ? NUM_CTX / 64 : 1;
+  localparam int unsigned CtxReserveAll = CtxReserveAdmin + ((NUM_CTX >= 32) ? NUM_CTX / 16 : 1);
 
   logic active;
   assign active = rst_n && !clear;
@@ -76,6 +94,35 @@ module unv_arb_chk
       run && !quiesce && !shutdown
   ))
   else $error("grant raised while arbitration was stopped");
+
+  // FETCH RESOURCES
+  // A grant is debited in the cycle it is loaded, from counts that returns never push past
+  // the pools.
+  a_pools :
+  assert property (@(posedge clk) disable iff (!active)
+      int'(tags_free) <= NUM_TAGS && int'(land_free) <= LAND_SQES && int'(ctx_free) <= NUM_CTX)
+  else $error("free counts %0d tags, %0d SQEs, %0d contexts exceed the pools", tags_free,
+              land_free, ctx_free);
+
+  a_grant_fits :
+  assert property (@(posedge clk) disable iff (!active)
+      load_grant |-> win_size != '0 && int'(win_size) <= MaxBurst && tags_free != '0 &&
+          int'(win_size) <= int'(land_free) && int'(win_size) <= int'(ctx_free))
+  else $error("grant of %0d SQEs with %0d tags, %0d SQEs, %0d contexts free", win_size,
+              tags_free, land_free, ctx_free);
+
+  a_weighted_reserve :
+  assert property (@(posedge clk) disable iff (!active)
+      weighted |-> int'(tags_free) > TagReserve
+          && int'(land_free) >= LandReserve + int'(win_size)
+          && int'(ctx_free) >= CtxReserveAll + int'(win_size))
+  else $error("weighted grant of %0d SQEs takes from the reserve (%0d tags, %0d SQEs, %0d contexts free)",
+              win_size, tags_free, land_free, ctx_free);
+
+  a_count_held :
+  assert property (@(posedge clk) disable iff (!active)
+      grant_valid && !grant_ready |=> $stable(grant_count))
+  else $error("grant size changed before the grant was taken");
 
   a_grant_after_gap :
   assert property (@(posedge clk) disable iff (!active) grant_valid && grant_ready |=> !grant_valid)

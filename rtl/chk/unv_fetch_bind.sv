@@ -1,24 +1,16 @@
 bind unv_fetch unv_fetch_chk #(
-    .NUM_CTX(NUM_CTX),
-    .NUM_TAGS(NUM_TAGS),
-    .LAND_SQES(LAND_SQES),
-    .QW(QW),
-    .TagW(TagW),
-    .LandW(LandW),
-    .CtxCntW(CtxCntW)
+    .QW(QW)
 ) fetch_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .clear(ctrl.clear),
+    .clear(clear),
     .commit(commit),
     .commit_qid(p3_qid),
     .commit_fhead(p3_fhead),
     .commit_size(p3_size),
     .commit_count(p3_count),
     .commit_tail(qstate.sq_tail[p3_qid]),
-    .tags_used(tags_used),
-    .land_used(land_used),
-    .ctx_credit(ctx_credit),
+    .commit_granted(p3_granted),
     .rd_valid(rd.req_valid),
     .rd_ready(rd.req_ready),
     .rd_addr(rd.req_addr),

@@ -2,13 +2,7 @@
 module unv_fetch_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = 1024,
-    parameter int unsigned NUM_TAGS = 32,
-    parameter int unsigned LAND_SQES = 128,
-    parameter int unsigned QW = 8,
-    parameter int unsigned TagW = 5,
-    parameter int unsigned LandW = 7,
-    parameter int unsigned CtxCntW = 11
+    parameter int unsigned QW = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -19,9 +13,7 @@ module unv_fetch_chk
     input logic [  QSZ_W-1:0] commit_size,
     input logic [        6:0] commit_count,
     input logic [  QSZ_W-1:0] commit_tail,   // the SQ tail as the doorbell shows it now
-    input logic [     TagW:0] tags_used,
-    input logic [    LandW:0] land_used,
-    input logic [CtxCntW-1:0] ctx_credit,
+    input logic [        6:0] commit_granted,  // SQEs the arbiter took for the grant
     input logic               rd_valid,
     input logic               rd_ready,
     input logic [HADDR_W-1:0] rd_addr,
@@ -105,17 +97,11 @@ module unv_fetch_chk
   else $error("SQ %0d burst crosses the queue wrap", commit_qid);
 
   // RESOURCES
-  a_tags_bound :
-  assert property (@(posedge clk) disable iff (!active) int'(tags_used) <= NUM_TAGS)
-  else $error("fetch tags over-allocated");
-
-  a_land_bound :
-  assert property (@(posedge clk) disable iff (!active) int'(land_used) <= LAND_SQES)
-  else $error("landing space over-allocated");
-
-  a_ctx_bound :
-  assert property (@(posedge clk) disable iff (!active) int'(ctx_credit) <= NUM_CTX)
-  else $error("context credits above the number of contexts");
+  // A burst takes no more than the arbiter set aside for its grant.
+  a_within_grant :
+  assert property (@(posedge clk) disable iff (!active) commit |-> commit_count <= commit_granted)
+  else $error("SQ %0d burst of %0d over its grant of %0d", commit_qid, commit_count,
+              commit_granted);
 
   // ONE DONE A GRANT
   int unsigned grants;

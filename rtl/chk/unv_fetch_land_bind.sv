@@ -1,10 +1,16 @@
 bind unv_fetch_land unv_fetch_land_chk #(
-    .TagW (TagW),
-    .LandW(LandW)
+    .NUM_TAGS (NUM_TAGS),
+    .LAND_SQES(LAND_SQES),
+    .TagW     (TagW),
+    .LandW    (LandW)
 ) land_chk (
     .clk(clk),
     .rst_n(rst_n),
     .clear(clear),
+    .commit(commit),
+    .commit_count(commit_count),
+    .release_now(release_now),
+    .release_count(head_tag.count),
     .tag_alloc(tag_alloc),
     .tag_free(tag_free),
     .beat_valid(beat_valid),

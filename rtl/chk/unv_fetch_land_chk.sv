@@ -1,11 +1,17 @@
 // Tag, landing and SQE assembly checks of the fetch unit's delivery side.
 module unv_fetch_land_chk #(
-    parameter int unsigned TagW  = 5,
-    parameter int unsigned LandW = 7
+    parameter int unsigned NUM_TAGS  = 32,
+    parameter int unsigned LAND_SQES = 128,
+    parameter int unsigned TagW      = 5,
+    parameter int unsigned LandW     = 7
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
+    input logic             commit,
+    input logic [      6:0] commit_count,
+    input logic             release_now,    // the head burst leaves the tag table
+    input logic [      6:0] release_count,
     input logic [   TagW:0] tag_alloc,
     input logic [   TagW:0] tag_free,
     input logic             beat_valid,
@@ -28,6 +34,37 @@ module unv_fetch_land_chk #(
   logic active;
 
   assign active = rst_n && !clear;
+
+  // OCCUPANCY
+  // Tags and landing space are counted from commit to release, apart from the arbiter's
+  // count, which must keep both within the buffer.
+  int unsigned land_held;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      land_held <= 0;
+    end else begin
+      land_held <= land_held + (commit ? int'(commit_count) : 0)
+          - (release_now ? int'(release_count) : 0);
+    end
+  end
+
+  a_land_bound :
+  assert property (@(posedge clk) disable iff (!active) land_held <= LAND_SQES)
+  else $error("landing buffer overflow, %0d SQEs held", land_held);
+
+  a_land_commit :
+  assert property (@(posedge clk) disable iff (!active)
+      commit |-> land_held + int'(commit_count) <= LAND_SQES)
+  else $error("burst of %0d committed with %0d SQEs already held", commit_count, land_held);
+
+  logic [TagW:0] tags_held;
+
+  assign tags_held = tag_alloc - tag_free;
+
+  a_tags_bound :
+  assert property (@(posedge clk) disable iff (!active) int'(tags_held) <= NUM_TAGS)
+  else $error("fetch tags over-allocated");
 
   // TAGS IN USE
   // A beat belongs to a tag that was allocated and not yet freed.

@@ -3,7 +3,9 @@ module unv_fetch
   import unv_pkg::*;
 #(
     parameter int unsigned NQ = 129,
-    parameter int unsigned NUM_CTX = 1024,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CTX = 1024,  // contexts are counted by the arbiter
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_TAGS = FTAG_NUM,
     parameter int unsigned LAND_SQES = 128
 ) (
@@ -23,14 +25,8 @@ module unv_fetch
   // SIZES AND RESERVES
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1;
   localparam int unsigned TagW = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
-  localparam int unsigned LandW = (LAND_SQES > 1) ? $clog2(LAND_SQES) : 1;
-  localparam int unsigned CtxCntW = $clog2(NUM_CTX + 1);
   localparam int unsigned MaxBurst = 64;  // SQEs in 4 KiB
   localparam int unsigned CountW = 7;  // 0 to MaxBurst
-  localparam int unsigned LandReserve = (LAND_SQES >= 2 * MaxBurst) ? MaxBurst : LAND_SQES / 2;
-  localparam int unsigned TagReserve = (NUM_TAGS >= 8) ? 2 : 1;
-  localparam int unsigned CtxReserveAdmin = (NUM_CTX >= 128) ? NUM_CTX / 64 : 1;
-  localparam int unsigned CtxReserveAll = CtxReserveAdmin + ((NUM_CTX >= 32) ? NUM_CTX / 16 : 1);
   localparam int unsigned BaseDepth = 4;
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned OutDepth = 4;
@@ -51,11 +47,24 @@ module unv_fetch
     logic [HADDR_W-1:22] upper_inc;  // page bits above the fetch head's reach, plus one
   } base_t;
 
+  // CLEAR
+  logic clear;
   logic soft_reset;
-  logic allowed;
+  logic closing;  // the clear starts or goes on next cycle
 
-  assign soft_reset = ctrl.clear;
-  assign allowed = ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !ctrl.clear;
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (),
+      .clear_func      ()
+  );
+
+  assign soft_reset = clear;
+  assign closing = ctrl.clear_next;
 
   function automatic count_t cap(input logic [QSZ_W:0] value);
     return (value > (QSZ_W + 1)'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(value);
@@ -74,17 +83,13 @@ module unv_fetch
   assign qstate.sq_fhead = fhead;
   assign qstate.sq_head  = head;
 
-  // RESOURCE COUNTERS
-  logic [            CtxCntW-1:0] ctx_credit;
-  logic [                 TagW:0] tags_used;
-  logic [                LandW:0] land_used;
-  logic [               TagW-1:0] alloc_tag;
+  logic [TagW-1:0] alloc_tag;
 
   // STAGE 1: GRANT AND BASE REQUEST
   logic                           grant_accept;
   logic                           p1_valid;
   logic [                 QW-1:0] p1_qid;
-  logic                           p1_reserve;
+  count_t                         p1_granted;
   logic                           p1_base_sent;
   logic                           p1_advance;
   logic                           base_fire;
@@ -114,23 +119,23 @@ module unv_fetch
       if (grant_accept) begin
         p1_valid <= 1'b1;
         p1_base_sent <= 1'b0;
-        sq_base.req_valid <= owed_room;
+        sq_base.req_valid <= owed_room && !closing;
       end else if (p1_advance) begin
         p1_valid <= 1'b0;
         p1_base_sent <= 1'b0;
         sq_base.req_valid <= 1'b0;
       end else begin
         p1_base_sent <= sent_next;
-        sq_base.req_valid <= p1_valid && !sent_next && owed_room;
+        sq_base.req_valid <= p1_valid && !sent_next && owed_room && !closing;
       end
-      grant.ready <= allowed && !p1_next;
+      grant.ready <= ctrl.run && !ctrl.quiesce && !ctrl.shutdown && !closing && !p1_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (grant_accept) begin
       p1_qid     <= (int'(grant.qid) < NQ) ? QW'(grant.qid) : '0;
-      p1_reserve <= grant.reserve;
+      p1_granted <= grant.count;
     end
   end
 
@@ -144,7 +149,7 @@ module unv_fetch
 
   // STAGE 2: QUEUE STATE
   logic [       QW-1:0]         p2_qid;
-  logic                         p2_reserve;
+  count_t                       p2_granted;
   ptr_t                         p2_tail;
   ptr_t                         p2_fhead;
   ptr_t                         p2_size;
@@ -190,7 +195,7 @@ module unv_fetch
   always_ff @(posedge clk) begin
     if (p1_advance) begin
       p2_qid     <= p1_qid;
-      p2_reserve <= p1_reserve;
+      p2_granted <= p1_granted;
       p2_tail    <= (int'(p1_qid) < NQ) ? qstate.sq_tail[p1_qid] : '0;
       p2_fhead   <= (int'(p1_qid) < NQ) ? fhead[p1_qid] : '0;
       p2_size    <= (int'(p1_qid) < NQ) ? qstate.sq_size[p1_qid] : '0;
@@ -204,15 +209,17 @@ module unv_fetch
 
   // STAGE 3: BURST LIMITS
   logic   [QW-1:0] p3_qid;
-  logic            p3_admin;
-  logic            p3_reserve;
+  count_t          p3_granted;
   ptr_t            p3_fhead;
   ptr_t            p3_size;
   count_t          p3_avail;
   logic            p3_wrapped;  // the tail is behind the fetch head
   count_t          p3_wrap;
   logic            p3_wrap_exact;  // p3_wrap is not capped
-  count_t          p3_limit;  // page, burst and CQ credit
+  count_t          p3_limit;  // page, grant and CQ credit
+  logic            p3_limit_any;
+  logic            p3_avail_any;
+  logic            p3_wrap_any;
   count_t          burst_max;
 
   count_t          burst_arb;
@@ -258,68 +265,33 @@ module unv_fetch
       to_end = {1'b0, p2_size} + 1'b1 - {1'b0, p2_fhead};
       page   = count_t'(MaxBurst) - count_t'(p2_fhead[5:0]);
       p3_qid        <= p2_qid;
-      p3_admin      <= (p2_qid == '0);
-      p3_reserve    <= p2_reserve || (p2_qid == '0);
+      p3_granted    <= p2_granted;
       p3_fhead      <= p2_fhead;
       p3_size       <= p2_size;
       p3_cqid       <= p2_cqid;
       p3_avail      <= p2_stopped ? '0 : cap(ahead);
+      p3_avail_any  <= !p2_stopped && (ahead != '0);
       p3_wrapped    <= !p2_stopped && ahead[QSZ_W];
       p3_wrap       <= cap(to_end);
+      p3_wrap_any   <= (to_end != '0);
       p3_wrap_exact <= (to_end <= (QSZ_W + 1)'(MaxBurst));
-      p3_limit      <= min2(min2(page, burst_max), cap({1'b0, p2_credit}));
+      p3_limit      <= min2(min2(page, p2_granted), cap({1'b0, p2_credit}));
+      p3_limit_any  <= (p2_granted != '0) && (p2_credit != '0);
     end
   end
 
   // STAGE 3: COMMIT
-  // Tags, landing space and contexts are taken here in one step, so back-to-back grants
-  // always see each other's reservations.
-  count_t               ctx_avail;
-  count_t               land_avail;
-  logic                 tag_ok;
-  count_t               p3_count;
-  logic                 issue_room;
-  logic   [CtxCntW-1:0] ctx_left;
-  logic   [    LandW:0] land_free;
+  // Tags, landing space and contexts were taken by the arbiter with the grant. The burst
+  // takes what its SQ allows within the grant, and the rest goes back.
+  count_t p3_count;
+  logic   p3_any;
+  logic   issue_room;
 
-  // The limits are tested on the count used, beside the subtract, which never wraps because
-  // at most LAND_SQES are used
-  assign land_free = (LandW + 1)'(LAND_SQES) - land_used;
-
-  always_comb begin
-    if (p3_admin) begin
-      ctx_left = ctx_credit;
-    end else if (p3_reserve) begin
-      ctx_left = (ctx_credit > CtxCntW'(CtxReserveAdmin)) ? ctx_credit - CtxCntW'(CtxReserveAdmin)
-                                                         : '0;
-    end else begin
-      ctx_left = (ctx_credit > CtxCntW'(CtxReserveAll)) ? ctx_credit - CtxCntW'(CtxReserveAll) : '0;
-    end
-    ctx_avail = (ctx_left > CtxCntW'(MaxBurst)) ? count_t'(MaxBurst) : count_t'(ctx_left);
-
-    if (p3_reserve) begin
-      land_avail = (int'(land_used) < int'(LAND_SQES - MaxBurst)) ? count_t'(MaxBurst) :
-          count_t'(land_free);
-      tag_ok = (int'(tags_used) < NUM_TAGS);
-    end else begin
-      if (int'(land_used) < int'(LAND_SQES) - int'(LandReserve + MaxBurst)) begin
-        land_avail = count_t'(MaxBurst);
-      end else if (int'(land_used) < int'(LAND_SQES - LandReserve)) begin
-        land_avail = count_t'(land_free - (LandW + 1)'(LandReserve));
-      end else begin
-        land_avail = '0;
-      end
-      tag_ok = (int'(tags_used) + TagReserve) < NUM_TAGS;
-    end
-
-    p3_count = min2(min2(p3_wrapped ? p3_wrap : p3_avail, p3_limit), min2(ctx_avail, land_avail));
-    if (!tag_ok) begin
-      p3_count = '0;
-    end
-  end
+  assign p3_count = min2(p3_wrapped ? p3_wrap : p3_avail, p3_limit);
+  assign p3_any = (p3_wrapped ? p3_wrap_any : p3_avail_any) && p3_limit_any;
 
   assign p3_advance = p3_valid && issue_room;
-  assign commit = p3_advance && (p3_count != '0);
+  assign commit = p3_advance && p3_any;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
@@ -341,9 +313,9 @@ module unv_fetch
       qstate.grant_cqid  <= '0;
       qstate.grant_count <= '0;
     end else begin
-      grant.done_valid   <= p3_advance;
+      grant.done_valid   <= p3_advance && !closing;
       grant.done_qid     <= QID_W'(p3_qid);
-      qstate.grant_valid <= commit;
+      qstate.grant_valid <= commit && !closing;
       qstate.grant_sqid  <= QID_W'(p3_qid);
       qstate.grant_cqid  <= QID_W'(p3_cqid);
       qstate.grant_count <= QSZ_W'(p3_count);
@@ -421,6 +393,8 @@ module unv_fetch
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       rd.req_valid <= 1'b0;
+    end else if (closing) begin
+      rd.req_valid <= 1'b0;
     end else if (issue_pop && !issue_head.empty) begin
       rd.req_valid <= 1'b1;
     end else if (rd_accept) begin
@@ -452,6 +426,8 @@ module unv_fetch
   logic               evt_busy;
   logic               out_pop;
   logic   [   QW-1:0] out_qid;
+  logic               release_q;
+  count_t             release_count_q;
 
   unv_fetch_land #(
       .NQ       (NQ),
@@ -462,13 +438,14 @@ module unv_fetch
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (soft_reset),
+      .clear_next  (closing),
       .commit      (commit),
       .commit_qid  (p3_qid),
       .commit_fhead(p3_fhead),
       .commit_count(p3_count),
       .alloc_tag   (alloc_tag),
-      .tags_used   (tags_used),
-      .land_used   (land_used),
+      .release_tag (release_q),
+      .release_count(release_count_q),
       .rsp_valid   (rd.rsp_valid),
       .rsp_tag     (rd.rsp_tag[TagW-1:0]),
       .rsp_data    (rd.rsp_data),
@@ -490,18 +467,24 @@ module unv_fetch
   assign out_pop  = sqe.valid && sqe.ready;
   assign sqe.sqid = QID_W'(out_qid);
 
-  // CONTEXT CREDITS
-  logic [CtxCntW-1:0] ctx_take;
-  logic [CtxCntW-1:0] ctx_return;
+  // CREDITS BACK TO THE ARBITER
+  // A grant's unused SQEs and its tag, when the burst came out empty, go back at the commit.
+  // A released burst returns its tag and landing space, a dropped one its contexts too.
+  count_t grant_left;
 
-  assign ctx_take   = commit ? CtxCntW'(p3_count) : '0;
-  assign ctx_return = drop ? CtxCntW'(drop_count) : '0;
+  assign grant_left = p3_granted - (commit ? p3_count : '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      ctx_credit <= CtxCntW'(NUM_CTX);
+    if (!rst_n || soft_reset || closing) begin
+      grant.free_tags <= '0;
+      grant.free_land <= '0;
+      grant.free_ctx  <= '0;
     end else begin
-      ctx_credit <= ctx_credit - ctx_take + ctx_return + CtxCntW'(sqe.ctx_free);
+      grant.free_tags <= 2'(release_q) + 2'(p3_advance && !commit);
+      grant.free_land <= (release_q ? 8'(release_count_q) : 8'd0)
+          + (p3_advance ? 8'(grant_left) : 8'd0);
+      grant.free_ctx <= (p3_advance ? 8'(grant_left) : 8'd0) + (drop ? 8'(drop_count) : 8'd0)
+          + 8'(sqe.ctx_free);
     end
   end
 
@@ -551,6 +534,8 @@ module unv_fetch
       evt.qid <= '0;
       evt.data <= '0;
       ctrl.fetch_cfs <= 1'b0;
+    end else if (closing) begin
+      evt.valid <= 1'b0;
     end else begin
       if (drop && drop_err) begin
         evt.valid <= 1'b1;
@@ -564,44 +549,12 @@ module unv_fetch
     end
   end
 
-  // ROOM FOR THE ARBITER
-  // Grants accepted but not yet committed are counted as full bursts, so a flag read in the
-  // cycle after a grant was accepted already leaves room for that grant.
-  localparam int unsigned RoomW = (CtxCntW + 1 > 11) ? CtxCntW + 1 : 11;
-
-  logic [      2:0] inflight;
-  logic [      2:0] burst_log;
-  logic [RoomW-1:0] inflight_sqes;
-  logic [RoomW-1:0] land_room;
-  logic [RoomW-1:0] ctx_room;
-  logic [RoomW-1:0] tags_room;
-
-  assign inflight = 3'(grant_accept) + 3'(p1_valid) + 3'(p2_valid) + 3'(p3_valid);
-  assign burst_log = (fwcfg.arb_burst < 3'd6) ? fwcfg.arb_burst : 3'd6;
-  assign inflight_sqes = RoomW'(inflight) << min_log(burst_log, ep_max_read_req);
-  assign land_room = RoomW'(land_free);
-  assign ctx_room = RoomW'(ctx_credit);
-  assign tags_room = RoomW'(tags_used) + RoomW'(inflight);
-
-  function automatic logic [2:0] min_log(input logic [2:0] arb_log, input logic [MPS_W-1:0] mrrs);
-    logic [2:0] mrrs_log;
-    mrrs_log = (mrrs >= MPS_W'(5)) ? 3'd6 : 3'(mrrs) + 3'd1;
-    return (arb_log < mrrs_log) ? arb_log : mrrs_log;
-  endfunction
-
+  // LARGEST BURST
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      grant.res_normal  <= 1'b0;
-      grant.res_reserve <= 1'b0;
-      grant.res_admin   <= 1'b0;
+    if (!rst_n) begin
+      grant.burst <= 7'd1;
     end else begin
-      grant.res_normal <= (tags_room + RoomW'(TagReserve) < RoomW'(NUM_TAGS))
-          && (land_room > RoomW'(LandReserve) + inflight_sqes)
-          && (ctx_room > RoomW'(CtxReserveAll) + inflight_sqes);
-      grant.res_reserve <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
-          && (ctx_room > RoomW'(CtxReserveAdmin) + inflight_sqes);
-      grant.res_admin <= (tags_room < RoomW'(NUM_TAGS)) && (land_room > inflight_sqes)
-          && (ctx_room > inflight_sqes);
+      grant.burst <= burst_max;
     end
   end
 

@@ -14,6 +14,7 @@ module unv_fetch_land
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Burst committed by the grant pipeline
     input  logic              commit,
@@ -21,8 +22,8 @@ module unv_fetch_land
     input  logic [ QSZ_W-1:0] commit_fhead,
     input  logic [CountW-1:0] commit_count,
     output logic [  TagW-1:0] alloc_tag,     // tag the next commit takes
-    output logic [    TagW:0] tags_used,
-    output logic [   LandW:0] land_used,     // SQEs of landing space taken
+    output logic              release_tag,   // a burst left the tag table last cycle
+    output logic [CountW-1:0] release_count,
 
     // Read data from the DMA unit
     input logic               rsp_valid,
@@ -67,6 +68,7 @@ module unv_fetch_land
   // TAG TABLE STATE
   logic [      TagW:0] tag_alloc;
   logic [      TagW:0] tag_free;
+  logic [      TagW:0] tags_used;
   logic [   LandW-1:0] land_alloc;
   tag_t [NUM_TAGS-1:0] tags;
 
@@ -246,7 +248,7 @@ module unv_fetch_land
   ) u_out (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (clear),
+      .flush      (clear || clear_next),
       .push       (out_push),
       .push_data  (out_in),
       .pop        (out_pop),
@@ -258,26 +260,24 @@ module unv_fetch_land
       .entry_valid()
   );
 
-  // TAG TABLE AND COUNTERS
-  // A released burst leaves the landing count a cycle late, from registers, to keep the head
-  // tag lookup off the count's adder. The count only reads high for that cycle.
-  logic              release_tag;
-  logic              release_q;
-  logic [CountW-1:0] release_count_q;
+  // TAG TABLE
+  // A released burst is reported a cycle late, from registers, to keep the head tag lookup
+  // off the fetch unit's credit adders.
+  logic release_now;
 
-  assign release_tag = deliver_last || drop;
+  assign release_now = deliver_last || drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      release_q <= 1'b0;
+      release_tag <= 1'b0;
     end else begin
-      release_q <= release_tag;
+      release_tag <= release_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (release_tag) begin
-      release_count_q <= head_tag.count;
+    if (release_now) begin
+      release_count <= head_tag.count;
     end
   end
 
@@ -286,16 +286,12 @@ module unv_fetch_land
       tag_alloc  <= '0;
       tag_free   <= '0;
       land_alloc <= '0;
-      land_used  <= '0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tags[t].done  <= 1'b0;
         tags[t].err   <= 1'b0;
         tags[t].beats <= '0;
       end
     end else begin
-      land_used <= land_used + (commit ? (LandW + 1)'(commit_count) : '0)
-          - (release_q ? (LandW + 1)'(release_count_q) : '0);
-
       if (commit) begin
         tags[tag_alloc[TagW-1:0]].qid <= commit_qid;
         tags[tag_alloc[TagW-1:0]].fhead <= commit_fhead;
@@ -318,7 +314,7 @@ module unv_fetch_land
         end
       end
 
-      if (release_tag) begin
+      if (release_now) begin
         tags[tag_free[TagW-1:0]].done <= 1'b0;
         tag_free <= tag_free + 1'b1;
       end

@@ -6,15 +6,18 @@ interface unv_grant_if;
   logic             ready;
   logic [QID_W-1:0] qid;
   logic             reserve;  // admin or urgent grant, may use the reserve
+  logic [      6:0] count;  // SQEs of tags, landing and contexts taken for the grant
   logic             done_valid;  // the SQ's new fetch head is visible
   logic [QID_W-1:0] done_qid;
-  // Room for at least one SQE once every grant taken so far has had a full burst
-  logic             res_normal;  // outside the admin and urgent reserve
-  logic             res_reserve;  // for an urgent grant
-  logic             res_admin;  // for an admin grant
 
-  modport arb(output valid, qid, reserve, input ready, done_valid, done_qid, res_normal,
-              res_reserve, res_admin);
-  modport fetch(input valid, qid, reserve, output ready, done_valid, done_qid, res_normal,
-                res_reserve, res_admin);
+  // Fetch side, all registered
+  logic [      6:0] burst;  // largest burst of a grant, 1 to 64 SQEs
+  logic [      1:0] free_tags;  // tags returned this cycle
+  logic [      7:0] free_land;  // SQEs of landing space returned this cycle
+  logic [      7:0] free_ctx;  // contexts returned this cycle
+
+  modport arb(output valid, qid, reserve, count, input ready, done_valid, done_qid, burst,
+              free_tags, free_land, free_ctx);
+  modport fetch(input valid, qid, reserve, count, output ready, done_valid, done_qid, burst,
+                free_tags, free_land, free_ctx);
 endinterface
