@@ -189,7 +189,7 @@ module unv_arb
 
   // FETCH RESOURCES
   // Free fetch tags, landing space and contexts are kept here, so that a grant checks and
-  // debits them in one cycle. A grant takes its whole size, and fetch returns what the burst
+  // debits them in one unit. A grant takes its whole size, and fetch returns what the burst
   // left unused and, later, what a delivered or dropped burst releases. Weighted grants
   // leave a reserve of one full burst for admin and urgent grants.
   localparam int unsigned MaxBurst = 64;
@@ -204,9 +204,6 @@ module unv_arb
   logic [ TagCntW-1:0] tags_free;
   logic [LandCntW-1:0] land_free;
   logic [ CtxCntW-1:0] ctx_free;
-  logic [ TagCntW-1:0] tags_free_next;
-  logic [LandCntW-1:0] land_free_next;
-  logic [ CtxCntW-1:0] ctx_free_next;
   logic [         6:0] size_admin_q;  // SQEs a grant of each class may take now
   logic [         6:0] size_urgent_q;
   logic [         6:0] size_normal_q;
@@ -228,13 +225,9 @@ module unv_arb
     return (free > reserve) ? free - reserve : 0;
   endfunction
 
-  assign tags_free_next = tags_free - TagCntW'(load_grant) + TagCntW'(grant.free_tags);
-  assign land_free_next = land_free - (load_grant ? LandCntW'(win_size) : '0)
-      + LandCntW'(grant.free_land);
-  assign ctx_free_next = ctx_free - (load_grant ? CtxCntW'(win_size) : '0)
-      + CtxCntW'(grant.free_ctx);
-
-  // The sizes are found from the next counts, so they always match the counts they sit beside
+  // The sizes are found from the counts a cycle late, to keep the debit adders off their
+  // path. A grant is loaded at most every LoadGap cycles, so the sizes always include the
+  // debit of the grant before, and returns only show later.
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       tags_free     <= TagCntW'(NUM_TAGS);
@@ -250,18 +243,18 @@ module unv_arb
       logic [6:0] admin;
       logic [6:0] urgent;
       logic [6:0] normal;
-      admin  = (tags_free_next != '0)
-          ? room_size(grant.burst, int'(land_free_next), int'(ctx_free_next)) : '0;
-      urgent = (tags_free_next != '0) ? room_size(
-          grant.burst, int'(land_free_next), over_reserve(int'(ctx_free_next), CtxReserveAdmin)) : '0;
-      normal = (int'(tags_free_next) > TagReserve) ? room_size(
+      admin = (tags_free != '0) ? room_size(grant.burst, int'(land_free), int'(ctx_free)) : '0;
+      urgent = (tags_free != '0) ? room_size(
+          grant.burst, int'(land_free), over_reserve(int'(ctx_free), CtxReserveAdmin)) : '0;
+      normal = (int'(tags_free) > TagReserve) ? room_size(
           grant.burst,
-          over_reserve(int'(land_free_next), LandReserve),
-          over_reserve(int'(ctx_free_next), CtxReserveAll)
+          over_reserve(int'(land_free), LandReserve),
+          over_reserve(int'(ctx_free), CtxReserveAll)
       ) : '0;
-      tags_free     <= tags_free_next;
-      land_free     <= land_free_next;
-      ctx_free      <= ctx_free_next;
+      tags_free <= tags_free - TagCntW'(load_grant) + TagCntW'(grant.free_tags);
+      land_free <= land_free - (load_grant ? LandCntW'(win_size) : '0)
+          + LandCntW'(grant.free_land);
+      ctx_free <= ctx_free - (load_grant ? CtxCntW'(win_size) : '0) + CtxCntW'(grant.free_ctx);
       size_admin_q  <= admin;
       size_urgent_q <= urgent;
       size_normal_q <= normal;
