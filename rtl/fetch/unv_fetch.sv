@@ -275,7 +275,7 @@ module unv_fetch
       p3_wrap       <= cap(to_end);
       p3_wrap_any   <= (to_end != '0);
       p3_wrap_exact <= (to_end <= (QSZ_W + 1)'(MaxBurst));
-      p3_limit      <= min2(min2(page, p2_granted), cap({1'b0, p2_credit}));
+      p3_limit      <= min2(min2(page, p2_granted), min2(burst_max, cap({1'b0, p2_credit})));
       p3_limit_any  <= (p2_granted != '0) && (p2_credit != '0);
     end
   end
@@ -304,8 +304,14 @@ module unv_fetch
   end
 
   // GRANT FEEDBACK
+  // The new fetch head is written a cycle after the commit, so done follows a cycle later too
+  logic          done_wait;
+  logic [QW-1:0] done_wait_qid;
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
+      done_wait          <= 1'b0;
+      done_wait_qid      <= '0;
       grant.done_valid   <= 1'b0;
       grant.done_qid     <= '0;
       qstate.grant_valid <= 1'b0;
@@ -313,8 +319,10 @@ module unv_fetch
       qstate.grant_cqid  <= '0;
       qstate.grant_count <= '0;
     end else begin
-      grant.done_valid   <= p3_advance && !closing;
-      grant.done_qid     <= QID_W'(p3_qid);
+      done_wait          <= p3_advance;
+      done_wait_qid      <= p3_qid;
+      grant.done_valid   <= done_wait && !closing;
+      grant.done_qid     <= QID_W'(done_wait_qid);
       qstate.grant_valid <= commit && !closing;
       qstate.grant_sqid  <= QID_W'(p3_qid);
       qstate.grant_cqid  <= QID_W'(p3_cqid);
@@ -489,8 +497,34 @@ module unv_fetch
   end
 
   // SQ POINTER UPDATES
-  ptr_t out_head_slot;
-  ptr_t out_size;
+  // The fetch head is written from registers a cycle after the commit, which keeps the burst
+  // size off the write enables of every SQ. The SQ stays masked in the arbiter until then.
+  logic            head_write;
+  logic   [QW-1:0] head_write_qid;
+  ptr_t            head_write_base;
+  count_t          head_write_count;
+  count_t          head_write_wrap;
+  logic            head_write_exact;
+  ptr_t            out_head_slot;
+  ptr_t            out_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      head_write <= 1'b0;
+    end else begin
+      head_write <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      head_write_qid   <= p3_qid;
+      head_write_base  <= p3_fhead;
+      head_write_count <= p3_count;
+      head_write_wrap  <= p3_wrap;
+      head_write_exact <= p3_wrap_exact;
+    end
+  end
 
   assign out_head_slot = (int'(out_qid) < NQ) ? head[out_qid] : '0;
   assign out_size = (int'(out_qid) < NQ) ? qstate.sq_size[out_qid] : '0;
@@ -504,9 +538,9 @@ module unv_fetch
     end else begin
       sq_valid_q <= qstate.sq_valid;
       // A burst never passes the queue's end, so it wraps exactly when it reaches it
-      if (commit) begin
-        fhead[p3_qid] <= (p3_wrap_exact && (p3_count == p3_wrap)) ? '0
-            : p3_fhead + ptr_t'(p3_count);
+      if (head_write) begin
+        fhead[head_write_qid] <= (head_write_exact && (head_write_count == head_write_wrap)) ? '0
+            : head_write_base + ptr_t'(head_write_count);
       end
       if (out_pop && (int'(out_qid) < NQ)) begin
         head[out_qid] <= (out_head_slot == out_size) ? '0 : out_head_slot + 1'b1;
