@@ -24,7 +24,16 @@ module unv_cmd_chk
     input logic [       NSID_W-1:0] ftl_cmd_nsid,
     input logic [        LBA_W-1:0] ftl_cmd_slba,
     input logic [    FTL_OPC_W-1:0] ftl_cmd_opc,
+    input logic                     ftl_cpl_valid,
     input logic                     ftl_cpl_ready,
+    input logic                     ftl_cpl_take,
+    input logic                     ctx_free,
+    input logic                     cfg_valid,
+    input logic                     open_ctx_valid,
+    input logic                     pre_valid,
+    input logic                     fwxfer_done_valid,
+    input logic                     errlog_valid,
+    input logic                     flush_done,
     input logic                     xreq_valid,
     input logic                     xreq_ready,
     input logic [        CTX_W-1:0] xreq_ctx,
@@ -129,22 +138,49 @@ module unv_cmd_chk
   else $error("chunk request withdrawn before a grant");
 
   // CLEAR
-  // Outputs registered before clear rose may show for its first cycle only
+  // The unit's own clear flop marks the clear cycles, and every port is closed in each of them
   a_clear_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) clear && $past(
-      clear
-  ) |-> !(ftl_cmd_valid || mbox_valid || xreq_valid || egr_valid || cplreq_valid || alloc_valid ||
-          free_valid || sqe_ready || blk_ready || fwxfer_ready || fwcpl_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !(ftl_cmd_valid || mbox_valid
+      || xreq_valid || egr_valid || cplreq_valid || alloc_valid || free_valid || sqe_ready
+      || blk_ready || fwxfer_ready || fwcpl_ready || ftl_cpl_ready || ctx_free || cfg_valid
+      || open_ctx_valid || pre_valid || fwxfer_done_valid || errlog_valid || flush_done))
   else $error("a port is active during clear");
+
+  a_clear_reopen :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && $past(
+      clear
+  ) |-> ftl_cpl_ready && blk_ready && sqe_ready && fwcpl_ready)
+  else $error("a port stays closed in the first cycle after the clear");
 
   a_quiesce_no_ftl :
   assert property (@(posedge clk) disable iff (!active)
       quiesce && !ftl_cmd_valid |=> !ftl_cmd_valid)
   else $error("FTL command issued during quiesce");
 
+  // From the cycle after the discard rises until the cycle after it falls, every beat is
+  // taken and none is kept
+  logic discard_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= ftl_discard;
+    end
+  end
+
   a_discard_takes_all :
-  assert property (@(posedge clk) disable iff (!rst_n) ftl_discard |-> ftl_cpl_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q |-> ftl_cpl_ready)
   else $error("FTL completion not taken during the FTL abort");
+
+  a_discard_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q |-> !ftl_cpl_take)
+  else $error("FTL completion kept during the FTL abort");
+
+  a_cpl_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftl_cpl_take |-> ftl_cpl_valid && ftl_cpl_ready)
+  else $error("FTL completion kept without a handshake");
 
   // REQUEST FIELDS
   a_xreq_length :

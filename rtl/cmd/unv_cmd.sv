@@ -109,6 +109,26 @@ module unv_cmd
   logic [LBA_W-1:0] info_slba;
   logic [15:0] info_location;
   unv_cmd_blk_t blk_in;
+  logic ftl_cpl_take;
+
+  // CLEAR STAGE
+  logic clear;
+  logic clear_next;
+  logic clear_start_unused;
+  logic clear_func_unused;
+
+  assign clear_next = ctrl.clear_next;
+
+  unv_clear_stage u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_next      (ctrl.clear_next),
+      .clear_start_next(ctrl.clear_start_next),
+      .clear_func_next (ctrl.clear_func_next),
+      .clear           (clear),
+      .clear_start     (clear_start_unused),
+      .clear_func      (clear_func_unused)
+  );
 
   // DECODE AND FTL ISSUE
   unv_cmd_decode #(
@@ -120,7 +140,8 @@ module unv_cmd
   ) u_decode (
       .clk                (clk),
       .rst_n              (rst_n),
-      .clear              (ctrl.clear),
+      .clear              (clear),
+      .clear_next         (clear_next),
       .quiesce            (ctrl.quiesce),
       .shutdown           (ctrl.shutdown),
       .cmd_busy           (ctrl.cmd_busy || ctrl.dma_busy),
@@ -156,7 +177,7 @@ module unv_cmd
       .ftl_cmd_opc        (ftl_cmd_opc),
       .ftl_cmd_fua        (ftl_cmd_fua),
       .ftl_cmd_pi         (ftl_cmd_pi),
-      .ftl_done_valid     (ftl_cpl_valid && ftl_cpl_ready && !ctrl.ftl_discard),
+      .ftl_done_valid     (ftl_cpl_take),
       .ftl_done_ctx       (ftl_cpl_tag),
       .cpl_done_valid     (cplreq.valid && cplreq.ready),
       .cpl_done_ctx       (cplreq.req.ctx),
@@ -218,7 +239,8 @@ module unv_cmd
   ) u_data (
       .clk               (clk),
       .rst_n             (rst_n),
-      .clear             (ctrl.clear),
+      .clear             (clear),
+      .clear_next        (clear_next),
       .alloc_valid       (alloc_valid),
       .alloc_ctx         (alloc_ctx),
       .alloc_data        (alloc_data),
@@ -310,7 +332,7 @@ module unv_cmd
 
   // A new read command clears what the host write side remembers of the context
   always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.clear) begin
+    if (!rst_n || clear_next) begin
       xdone.open_valid <= 1'b0;
     end else begin
       xdone.open_valid <= alloc_valid && alloc_is_read;
@@ -329,10 +351,12 @@ module unv_cmd
   ) u_gate (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .clear               (ctrl.clear),
+      .clear               (clear),
+      .clear_next          (clear_next),
       .ftl_discard         (ctrl.ftl_discard),
       .ftl_cpl_valid       (ftl_cpl_valid),
       .ftl_cpl_ready       (ftl_cpl_ready),
+      .ftl_cpl_take        (ftl_cpl_take),
       .ftl_cpl_tag         (ftl_cpl_tag),
       .ftl_cpl_status      (ftl_cpl_status),
       .fwcpl_valid         (fwcpl.valid),
@@ -421,7 +445,8 @@ module unv_cmd
   ) u_errlog (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (ctrl.clear),
+      .clear        (clear),
+      .clear_next   (clear_next),
       .info_valid   (info_valid),
       .info_ctx     (info_ctx),
       .info_hw      (info_hw),

@@ -122,7 +122,7 @@ module unv_cmd_abort
   unv_status_t imm_status;
   logic [31:0] imm_dw0;
 
-  assign arm_ready = !arming && !imm_valid && !clear;
+  assign arm_ready = !arming && !imm_valid;
   assign arm_take  = arm_valid && arm_ready;
 
   always_ff @(posedge clk) begin

@@ -9,6 +9,7 @@ module unv_cmd_data
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Context allocation
     input logic                        alloc_valid,
@@ -212,6 +213,7 @@ module unv_cmd_data
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear),
+      .clear_next       (clear_next),
       .wq_push          (wq_push),
       .wq_cmd           (wq_cmd),
       .wq_free          (wq_free),
@@ -282,7 +284,7 @@ module unv_cmd_data
 
   // The head chunk and its context wait in flops, so the flag lookups start from a register.
   // A unit then leaves at most every third cycle, well below the length of its packet.
-  assign pick_take = pick_valid && !head_valid && !clear;
+  assign pick_take = pick_valid && !head_valid;
 
   always_comb begin
     pick_ctx = '0;
@@ -315,11 +317,11 @@ module unv_cmd_data
   // One unit of a context at a time inside unv_pi: if unv_pi abandons it, no later unit of
   // that context has been handed over yet, and the FTL never sees data after an abandon.
   assign head_busy = in_pi_q[CtxAddrW'(head_ctx)];
-  assign head_abandon = head_valid && !clear && head_failed && !ended_q[CtxAddrW'(head_ctx)]
+  assign head_abandon = head_valid && head_failed && !ended_q[CtxAddrW'(head_ctx)]
       && egr_free && !head_busy;
-  assign head_discard = head_valid && !clear && head_failed
+  assign head_discard = head_valid && head_failed
       && (ended_q[CtxAddrW'(head_ctx)] || (egr_free && !head_busy));
-  assign head_send = head_valid && !clear && !head_failed && egr_free && !head_busy;
+  assign head_send = head_valid && !head_failed && egr_free && !head_busy;
   assign head_leave = head_discard || head_send;
 
   always_ff @(posedge clk) begin
@@ -332,7 +334,7 @@ module unv_cmd_data
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       egr_valid <= 1'b0;
     end else if (head_send || head_abandon) begin
       egr_valid <= 1'b1;
@@ -396,13 +398,20 @@ module unv_cmd_data
   );
 
   // Block reports only update the chunk table, so they are taken whenever not clearing
-  assign blk_ready = !clear;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_ready <= 1'b0;
+    end else begin
+      blk_ready <= !clear_next;
+    end
+  end
 
   // SEGMENT REQUESTS AND FIRMWARE TRANSFERS
   unv_cmd_xreq u_xreq (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
+      .clear_next        (clear_next),
       .fwxfer_valid      (fwxfer_valid),
       .fwxfer_ready      (fwxfer_ready),
       .fwxfer_ctx        (fwxfer_ctx),
@@ -626,7 +635,7 @@ module unv_cmd_data
   assign direct_valid = issued_use || last_use;
   assign direct_chunk = issued_use ? issued_chunk : blk_in.chunk;
   assign issue_direct = !release_any && direct_valid;
-  assign release_valid = (release_any || direct_valid) && !clear;
+  assign release_valid = release_any || direct_valid;
   assign release_ctx = ch_ctx[release_pick];
   assign release_chunk = release_pick;
   assign release_issue = issue_direct || !ch_release[release_pick];
@@ -637,7 +646,7 @@ module unv_cmd_data
   assign issue_take = release_take && release_issue;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       chunk_free_valid <= 1'b0;
     end else begin
       chunk_free_valid <= release_take && !release_issue;

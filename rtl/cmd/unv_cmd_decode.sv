@@ -16,6 +16,7 @@ module unv_cmd_decode
     input logic                    clk,
     input logic                    rst_n,
     input logic                    clear,
+    input logic                    clear_next,
     input logic                    quiesce,
     input logic                    shutdown,
     input logic                    cmd_busy,
@@ -130,6 +131,7 @@ module unv_cmd_decode
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .clear_next(clear_next),
       .ret_valid (ret_valid),
       .ret_ctx   (ret_ctx),
       .ret_credit(ret_credit),
@@ -142,8 +144,9 @@ module unv_cmd_decode
   // SQE INTAKE
   logic [SqeRecW-1:0] sqe_head_rec;
   logic sqe_empty;
-  logic sqe_full;
-  logic [1:0] sqe_count_unused;
+  logic sqe_full_unused;
+  logic [1:0] sqe_count;
+  logic [1:0] sqe_count_next;
   logic [SqeRecW-1:0] sqe_entries[2];
   logic [1:0] sqe_entry_valid;
   logic sqe_pop;
@@ -161,13 +164,22 @@ module unv_cmd_decode
       .pop        (sqe_pop),
       .head       (sqe_head_rec),
       .empty      (sqe_empty),
-      .full       (sqe_full),
-      .count      (sqe_count_unused),
+      .full       (sqe_full_unused),
+      .count      (sqe_count),
       .entries    (sqe_entries),
       .entry_valid(sqe_entry_valid)
   );
 
-  assign sqe_ready = !sqe_full && !clear;
+  // The ready flop says the intake will have room next cycle
+  assign sqe_count_next = clear ? 2'd0 : sqe_count + 2'(sqe_valid && sqe_ready) - 2'(sqe_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sqe_ready <= 1'b0;
+    end else begin
+      sqe_ready <= !clear_next && (sqe_count_next != 2'd2);
+    end
+  end
   assign queued_sqid[0] = sqe_entries[0][SQE_W+:QID_W];
   assign queued_sqid[1] = sqe_entries[1][SQE_W+:QID_W];
 
@@ -317,7 +329,7 @@ module unv_cmd_decode
   logic inject_deleted;
 
   assign head_hit = !sqe_empty && head_io && pair_hit;
-  assign load_inject = !inject && !clear && (head_hit || (pair_drop && !pair_open));
+  assign load_inject = !inject && (head_hit || (pair_drop && !pair_open));
   assign pair_take = load_inject;
 
   always_ff @(posedge clk) begin
@@ -415,7 +427,7 @@ module unv_cmd_decode
       && !(|s1_match);
 
   // The intake head moves only when no first half of its SQ waits and none is being injected
-  assign s1_free = !clear && !abort_arming;
+  assign s1_free = !abort_arming;
   assign head_free = s1_free && !sqe_empty && !inject && !head_hit && pref_valid;
   assign s1_take_abort = head_free && route_abort && abort_arm_ready;
   assign s1_take_park = head_free && route_park;
@@ -574,7 +586,7 @@ module unv_cmd_decode
 
   // FIRMWARE MAILBOX
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       mbox_valid <= 1'b0;
     end else if (s1_take_fw) begin
       mbox_valid <= 1'b1;
@@ -603,6 +615,7 @@ module unv_cmd_decode
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
+      .clear_next      (clear_next),
       .quiesce         (quiesce),
       .shutdown        (shutdown),
       .cmd_busy        (cmd_busy),

@@ -8,6 +8,7 @@ module unv_cmd_errlog
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Command identity, written as each command is delivered
     input logic              info_valid,
@@ -145,7 +146,7 @@ module unv_cmd_errlog
 
   // RECORD
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       errlog.valid <= 1'b0;
     end else begin
       errlog.valid <= lba_valid;

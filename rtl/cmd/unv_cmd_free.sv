@@ -7,6 +7,7 @@ module unv_cmd_free
     input  logic             clk,
     input  logic             rst_n,
     input  logic             clear,
+    input  logic             clear_next,
     input  logic             ret_valid,
     input  logic [CTX_W-1:0] ret_ctx,
     input  logic             ret_credit,
@@ -66,7 +67,6 @@ module unv_cmd_free
       free_read_q <= 1'b0;
       pref_count <= '0;
       pref_inflight <= '0;
-      ctx_free <= 1'b0;
     end else begin
       clear_q <= clear;
       if (clear && !clear_q) begin
@@ -95,7 +95,14 @@ module unv_cmd_free
         pref_inflight <= pref_inflight + 2'(free_read) - 2'(free_read_q);
         pref_count <= pref_count + 2'(free_read_q) - 2'(pref_pop);
       end
-      ctx_free <= ret_valid && ret_credit && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      ctx_free <= 1'b0;
+    end else begin
+      ctx_free <= ret_valid && ret_credit;
     end
   end
 

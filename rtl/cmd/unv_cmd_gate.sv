@@ -7,11 +7,13 @@ module unv_cmd_gate
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
     input logic ftl_discard,
 
     // FTL completions
     input  logic                ftl_cpl_valid,
     output logic                ftl_cpl_ready,
+    output logic                ftl_cpl_take,   // a completion kept, not dropped
     input  logic [   CTX_W-1:0] ftl_cpl_tag,
     input  logic [STATUS_W-1:0] ftl_cpl_status,
 
@@ -124,22 +126,40 @@ module unv_cmd_gate
   unv_status_t ftl_in_status;
   logic ftl_in_take;
 
-  // One completion is held at a time; the port is dropped whole during an FTL abort. Nothing
-  // is taken in a cycle of rst_n, before the clear that follows it has started.
-  assign ftl_cpl_ready = rst_n && (ftl_discard || (!clear && !ftl_in_valid));
+  // One completion is held at a time, and the ready flop says the holding register will be
+  // free next cycle. The discard copy lags the sequencer by a cycle, so the port drops beats
+  // from the cycle after ftl_abort_req rises through the cycle before the clear, and the
+  // ready flop closes with the clear announcement.
+  logic discard_q;
+  logic ftl_in_next;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      ftl_in_valid <= 1'b0;
-    end else if (ftl_cpl_valid && ftl_cpl_ready && !ftl_discard) begin
-      ftl_in_valid <= 1'b1;
+  assign ftl_cpl_take = ftl_cpl_valid && ftl_cpl_ready && !discard_q;
+
+  always_comb begin
+    ftl_in_next = ftl_in_valid;
+    if (clear) begin
+      ftl_in_next = 1'b0;
+    end else if (ftl_cpl_take) begin
+      ftl_in_next = 1'b1;
     end else if (ftl_in_take) begin
-      ftl_in_valid <= 1'b0;
+      ftl_in_next = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ftl_cpl_valid && ftl_cpl_ready) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+      ftl_in_valid <= 1'b0;
+      ftl_cpl_ready <= 1'b0;
+    end else begin
+      discard_q <= ftl_discard;
+      ftl_in_valid <= ftl_in_next;
+      ftl_cpl_ready <= ftl_discard || (!clear_next && !ftl_in_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftl_cpl_take) begin
       ftl_in_tag <= ftl_cpl_tag;
       ftl_in_status <= unv_status_t'(ftl_cpl_status);
     end
@@ -154,15 +174,26 @@ module unv_cmd_gate
   logic [31:0] fw_in_dw1;
   logic fw_in_take;
 
-  assign fwcpl_ready = !clear && !fw_in_valid;
+  logic fw_in_next;
+
+  always_comb begin
+    fw_in_next = fw_in_valid;
+    if (clear) begin
+      fw_in_next = 1'b0;
+    end else if (fwcpl_valid && fwcpl_ready) begin
+      fw_in_next = 1'b1;
+    end else if (fw_in_take) begin
+      fw_in_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       fw_in_valid <= 1'b0;
-    end else if (fwcpl_valid && fwcpl_ready) begin
-      fw_in_valid <= 1'b1;
-    end else if (fw_in_take) begin
-      fw_in_valid <= 1'b0;
+      fwcpl_ready <= 1'b0;
+    end else begin
+      fw_in_valid <= fw_in_next;
+      fwcpl_ready <= !clear_next && !fw_in_next;
     end
   end
 
@@ -444,18 +475,20 @@ module unv_cmd_gate
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       p1_valid <= 1'b0;
+    end else if (read_enable) begin
+      p1_valid <= 1'b1;
+    end else if (p1_move) begin
+      p1_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
       cplreq_valid <= 1'b0;
-    end else begin
-      if (read_enable) begin
-        p1_valid <= 1'b1;
-      end else if (p1_move) begin
-        p1_valid <= 1'b0;
-      end
-      if (p1_move) begin
-        cplreq_valid <= 1'b1;
-      end else if (cplreq_ready) begin
-        cplreq_valid <= 1'b0;
-      end
+    end else if (p1_move) begin
+      cplreq_valid <= 1'b1;
+    end else if (cplreq_ready) begin
+      cplreq_valid <= 1'b0;
     end
   end
 
@@ -484,7 +517,7 @@ module unv_cmd_gate
 
   // The hint leaves straight from its table's read register
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       prep_q <= 1'b0;
     end else begin
       prep_q <= prep_read;
@@ -504,9 +537,7 @@ module unv_cmd_gate
       flush_ret_pending <= 1'b0;
       ret_valid <= 1'b0;
       ret_credit <= 1'b0;
-      flush_done <= 1'b0;
     end else begin
-      flush_done <= ev_take && ev_flush;
       ret_valid  <= cplreq_done_valid || flush_ret_pending;
       ret_credit <= cplreq_done_valid;
       if (ev_take && ev_flush) begin
@@ -514,6 +545,14 @@ module unv_cmd_gate
       end else if (!cplreq_done_valid) begin
         flush_ret_pending <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      flush_done <= 1'b0;
+    end else begin
+      flush_done <= ev_take && ev_flush;
     end
   end
 
@@ -537,10 +576,16 @@ module unv_cmd_gate
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       busy_count <= '0;
-      cmd_busy   <= 1'b0;
     end else begin
       busy_count <= busy_count + BusyW'(busy_inc) - BusyW'(busy_dec);
-      cmd_busy   <= (busy_count != '0) || busy_inc || decode_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      cmd_busy <= 1'b0;
+    end else begin
+      cmd_busy <= (busy_count != '0) || busy_inc || decode_busy;
     end
   end
 

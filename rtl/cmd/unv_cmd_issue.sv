@@ -9,6 +9,7 @@ module unv_cmd_issue
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
     input logic quiesce,
     input logic shutdown,
     input logic cmd_busy,
@@ -188,7 +189,6 @@ module unv_cmd_issue
     if (!rst_n || clear) begin
       issue_valid <= 1'b0;
       issue_cand <= '0;
-      cfg_valid <= 1'b0;
       partner_failed <= 1'b0;
       pair_broken <= 1'b0;
     end else begin
@@ -200,7 +200,6 @@ module unv_cmd_issue
       issue_cand <= (s3_move && !s3_fail)
           ? cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid)
           : cand_update(issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid);
-      cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
 
       if (s3_move && !s3_fail && s3.fuse == FUSE_FIRST) begin
         partner_failed <= 1'b0;
@@ -213,6 +212,14 @@ module unv_cmd_issue
       end else if (park_first) begin
         pair_broken <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      cfg_valid <= 1'b0;
+    end else begin
+      cfg_valid <= s3_move && !s3_fail && (s3.opc == FTL_READ);
     end
   end
 
@@ -471,7 +478,7 @@ module unv_cmd_issue
       && ((out_rec.opc == FTL_WRITE) || (out_rec.opc == FTL_WZEROES));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       out_valid <= 1'b0;
     end else if (out_load) begin
       out_valid <= 1'b1;

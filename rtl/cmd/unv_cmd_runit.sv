@@ -129,8 +129,8 @@ module unv_cmd_runit
       .wdata(count_wdata)
   );
 
-  assign open_pop = !open_empty && (!h_valid || pop) && !clear;
-  assign pop = h_valid && !q_valid && (!s_valid || s_move) && !table_busy && !clear;
+  assign open_pop = !open_empty && (!h_valid || pop);
+  assign pop = h_valid && !q_valid && (!s_valid || s_move) && !table_busy;
   assign table_read = pop;
   assign table_ctx = h_open.ctx;
   assign look_ctx = s_open.ctx;
@@ -139,7 +139,7 @@ module unv_cmd_runit
   assign s_last_unit = s_data.layout.lba4k ? s_data.nlb : (s_data.nlb >> 3);
   assign s_final = (s_units == s_last_unit);
   assign s_drop = look_failed;
-  assign s_move = s_valid && !clear && (s_drop || !pend_valid || req_taken);
+  assign s_move = s_valid && (s_drop || !pend_valid || req_taken);
 
   assign count_we = s_move;
   assign count_wdata = s_units + NLB_W'(1);
@@ -235,7 +235,7 @@ module unv_cmd_runit
     end
   end
 
-  assign req_valid = pend_valid || (s_valid && !s_drop && !clear);
+  assign req_valid = pend_valid || (s_valid && !s_drop);
   assign req = pend_valid ? pend : s_req;
 
   assign unit_valid = s_move;

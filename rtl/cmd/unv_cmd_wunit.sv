@@ -10,6 +10,7 @@ module unv_cmd_wunit
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Write commands after FTL issue
     input  logic                                   wq_push,
@@ -125,7 +126,7 @@ module unv_cmd_wunit
     end
   end
 
-  assign gen_load = any_free && !wq_empty && !clear;
+  assign gen_load = any_free && !wq_empty;
 
   // Oldest slot that may take a chunk
   logic [NUM_SLOTS-1:0] want;
@@ -220,7 +221,6 @@ module unv_cmd_wunit
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       slot_active <= '0;
-      chunk_alloc_valid <= 1'b0;
       sel <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         slot_held[s] <= '0;
@@ -242,13 +242,20 @@ module unv_cmd_wunit
         end
       end
 
-      // Once raised, the request stays up until a chunk is granted
-      if (chunk_alloc_valid) begin
-        chunk_alloc_valid <= !chunk_alloc_ready;
-      end else begin
-        chunk_alloc_valid <= (|want) && !req_valid;
+      if (!chunk_alloc_valid) begin
         sel <= want_slot;
       end
+    end
+  end
+
+  // Once raised, the request stays up until a chunk is granted
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      chunk_alloc_valid <= 1'b0;
+    end else if (chunk_alloc_valid) begin
+      chunk_alloc_valid <= !chunk_alloc_ready;
+    end else begin
+      chunk_alloc_valid <= (|want) && !req_valid;
     end
   end
 

@@ -6,6 +6,7 @@ module unv_cmd_xreq
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic clear_next,
 
     // Firmware transfers, one at a time
     input  logic                      fwxfer_valid,
@@ -69,14 +70,10 @@ module unv_cmd_xreq
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       fx_state <= FX_IDLE;
-      fwxfer_ready <= 1'b0;
       fpend_valid <= 1'b0;
-      fwxfer_done_valid <= 1'b0;
     end else begin
-      fwxfer_done_valid <= fx_done;
       unique case (fx_state)
         FX_IDLE: begin
-          fwxfer_ready <= !(fwxfer_valid && fwxfer_ready);
           if (fwxfer_valid && fwxfer_ready) begin
             fx_state <= FX_READ;
           end
@@ -96,10 +93,26 @@ module unv_cmd_xreq
           end
           if (fx_done) begin
             fx_state <= FX_IDLE;
-            fwxfer_ready <= 1'b1;
           end
         end
       endcase
+    end
+  end
+
+  // The port opens in the clear's last cycle, as the state returns to idle
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_next) begin
+      fwxfer_ready <= 1'b0;
+      fwxfer_done_valid <= 1'b0;
+    end else begin
+      fwxfer_done_valid <= fx_done;
+      if (clear) begin
+        fwxfer_ready <= 1'b1;
+      end else if (fx_state == FX_IDLE) begin
+        fwxfer_ready <= !(fwxfer_valid && fwxfer_ready);
+      end else if (fx_done) begin
+        fwxfer_ready <= 1'b1;
+      end
     end
   end
 
@@ -143,7 +156,7 @@ module unv_cmd_xreq
   assign fpend_taken = xreq_load && !rpend_valid && !wpend_valid && fpend_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear_next) begin
       xreq_valid <= 1'b0;
     end else if (xreq_load) begin
       xreq_valid <= rpend_valid || wpend_valid || fpend_valid;

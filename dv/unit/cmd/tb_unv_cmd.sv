@@ -495,6 +495,9 @@ module tb_unv_cmd #(
     ctrl.ftl_discard = 1'b0;
     ctrl.clear = 1'b0;
     ctrl.clear_func = 1'b0;
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b1;
+    ctrl.clear_func_next = 1'b1;
     ctrl.gen = '0;
     ctrl.iosqes = 4'd6;
     ctrl.iocqes = 4'd4;
@@ -555,8 +558,12 @@ module tb_unv_cmd #(
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     ctrl.clear = 1'b1;
-    repeat (NUM_CTX + 64) @(negedge clk);
+    @(negedge clk);
+    ctrl.clear_start_next = 1'b0;
+    repeat (NUM_CTX + 63) @(negedge clk);
     ctrl.clear = 1'b0;
+    ctrl.clear_next = 1'b0;
+    ctrl.clear_func_next = 1'b0;
     ctrl.run   = 1'b1;
 
     forever begin
@@ -1289,8 +1296,8 @@ module tb_unv_cmd #(
   endtask
 
   // RESET IN MID-TRAFFIC
-  // The FTL abort comes first, with a stale completion that must be taken and dropped, then
-  // the clear. Commands in flight are lost and give no completion. The first SQE after the
+  // The FTL abort comes first, with a stale completion from its second cycle that must be
+  // taken and dropped, then the clear. Commands in flight are lost and give no completion. The first SQE after the
   // clear is offered in the cycle the clear falls.
   task automatic controller_reset();
     sqe.valid = 1'b0;
@@ -1310,14 +1317,19 @@ module tb_unv_cmd #(
     ftl_cmd_ready = 1'b0;
     ctrl.quiesce = 1'b1;
     ctrl.ftl_discard = 1'b1;
+    @(negedge clk);
     ftl_cpl_valid = 1'b1;
     ftl_cpl_tag = '0;
     ftl_cpl_status = '0;
-    repeat (8) @(negedge clk);
+    repeat (7) @(negedge clk);
     ftl_cpl_valid = 1'b0;
     ctrl.ftl_discard = 1'b0;
     ctrl.clear = 1'b1;
-    repeat (NUM_CTX + 64) @(negedge clk);
+    ctrl.clear_next = 1'b1;
+    ctrl.clear_start_next = 1'b1;
+    @(negedge clk);
+    ctrl.clear_start_next = 1'b0;
+    repeat (NUM_CTX + 63) @(negedge clk);
     cycle += NUM_CTX + 72;
 
     // Model state starts again
@@ -1365,6 +1377,7 @@ module tb_unv_cmd #(
     ftl_cpl_taken = 1'b0;
     blk_taken = 1'b0;
     ctrl.clear = 1'b0;
+    ctrl.clear_next = 1'b0;
     ctrl.quiesce = 1'b0;
     $display("controller reset at cycle %0d, %0d commands lost", clear_at, lost);
   endtask

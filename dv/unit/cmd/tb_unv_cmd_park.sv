@@ -12,6 +12,10 @@ module tb_unv_cmd_park;
   always #5 clk = ~clk;
 
   logic clear;
+  logic clear_next;
+
+  // The unit's clear flop follows the announcement
+  always @(posedge clk) clear <= clear_next;
   logic s3_valid;
   unv_cmd_dec_t s3;
   unv_status_t s3_status;
@@ -67,6 +71,7 @@ module tb_unv_cmd_park;
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (clear),
+      .clear_next      (clear_next),
       .quiesce         (1'b0),
       .shutdown        (1'b0),
       .cmd_busy        (1'b1),
@@ -228,14 +233,15 @@ module tb_unv_cmd_park;
 
   task automatic reset_bench();
     @(negedge clk);
-    clear = 1'b1;
+    clear_next = 1'b1;
     to_send.delete();
     releases.delete();
     done_queue.delete();
     s3_valid = 1'b0;
     slot_armed = '0;
     @(negedge clk);
-    clear = 1'b0;
+    clear_next = 1'b0;
+    @(negedge clk);
     foreach (issued_at[c]) begin
       issued_at[c] = -1;
       failed_at[c] = -1;
@@ -527,7 +533,7 @@ module tb_unv_cmd_park;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
-    clear = 1'b0;
+    clear_next = 1'b0;
     cycle = 0;
     s3_valid = 1'b0;
     s3 = '0;
