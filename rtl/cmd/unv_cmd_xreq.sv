@@ -99,7 +99,7 @@ module unv_cmd_xreq
     end
   end
 
-  // The port opens in the clear's last cycle, as the state returns to idle
+  // Loaded high in the last clear cycle, so the port opens in the first cycle after it
   always_ff @(posedge clk) begin
     if (!rst_n || clear_next) begin
       fwxfer_ready <= 1'b0;
