@@ -422,7 +422,7 @@ module unv_cmd
   ) u_pause (
       .clk               (clk),
       .rst_n             (rst_n),
-      .clear             (ctrl.clear),
+      .clear             (clear),
       .ftl_discard       (ctrl.ftl_discard),
       .rd_quota          (fwcfg.rd_quota),
       .open_valid        (ing.open_valid),

@@ -493,8 +493,6 @@ module tb_unv_cmd #(
     ctrl.run = 1'b0;
     ctrl.quiesce = 1'b0;
     ctrl.ftl_discard = 1'b0;
-    ctrl.clear = 1'b0;
-    ctrl.clear_func = 1'b0;
     ctrl.clear_next = 1'b1;
     ctrl.clear_start_next = 1'b1;
     ctrl.clear_func_next = 1'b1;
@@ -557,11 +555,9 @@ module tb_unv_cmd #(
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    ctrl.clear = 1'b1;
     @(negedge clk);
     ctrl.clear_start_next = 1'b0;
     repeat (NUM_CTX + 63) @(negedge clk);
-    ctrl.clear = 1'b0;
     ctrl.clear_next = 1'b0;
     ctrl.clear_func_next = 1'b0;
     ctrl.run   = 1'b1;
@@ -1324,7 +1320,6 @@ module tb_unv_cmd #(
     repeat (7) @(negedge clk);
     ftl_cpl_valid = 1'b0;
     ctrl.ftl_discard = 1'b0;
-    ctrl.clear = 1'b1;
     ctrl.clear_next = 1'b1;
     ctrl.clear_start_next = 1'b1;
     @(negedge clk);
@@ -1376,7 +1371,6 @@ module tb_unv_cmd #(
     fwcpl_taken = 1'b0;
     ftl_cpl_taken = 1'b0;
     blk_taken = 1'b0;
-    ctrl.clear = 1'b0;
     ctrl.clear_next = 1'b0;
     ctrl.quiesce = 1'b0;
     $display("controller reset at cycle %0d, %0d commands lost", clear_at, lost);
