@@ -54,3 +54,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty refere
 // unv_fifo: the fetch unit's issue, base and output queues are sized by their own counts and
 // are never looked into
 lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch*.sv" -match "*empty reference: '*'"
+
+// unv_grant_if: the contexts returned in one cycle never exceed NUM_CTX, so a build with
+// fewer contexts reads only the low bits of the count
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_grant_if.sv" -match "Bits of signal are not used: 'free_ctx'*"

@@ -11,11 +11,6 @@ interface unv_ctrl_if;
   logic             clear_func_next;  // with clear_next: function-level reset
   logic             clear_flr_next;  // with clear_func_next: an FLR asked for this clear
   logic             clear_nssr_next;  // with clear_func_next: an NSSR asked for this clear
-  logic             clear;
-  logic             clear_start;
-  logic             clear_func;
-  logic             clear_flr;
-  logic             clear_nssr;
   logic [GEN_W-1:0] gen;  // reset generation
   logic [      3:0] iosqes;
   logic [      3:0] iocqes;
@@ -40,38 +35,38 @@ interface unv_ctrl_if;
 
   modport regs(
       output run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      output clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
-      output clear_flr_next, clear_nssr_next, clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      output iosqes, iocqes, ams, shutdown,
+      output clear_flr_next, clear_nssr_next, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       input admin_load_done, fw_cfs, fetch_cfs, dma_busy, pi_busy, cmd_busy, flush_done
   );
   modport unit(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown
+      input iosqes, iocqes, ams, shutdown
   );
   modport fw(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
-      input clear_flr_next, clear_nssr_next, clear_flr, clear_nssr, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
+      input iosqes, iocqes, ams, shutdown,
+      input clear_flr_next, clear_nssr_next, admin_load, aqa_asqs, aqa_acqs, asq, acq, cc, csts,
       output admin_load_done, fw_cfs
   );
   modport fetch(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      input iosqes, iocqes, ams, shutdown,
       output fetch_cfs
   );
   modport dma(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      input iosqes, iocqes, ams, shutdown,
       output dma_busy
   );
   modport pi(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      input iosqes, iocqes, ams, shutdown,
       output pi_busy
   );
   modport cmd(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
-      input clear, clear_start, clear_func, iosqes, iocqes, ams, shutdown,
+      input iosqes, iocqes, ams, shutdown,
       input dma_busy,
       output cmd_busy, flush_done
   );

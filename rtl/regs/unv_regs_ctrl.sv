@@ -386,10 +386,5 @@ module unv_regs_ctrl
   assign ctrl.acq         = acq_q;
   assign ctrl.cc          = cc_q;
   assign ctrl.csts        = csts;
-  assign ctrl.clear       = ctrl.clear_next;
-  assign ctrl.clear_start = ctrl.clear_start_next;
-  assign ctrl.clear_func  = ctrl.clear_func_next;
-  assign ctrl.clear_flr   = ctrl.clear_flr_next;
-  assign ctrl.clear_nssr  = ctrl.clear_nssr_next;
 
 endmodule

@@ -311,8 +311,9 @@ module unv_top
 
   // ARBITER
   unv_arb #(
-      .NQ    (NQ),
-      .WRR_EN(WRR_EN)
+      .NQ     (NQ),
+      .NUM_CTX(NUM_CTX),
+      .WRR_EN (WRR_EN)
   ) u_arb (
       .clk   (clk),
       .rst_n (rst_n),
