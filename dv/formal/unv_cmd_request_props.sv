@@ -67,39 +67,39 @@ module unv_cmd_request_props
       .SGL_EN (1'b0),
       .PI_EN  (1'b0)
   ) u_cmd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl          (ctrl.cmd),
-      .qstate        (qstate.reader),
-      .fwcfg         (fwcfg.unit),
-      .sqe           (sqe.cmd),
-      .mbox          (mbox.cmd),
-      .fwcpl         (fwcpl.cmd),
-      .fwxfer        (fwxfer.cmd),
-      .xreq          (xreq.cmd),
-      .xdone         (xdone.cmd),
-      .chunk         (chunk.client),
-      .egr           (egr.cmd),
-      .ing           (ing.cmd),
-      .cplreq        (cplreq.cmd),
-      .errlog        (errlog.cmd),
-      .ftl_cmd_valid (ftl_cmd_valid),
-      .ftl_cmd_ready (ftl_cmd_ready),
-      .ftl_cmd_tag   (ftl_cmd_tag),
-      .ftl_cmd_nsid  (ftl_cmd_nsid),
-      .ftl_cmd_slba  (ftl_cmd_slba),
-      .ftl_cmd_nlb   (ftl_cmd_nlb),
-      .ftl_cmd_opc   (ftl_cmd_opc),
-      .ftl_cmd_fua   (ftl_cmd_fua),
-      .ftl_cmd_pi    (ftl_cmd_pi),
-      .ftl_cpl_valid (ftl_cpl_valid),
-      .ftl_cpl_ready (ftl_cpl_ready),
-      .ftl_cpl_tag   (CTX_W'(ftl_tag)),
-      .ftl_cpl_status(ftl_status_in),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl.cmd),
+      .qstate            (qstate.reader),
+      .fwcfg             (fwcfg.unit),
+      .sqe               (sqe.cmd),
+      .mbox              (mbox.cmd),
+      .fwcpl             (fwcpl.cmd),
+      .fwxfer            (fwxfer.cmd),
+      .xreq              (xreq.cmd),
+      .xdone             (xdone.cmd),
+      .chunk             (chunk.client),
+      .egr               (egr.cmd),
+      .ing               (ing.cmd),
+      .cplreq            (cplreq.cmd),
+      .errlog            (errlog.cmd),
+      .ftl_cmd_valid     (ftl_cmd_valid),
+      .ftl_cmd_ready     (ftl_cmd_ready),
+      .ftl_cmd_tag       (ftl_cmd_tag),
+      .ftl_cmd_nsid      (ftl_cmd_nsid),
+      .ftl_cmd_slba      (ftl_cmd_slba),
+      .ftl_cmd_nlb       (ftl_cmd_nlb),
+      .ftl_cmd_opc       (ftl_cmd_opc),
+      .ftl_cmd_fua       (ftl_cmd_fua),
+      .ftl_cmd_pi        (ftl_cmd_pi),
+      .ftl_cpl_valid     (ftl_cpl_valid),
+      .ftl_cpl_ready     (ftl_cpl_ready),
+      .ftl_cpl_tag       (CTX_W'(ftl_tag)),
+      .ftl_cpl_status    (ftl_status_in),
       .ftl_rd_pause_valid(ftl_rd_pause_valid),
       .ftl_rd_pause_ready(1'b1),
-      .ftl_rd_pause_tag(ftl_rd_pause_tag),
-      .ftl_rd_pause_on(ftl_rd_pause_on)
+      .ftl_rd_pause_tag  (ftl_rd_pause_tag),
+      .ftl_rd_pause_on   (ftl_rd_pause_on)
   );
 
   // CLEAR, THEN RUN
@@ -110,19 +110,20 @@ module unv_cmd_request_props
 
   logic [4:0] clear_count;
 
+  // The units clear a cycle behind the announcement, so the run starts a cycle after it ends
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_count <= '0;
-    end else if (int'(clear_count) < ClearCycles) begin
+    end else if (int'(clear_count) <= ClearCycles) begin
       clear_count <= clear_count + 1'b1;
     end
   end
 
-  assign ctrl.clear = int'(clear_count) < ClearCycles;
-  assign ctrl.run = !ctrl.clear;
-  assign ctrl.quiesce = ctrl.clear;
+  assign ctrl.clear_next = int'(clear_count) < ClearCycles;
+  assign ctrl.run = int'(clear_count) > ClearCycles;
+  assign ctrl.quiesce = !ctrl.run;
   assign ctrl.ftl_discard = 1'b0;
-  assign ctrl.clear_func = 1'b0;
+  assign ctrl.clear_func_next = 1'b0;
   assign ctrl.gen = '0;
   assign ctrl.iosqes = 4'd6;
   assign ctrl.iocqes = 4'd4;

@@ -181,6 +181,6 @@ module unv_drain_bound_props
 
   logic unused;
   assign unused = ^{flr_done, subsys_reset, db.valid, msix.req_valid,
-                    ctrl.run, ctrl.clear, ctrl.gen};
+                    ctrl.run, ctrl.clear_next, ctrl.gen};
 
 endmodule

@@ -293,24 +293,27 @@ module unv_drain_issue_props
   logic       ar_open_q;
   logic       new_aw;
   logic       new_ar;
+  logic       unit_clear;  // the units' clear, a cycle behind the announcement
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       en_q <= 1'b0;
-      clear_q <= 1'b0;
+      clear_q <= 1'b1;
+      unit_clear <= 1'b1;
       window <= 1'b0;
       since_fall <= '0;
       aw_open_q <= 1'b0;
       ar_open_q <= 1'b0;
     end else begin
       en_q <= ctrl.cc[CC_EN];
-      clear_q <= ctrl.clear;
-      if (clear_q && !ctrl.clear) begin
+      unit_clear <= ctrl.clear_next;
+      clear_q <= unit_clear;
+      if (clear_q && !unit_clear) begin
         window <= 1'b0;
       end else if (en_q && !ctrl.cc[CC_EN]) begin
         window <= 1'b1;
       end
-      if (!window || (clear_q && !ctrl.clear)) begin
+      if (!window || (clear_q && !unit_clear)) begin
         since_fall <= '0;
       end else if (since_fall != 2'd3) begin
         since_fall <= since_fall + 1'b1;
@@ -359,7 +362,7 @@ module unv_drain_issue_props
               cqe_addr_in == 64'h2000);
       assume (master_en_in && db_ready_in && msix_ready_in && land_ready_in && src_ready_in &&
               evt_ready_in && arready_in && !bvalid_in && !src_rsp_in);
-      assume (!bar0_start_in || !ctrl.clear);
+      assume (!bar0_start_in || !ctrl.clear_next);
       assume (bar0_aqa_in ? (bar0_value_in == 32'h001F_001F) :
               (bar0_value_in == 32'h0046_0001 || bar0_value_in == 32'h0046_0000));
       if (!enabled_once) begin
@@ -380,9 +383,9 @@ module unv_drain_issue_props
   always_ff @(posedge clk) begin
     if (rst_n && !initial_cycle) begin
       h_valid_state : assert (seq <= 4'd9);
-      h_clear_state : assert (ctrl.clear == (seq == 4'd9));
+      h_clear_state : assert (ctrl.clear_next == (seq == 4'd9));
       h_quiesce_state : assert (ctrl.quiesce == seq_draining);
-      if (window && since_fall != '0 && !(clear_q && !ctrl.clear)) begin
+      if (window && since_fall != '0 && !(clear_q && !unit_clear)) begin
         h_window_draining : assert (seq_draining);
       end
     end

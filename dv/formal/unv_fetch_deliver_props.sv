@@ -33,8 +33,11 @@ module unv_fetch_deliver_props
   unv_event_if evt ();
 
   unv_arb #(
-      .NQ    (NQ),
-      .WRR_EN(1'b0)
+      .NQ       (NQ),
+      .NUM_CTX  (Contexts),
+      .NUM_TAGS (Tags),
+      .LAND_SQES(4),
+      .WRR_EN   (1'b0)
   ) u_arb (
       .clk   (clk),
       .rst_n (rst_n),
@@ -67,9 +70,9 @@ module unv_fetch_deliver_props
   assign ctrl.run = 1'b1;
   assign ctrl.quiesce = 1'b0;
   assign ctrl.ftl_discard = 1'b0;
-  assign ctrl.clear = 1'b0;
-  assign ctrl.clear_start = 1'b0;
-  assign ctrl.clear_func = 1'b0;
+  assign ctrl.clear_next = 1'b0;
+  assign ctrl.clear_start_next = 1'b0;
+  assign ctrl.clear_func_next = 1'b0;
   assign ctrl.gen = '0;
   assign ctrl.iosqes = 4'd6;
   assign ctrl.iocqes = 4'd4;

@@ -97,9 +97,9 @@ module unv_irq_order_dma_props
   assign ctrl.run = 1'b1;
   assign ctrl.quiesce = 1'b0;
   assign ctrl.ftl_discard = 1'b0;
-  assign ctrl.clear = 1'b0;
-  assign ctrl.clear_start = 1'b0;
-  assign ctrl.clear_func = 1'b0;
+  assign ctrl.clear_next = 1'b0;
+  assign ctrl.clear_start_next = 1'b0;
+  assign ctrl.clear_func_next = 1'b0;
   assign ctrl.gen = '0;
   assign ctrl.iosqes = 4'd6;
   assign ctrl.iocqes = 4'd4;
