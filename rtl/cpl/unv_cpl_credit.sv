@@ -60,15 +60,15 @@ module unv_cpl_credit
   // GRANTS AND CQE WRITES
   // Both are registered with one-hot selects before they update a queue, which keeps the
   // fan-out to the per-queue flops off the input paths.
-  logic           grant_q;
-  logic [NQ-1:0]  grant_cq_hot_q;
-  logic [CqW-1:0] grant_cq_q;
-  logic [NQ-1:0]  grant_sq_hot_q;
-  ptr_t           grant_count_q;
-  count_t         grant_negated_q;
-  logic           cqe_q;
-  logic [NQ-1:0]  cqe_sq_hot_q;
-  logic           same_sq_q;  // the grant and the CQE name one SQ
+  logic             grant_q;
+  logic   [ NQ-1:0] grant_cq_hot_q;
+  logic   [CqW-1:0] grant_cq_q;
+  logic   [ NQ-1:0] grant_sq_hot_q;
+  ptr_t             grant_count_q;
+  count_t           grant_negated_q;
+  logic             cqe_q;
+  logic   [ NQ-1:0] cqe_sq_hot_q;
+  logic             same_sq_q;  // the grant and the CQE name one SQ
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -103,26 +103,26 @@ module unv_cpl_credit
   // taken as counted, in the one after the slots freed are worked out, and in the last they
   // are added. The four steps move together and wait together while a grant to the same CQ
   // holds the last one. A created CQ starts from its given head.
-  ptr_t   [    NQ-1:0] seen_head;
-  logic   [    NQ-1:0] moved;
-  logic   [Groups-1:0] group_any;
-  logic   [Groups-1:0] lower_any;
-  logic   [    NQ-1:0] first_hot;
-  logic   [   CqW-1:0] first_cq;
-  logic                read_q;
-  logic   [    NQ-1:0] read_hot_q;
-  logic   [   CqW-1:0] read_cq_q;
-  logic                pick_q;
-  logic   [   CqW-1:0] pick_cq_q;
-  ptr_t                pick_head_q;
-  ptr_t                pick_seen_q;
-  ptr_t                pick_size_q;
-  logic   [    NQ-1:0] pick_hot_q;
-  logic                step_q;
-  logic   [    NQ-1:0] step_hot_q;
-  logic   [   CqW-1:0] step_cq_q;
-  ptr_t                step_value_q;
-  logic                step_hold;  // a grant to the same CQ takes the update this cycle
+  ptr_t [    NQ-1:0] seen_head;
+  logic [    NQ-1:0] moved;
+  logic [Groups-1:0] group_any;
+  logic [Groups-1:0] lower_any;
+  logic [    NQ-1:0] first_hot;
+  logic [   CqW-1:0] first_cq;
+  logic              read_q;
+  logic [    NQ-1:0] read_hot_q;
+  logic [   CqW-1:0] read_cq_q;
+  logic              pick_q;
+  logic [   CqW-1:0] pick_cq_q;
+  ptr_t              pick_head_q;
+  ptr_t              pick_seen_q;
+  ptr_t              pick_size_q;
+  logic [    NQ-1:0] pick_hot_q;
+  logic              step_q;
+  logic [    NQ-1:0] step_hot_q;
+  logic [   CqW-1:0] step_cq_q;
+  ptr_t              step_value_q;
+  logic              step_hold;  // a grant to the same CQ takes the update this cycle
 
   // The CQ being read has its head counted at the end of this cycle
   always_comb begin
@@ -147,6 +147,8 @@ module unv_cpl_credit
     end
     for (int g = 0; g < Groups; g++) begin
       group_any[g] = |group_moved[g];
+    end
+    for (int g = 0; g < Groups; g++) begin
       lower_any[g] = (g == 0) ? 1'b0 : |(group_any & ((Groups)'(1) << g) - (Groups)'(1));
       group_hot[g] = group_any[g] && !lower_any[g];
       for (int k = 0; k < Group; k++) begin
@@ -207,13 +209,19 @@ module unv_cpl_credit
 
   assign {step_wraps, step_direct} = {1'b0, pick_head_q} - {1'b0, pick_seen_q};
   assign save_sum = pick_head_q ^ ~pick_seen_q ^ pick_size_q;
-  assign save_carry = {(pick_head_q[QSZ_W-2:0] & ~pick_seen_q[QSZ_W-2:0]) |
+  assign save_carry = {
+    (pick_head_q[QSZ_W-2:0] & ~pick_seen_q[QSZ_W-2:0]) |
                        (pick_head_q[QSZ_W-2:0] & pick_size_q[QSZ_W-2:0]) |
-                       (~pick_seen_q[QSZ_W-2:0] & pick_size_q[QSZ_W-2:0]), 1'b0};
+                       (~pick_seen_q[QSZ_W-2:0] & pick_size_q[QSZ_W-2:0]),
+    1'b0
+  };
   assign save_sum2 = save_sum ^ save_carry ^ Two;
-  assign save_carry2 = {(save_sum[QSZ_W-2:0] & save_carry[QSZ_W-2:0]) |
+  assign save_carry2 = {
+    (save_sum[QSZ_W-2:0] & save_carry[QSZ_W-2:0]) |
                         (save_sum[QSZ_W-2:0] & Two[QSZ_W-2:0]) |
-                        (save_carry[QSZ_W-2:0] & Two[QSZ_W-2:0]), 1'b0};
+                        (save_carry[QSZ_W-2:0] & Two[QSZ_W-2:0]),
+    1'b0
+  };
   assign step_wrapped = save_sum2 + save_carry2;
 
   always_ff @(posedge clk) begin
