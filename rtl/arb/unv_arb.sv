@@ -244,21 +244,23 @@ module unv_arb
       logic [6:0] urgent;
       logic [6:0] normal;
       admin = (tags_free != '0) ? room_size(grant.burst, int'(land_free), int'(ctx_free)) : '0;
-      urgent = (tags_free != '0) ? room_size(
-          grant.burst, int'(land_free), over_reserve(int'(ctx_free), CtxReserveAdmin)) : '0;
+      urgent = (tags_free != '0) ? room_size(grant.burst, int'(land_free),
+                                             over_reserve(int'(ctx_free), CtxReserveAdmin)) : '0;
       normal = (int'(tags_free) > TagReserve) ? room_size(
-          grant.burst,
-          over_reserve(int'(land_free), LandReserve),
-          over_reserve(int'(ctx_free), CtxReserveAll)
+        grant.burst,
+        over_reserve(
+          int'(land_free), LandReserve
+        ),
+        over_reserve(
+          int'(ctx_free), CtxReserveAll)
       ) : '0;
       tags_free <= tags_free - TagCntW'(load_grant) + TagCntW'(grant.free_tags);
-      land_free <= land_free - (load_grant ? LandCntW'(win_size) : '0)
-          + LandCntW'(grant.free_land);
+      land_free <= land_free - (load_grant ? LandCntW'(win_size) : '0) + LandCntW'(grant.free_land);
       ctx_free <= ctx_free - (load_grant ? CtxCntW'(win_size) : '0) + CtxCntW'(grant.free_ctx);
-      size_admin_q  <= admin;
+      size_admin_q <= admin;
       size_urgent_q <= urgent;
       size_normal_q <= normal;
-      room_admin_q  <= (admin != '0);
+      room_admin_q <= (admin != '0);
       room_urgent_q <= (urgent != '0);
       room_normal_q <= (normal != '0);
     end

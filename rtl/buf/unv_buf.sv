@@ -542,8 +542,8 @@ module unv_buf
     unv_buf_bank #(
         .DEPTH(Depth)
     ) u_bank (
-        .clk        (clk),
-        .rst_n      (rst_n),
+        .clk          (clk),
+        .rst_n        (rst_n),
         .op_valid     (op_valid[target]),
         .op_write     (op_write[target]),
         .op_partial   (op_partial[target]),

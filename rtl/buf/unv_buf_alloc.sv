@@ -126,8 +126,8 @@ module unv_buf_alloc
       rd_first <= 1'b0;
     end else begin
       free_map <= (free_map & ~filled) | freed;
-      wr_held <= wr_held + (CHUNK_W + 1)'(wr_fill) - (CHUNK_W + 1)'(wr_free);
-      rd_held <= rd_held + (CHUNK_W + 1)'(rd_fill) - (CHUNK_W + 1)'(rd_free);
+      wr_held  <= wr_held + (CHUNK_W + 1)'(wr_fill) - (CHUNK_W + 1)'(wr_free);
+      rd_held  <= rd_held + (CHUNK_W + 1)'(rd_fill) - (CHUNK_W + 1)'(rd_free);
       if (wr_want && rd_want && (lowest_free == highest_free)) rd_first <= !rd_first;
     end
   end

@@ -2,23 +2,23 @@
 module unv_buf_bank
   import unv_pkg::*;
 #(
-    parameter  int unsigned DEPTH      = 1024,
-    parameter  int unsigned HOLD_LIMIT = 8,     // cycles a held merged word waits for a free slot
-    localparam int unsigned AddrW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned HOLD_LIMIT = 8,  // cycles a held merged word waits for a free slot
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               clk,
     input  logic               rst_n,
     input  logic               op_valid,
     input  logic               op_write,
-    input  logic               op_partial,      // some byte enables clear
-    input  logic               op_defer,        // a partial write whose write-back may wait
+    input  logic               op_partial,        // some byte enables clear
+    input  logic               op_defer,          // a partial write whose write-back may wait
     input  logic [  AddrW-1:0] op_addr,
-    input  logic [HSTRB_W-1:0] op_be,           // the cycle after the op
-    input  logic [HDATA_W-1:0] op_wdata,        // the cycle after the op
-    output logic               busy,            // write-back slot, grant nothing this cycle
-    output logic               deferred_done,   // a deferred write-back reaches the RAM
-    output logic [        3:0] merge_valid,     // stages 0 to 2 and the held word
-    output logic [  AddrW-1:0] merge_addr [4],
+    input  logic [HSTRB_W-1:0] op_be,             // the cycle after the op
+    input  logic [HDATA_W-1:0] op_wdata,          // the cycle after the op
+    output logic               busy,              // write-back slot, grant nothing this cycle
+    output logic               deferred_done,     // a deferred write-back reaches the RAM
+    output logic [        3:0] merge_valid,       // stages 0 to 2 and the held word
+    output logic [  AddrW-1:0] merge_addr   [4],
     output logic [HDATA_W-1:0] rdata
 );
 
@@ -56,8 +56,8 @@ module unv_buf_bank
   logic [  AddrW-1:0] held_addr;
   logic [HDATA_W-1:0] held_word;
   logic [   AgeW-1:0] held_age;
-  logic               fixed_now;   // a partial write that may not wait is at stage 2
-  logic               back_go;     // a write-back takes the RAM in this cycle
+  logic               fixed_now;  // a partial write that may not wait is at stage 2
+  logic               back_go;  // a write-back takes the RAM in this cycle
   logic               from_held;
   logic               fresh_held;  // the word of stage 2 moves to the held register
   logic               held_next;
@@ -65,11 +65,11 @@ module unv_buf_bank
   logic               force_next;
   logic               back_deferred;
 
-  assign fixed_now  = rmw_valid[2] && !rmw_defer[2];
-  assign back_go    = (held_valid || rmw_valid[2]) && !op_valid;
-  assign from_held  = held_valid && !fixed_now;
+  assign fixed_now = rmw_valid[2] && !rmw_defer[2];
+  assign back_go = (held_valid || rmw_valid[2]) && !op_valid;
+  assign from_held = held_valid && !fixed_now;
   assign fresh_held = rmw_valid[2] && rmw_defer[2] && (held_valid || !back_go);
-  assign held_next  = fresh_held || (held_valid && !(back_go && from_held));
+  assign held_next = fresh_held || (held_valid && !(back_go && from_held));
   assign age_next   = fresh_held ? '0 :
       (held_age == AgeW'(HOLD_LIMIT)) ? held_age : held_age + AgeW'(1);
   assign force_next = (rmw_valid[1] && !rmw_defer[1]) ||
@@ -97,8 +97,8 @@ module unv_buf_bank
   // always leaves, so the wide registers are enabled from flops only
   always_ff @(posedge clk) begin
     if (rmw_valid[2] && rmw_defer[2]) begin
-      held_addr  <= rmw_addr[2];
-      held_word  <= merged;
+      held_addr <= rmw_addr[2];
+      held_word <= merged;
     end
     held_age    <= age_next;
     merged_word <= from_held ? held_word : merged;

@@ -15,7 +15,7 @@ module unv_buf_land_done
     // WORDS POPPED FOR THEIR TARGETS, AND THEIR MERGED WRITES
     input logic [NUM_TARGETS-1:0] pop,
     input logic [NUM_TARGETS-1:0] partial,
-    input logic [NUM_TARGETS-1:0] merge_done,  // a partial word reaches the RAM
+    input logic [NUM_TARGETS-1:0] merge_done, // a partial word reaches the RAM
 
     output logic                  room_next,  // a word can be taken in the next cycle
     output logic [BUF_DONE_W-1:0] done
@@ -25,17 +25,17 @@ module unv_buf_land_done
 
   // Landing words leave their target queues out of order, so each target counts its own
   // writes and a queue of targets in landing order hands those counts back one word a cycle
-  logic [    CountW-1:0] land_target_done         [NUM_TARGETS];
-  logic [    CountW-1:0] land_credit              [NUM_TARGETS];
-  logic [    CountW-1:0] land_credit_now          [NUM_TARGETS];
-  logic                  order_pop;
-  logic                  order_empty;
-  logic                  order_full_unused;
-  logic [           2:0] order_entries_unused     [      DEPTH];
-  logic [     DEPTH-1:0] order_entry_valid_unused;
-  logic [           2:0] order_head;
-  logic [    CountW-1:0] order_count;
-  logic                  land_done_q;
+  logic [CountW-1:0] land_target_done         [NUM_TARGETS];
+  logic [CountW-1:0] land_credit              [NUM_TARGETS];
+  logic [CountW-1:0] land_credit_now          [NUM_TARGETS];
+  logic              order_pop;
+  logic              order_empty;
+  logic              order_full_unused;
+  logic [       2:0] order_entries_unused     [      DEPTH];
+  logic [ DEPTH-1:0] order_entry_valid_unused;
+  logic [       2:0] order_head;
+  logic [CountW-1:0] order_count;
+  logic              land_done_q;
 
   // MERGES OF EACH TARGET
   // A partial word is counted when its merged word reaches the RAM, which its bank may put
@@ -45,17 +45,17 @@ module unv_buf_land_done
   localparam int unsigned MergePtrW = $clog2(MergeDepth);
 
   for (genvar target = 0; target < NUM_TARGETS; target++) begin : g_land_done
-    logic [   CountW-1:0] behind      [MergeDepth];  // full words popped after each merge
+    logic [CountW-1:0] behind[MergeDepth];  // full words popped after each merge
     logic [MergePtrW-1:0] merge_head;
     logic [MergePtrW-1:0] merge_tail;
-    logic [  MergePtrW:0] merges;
-    logic [   CountW-1:0] merge_count;  // registered, a cycle after the RAM write
-    logic                 last_done;
-    logic                 full_alone;
-    logic [   CountW-1:0] full_count;
+    logic [MergePtrW:0] merges;
+    logic [CountW-1:0] merge_count;  // registered, a cycle after the RAM write
+    logic last_done;
+    logic full_alone;
+    logic [CountW-1:0] full_count;
 
-    assign last_done   = merge_done[target] && (merges == (MergePtrW + 1)'(1));
-    assign full_alone  = pop[target] && !partial[target] && ((merges == '0) || last_done);
+    assign last_done  = merge_done[target] && (merges == (MergePtrW + 1)'(1));
+    assign full_alone = pop[target] && !partial[target] && ((merges == '0) || last_done);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -83,7 +83,7 @@ module unv_buf_land_done
     end
 
     assign land_target_done[target] = merge_count + full_count;
-    assign land_credit_now[target] = land_credit[target] + land_target_done[target];
+    assign land_credit_now[target]  = land_credit[target] + land_target_done[target];
   end
 
   unv_fifo #(

@@ -10,24 +10,24 @@ module unv_arb_chk
     parameter int unsigned LandCntW = 8,
     parameter int unsigned CtxCntW = 11
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             clear,
-    input logic             run,
-    input logic             quiesce,
-    input logic             shutdown,
-    input logic             grant_valid,
-    input logic             grant_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic run,
+    input logic quiesce,
+    input logic shutdown,
+    input logic grant_valid,
+    input logic grant_ready,
     input logic [QID_W-1:0] grant_qid,
-    input logic             grant_reserve,
-    input logic             done_valid,
+    input logic grant_reserve,
+    input logic done_valid,
     input logic [QID_W-1:0] done_qid,
-    input logic             load_grant,
+    input logic load_grant,
     input logic [QID_W-1:0] win_qid,
-    input logic             sq0_wins,
-    input logic             weighted,  // a grant loaded outside the admin and urgent classes
-    input logic [      6:0] win_size,
-    input logic [      6:0] grant_count,
+    input logic sq0_wins,
+    input logic weighted,  // a grant loaded outside the admin and urgent classes
+    input logic [6:0] win_size,
+    input logic [6:0] grant_count,
     input logic [TagCntW-1:0] tags_free,
     input logic [LandCntW-1:0] land_free,
     input logic [CtxCntW-1:0] ctx_free
@@ -101,27 +101,45 @@ module unv_arb_chk
   a_pools :
   assert property (@(posedge clk) disable iff (!active)
       int'(tags_free) <= NUM_TAGS && int'(land_free) <= LAND_SQES && int'(ctx_free) <= NUM_CTX)
-  else $error("free counts %0d tags, %0d SQEs, %0d contexts exceed the pools", tags_free,
-              land_free, ctx_free);
+  else
+    $error(
+        "free counts %0d tags, %0d SQEs, %0d contexts exceed the pools",
+        tags_free,
+        land_free,
+        ctx_free
+    );
 
   a_grant_fits :
   assert property (@(posedge clk) disable iff (!active)
       load_grant |-> win_size != '0 && int'(win_size) <= MaxBurst && tags_free != '0 &&
           int'(win_size) <= int'(land_free) && int'(win_size) <= int'(ctx_free))
-  else $error("grant of %0d SQEs with %0d tags, %0d SQEs, %0d contexts free", win_size,
-              tags_free, land_free, ctx_free);
+  else
+    $error(
+        "grant of %0d SQEs with %0d tags, %0d SQEs, %0d contexts free",
+        win_size,
+        tags_free,
+        land_free,
+        ctx_free
+    );
 
   a_weighted_reserve :
   assert property (@(posedge clk) disable iff (!active)
       weighted |-> int'(tags_free) > TagReserve
           && int'(land_free) >= LandReserve + int'(win_size)
           && int'(ctx_free) >= CtxReserveAll + int'(win_size))
-  else $error("weighted grant of %0d SQEs takes from the reserve (%0d tags, %0d SQEs, %0d contexts free)",
-              win_size, tags_free, land_free, ctx_free);
+  else
+    $error(
+        "weighted grant of %0d SQEs takes from the reserve (%0d tags, %0d SQEs, %0d contexts free)",
+        win_size,
+        tags_free,
+        land_free,
+        ctx_free
+    );
 
   a_count_held :
-  assert property (@(posedge clk) disable iff (!active)
-      grant_valid && !grant_ready |=> $stable(grant_count))
+  assert property (@(posedge clk) disable iff (!active) grant_valid && !grant_ready |=> $stable(
+      grant_count
+  ))
   else $error("grant size changed before the grant was taken");
 
   a_grant_after_gap :

@@ -63,7 +63,7 @@ module unv_buf_chk
     input logic [NUM_TARGETS-1:0] op_valid,
     input logic [  NUM_PORTS-1:0] target_grant   [NUM_TARGETS],
     input logic [      ROW_W-1:0] op_row         [NUM_TARGETS],
-    input logic [            3:0] merge_valid    [NUM_TARGETS],  // stages 0 to 2, held word
+    input logic [            3:0] merge_valid    [NUM_TARGETS],     // stages 0 to 2, held word
     input logic [      ROW_W-1:0] merge_row      [NUM_TARGETS][4],
     // landing queues
     input logic [NUM_TARGETS-1:0] land_full,

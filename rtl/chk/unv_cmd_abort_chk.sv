@@ -5,17 +5,17 @@ module unv_cmd_abort_chk
 #(
     parameter int unsigned TargetW = 18
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 arm_valid,
-    input logic                                 arm_ready,
-    input logic                                 arming,
-    input logic                                 pop_valid,
-    input logic                                 cpl_valid,
-    input logic                                 cpl_ready,
-    input logic [ABORT_SLOTS-1:0][1:0]          state,
-    input logic [ABORT_SLOTS-1:0][TargetW-1:0]  target,
-    input logic [ABORT_SLOTS-1:0][TargetW-1:0]  delivered
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                arm_valid,
+    input logic                                arm_ready,
+    input logic                                arming,
+    input logic                                pop_valid,
+    input logic                                cpl_valid,
+    input logic                                cpl_ready,
+    input logic [ABORT_SLOTS-1:0][        1:0] state,
+    input logic [ABORT_SLOTS-1:0][TargetW-1:0] target,
+    input logic [ABORT_SLOTS-1:0][TargetW-1:0] delivered
 );
 
   default clocking cb @(posedge clk);

@@ -3,12 +3,12 @@ module unv_cmd_pair_chk
   import unv_pkg::*;
   import unv_cmd_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [PAIR_ENTRIES-1:0]               valid,
-    input logic [PAIR_ENTRIES-1:0][QID_W-1:0]    sqid,
-    input logic                                  park,
-    input logic                                  full
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [PAIR_ENTRIES-1:0]            valid,
+    input logic [PAIR_ENTRIES-1:0][QID_W-1:0] sqid,
+    input logic                               park,
+    input logic                               full
 );
 
   default clocking cb @(posedge clk);

@@ -51,13 +51,13 @@ module unv_dma_chk
     input logic [            5:0] wr_seg_count,
 
     // Client ports closed by the clear
-    input logic                   fetch_ready,
-    input logic                   list_ready,
-    input logic                   fetch_rsp_valid,
-    input logic                   list_rsp_valid,
-    input logic                   irq_ready,
-    input logic                   xdone_valid,
-    input logic                   fail_valid,
+    input logic fetch_ready,
+    input logic list_ready,
+    input logic fetch_rsp_valid,
+    input logic list_rsp_valid,
+    input logic irq_ready,
+    input logic xdone_valid,
+    input logic fail_valid,
 
     // Read units
     input logic                   piece_valid,
@@ -91,8 +91,8 @@ module unv_dma_chk
     input logic [           12:0] rd_acc_bytes,
     input logic [           12:0] rd_acc_tail,
     input logic                   rd_same_page,
-    input logic [HADDR_W-1:12]    rd_cur_page,
-    input logic [HADDR_W-1:12]    rd_acc_page
+    input logic [   HADDR_W-1:12] rd_cur_page,
+    input logic [   HADDR_W-1:12] rd_acc_page
 );
 
   logic active;
@@ -109,8 +109,9 @@ module unv_dma_chk
   else $error("a ready or valid is high during the clear");
 
   a_clear_reopen :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear && $past(clear) |->
-      seg_ready && rready && fetch_ready && list_ready && cqe_ready && irq_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && $past(
+      clear
+  ) |-> seg_ready && rready && fetch_ready && list_ready && cqe_ready && irq_ready)
   else $error("a ready is low in the first cycle after the clear");
 
   // SEGMENT PORT SHARED READY

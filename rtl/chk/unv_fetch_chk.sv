@@ -7,12 +7,12 @@ module unv_fetch_chk
     input logic               clk,
     input logic               rst_n,
     input logic               clear,
-    input logic               commit,        // a burst is granted this cycle
+    input logic               commit,          // a burst is granted this cycle
     input logic [     QW-1:0] commit_qid,
     input logic [  QSZ_W-1:0] commit_fhead,
     input logic [  QSZ_W-1:0] commit_size,
     input logic [        6:0] commit_count,
-    input logic [  QSZ_W-1:0] commit_tail,   // the SQ tail as the doorbell shows it now
+    input logic [  QSZ_W-1:0] commit_tail,     // the SQ tail as the doorbell shows it now
     input logic [        6:0] commit_granted,  // SQEs the arbiter took for the grant
     input logic               rd_valid,
     input logic               rd_ready,
@@ -31,7 +31,7 @@ module unv_fetch_chk
     input logic [  QID_W-1:0] base_qid,
     input logic               grant_accept,
     input logic               done_valid,
-    input logic               qgrant_valid,  // grant pulse to the queue state
+    input logic               qgrant_valid,    // grant pulse to the queue state
     input logic [  QSZ_W-1:0] qgrant_count
 );
 
@@ -100,8 +100,8 @@ module unv_fetch_chk
   // A burst takes no more than the arbiter set aside for its grant.
   a_within_grant :
   assert property (@(posedge clk) disable iff (!active) commit |-> commit_count <= commit_granted)
-  else $error("SQ %0d burst of %0d over its grant of %0d", commit_qid, commit_count,
-              commit_granted);
+  else
+    $error("SQ %0d burst of %0d over its grant of %0d", commit_qid, commit_count, commit_granted);
 
   // ONE DONE A GRANT
   int unsigned grants;

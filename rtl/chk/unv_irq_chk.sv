@@ -41,8 +41,9 @@ module unv_irq_chk
   // HANDSHAKES
   // The clear drops an event still offered
   a_ev_hold :
-  assert property (disable iff (!rst_n || clear)
-      ev_valid && !ev_ready |=> ev_valid && $stable({ev_cqid, ev_vector, ev_ien}))
+  assert property (disable iff (!rst_n || clear) ev_valid && !ev_ready |=> ev_valid && $stable(
+      {ev_cqid, ev_vector, ev_ien}
+  ))
   else $error("interrupt event changed before it was taken");
 
   a_wr_hold :

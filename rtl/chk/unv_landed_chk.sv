@@ -24,7 +24,7 @@ module unv_landed_chk
     input logic [  NUM_SLOTS-1:0] slot_write,
     input logic [  NUM_SLOTS-1:0] slot_older  [  NUM_SLOTS],
     input logic [      SlotW-1:0] push_slot   [  NUM_PORTS],
-    input logic [            3:0] merge_valid [NUM_TARGETS],  // stages 0 to 2, held word
+    input logic [            3:0] merge_valid [NUM_TARGETS],    // stages 0 to 2, held word
     input logic [      ROW_W-1:0] merge_row   [NUM_TARGETS][4]
 );
 

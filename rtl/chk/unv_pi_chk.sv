@@ -6,8 +6,8 @@ module unv_pi_chk
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   clear,    // the unit's own clear
-    input logic                   discard,  // the unit's own copy of the FTL abort
+    input logic                   clear,            // the unit's own clear
+    input logic                   discard,          // the unit's own copy of the FTL abort
     input logic                   quiesce,
     input logic                   pi_busy,
     // buffer ports
@@ -55,7 +55,7 @@ module unv_pi_chk
     input logic [      CTX_W-1:0] blk_ctx,
     input logic [    CHUNK_W-1:0] blk_chunk,
     input logic                   egr_ready,
-    input logic                   reftag_wrap,       // a block end carries out of the low byte
+    input logic                   reftag_wrap,      // a block end carries out of the low byte
     input logic [           31:8] reftag_upper,
     input logic [           31:8] reftag_upper_inc
 );

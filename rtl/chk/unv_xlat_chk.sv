@@ -2,51 +2,51 @@
 module unv_xlat_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned TAG_W = LTAG_W,
+    parameter int unsigned TAG_W  = LTAG_W,
     parameter int unsigned PARKED = 4,
     parameter int unsigned PICK_W = 2,
-    parameter int unsigned HELD = 32
+    parameter int unsigned HELD   = 32
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               clear,
-    input logic               xreq_valid,
-    input logic               xreq_ready,
-    input logic [  CTX_W-1:0] xreq_ctx,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic xreq_valid,
+    input logic xreq_ready,
+    input logic [CTX_W-1:0] xreq_ctx,
     input logic [CHUNK_W-1:0] xreq_chunk,
-    input logic               xreq_hold,     // the port's request goes to the held store
-    input logic               held_full,
-    input logic               arrival,       // a request reaches the parking places
-    input logic [  CTX_W-1:0] arrival_ctx,
-    input logic               dispatch,
-    input logic [ PICK_W-1:0] pick,
-    input logic [  CTX_W-1:0] dispatch_ctx,
+    input logic xreq_hold,  // the port's request goes to the held store
+    input logic held_full,
+    input logic arrival,  // a request reaches the parking places
+    input logic [CTX_W-1:0] arrival_ctx,
+    input logic dispatch,
+    input logic [PICK_W-1:0] pick,
+    input logic [CTX_W-1:0] dispatch_ctx,
     input logic [CHUNK_W-1:0] dispatch_chunk,
-    input logic               seg_valid,
-    input logic               seg_ready,
-    input logic [  CTX_W-1:0] seg_ctx,
-    input unv_dir_e           seg_dir,
-    input unv_seg_target_e    seg_target,
+    input logic seg_valid,
+    input logic seg_ready,
+    input logic [CTX_W-1:0] seg_ctx,
+    input unv_dir_e seg_dir,
+    input unv_seg_target_e seg_target,
     input logic [HADDR_W-1:0] seg_haddr,
-    input logic [ XLEN_W-1:0] seg_len,
-    input logic [       11:0] seg_boff,
-    input logic               seg_last,
-    input logic               seg_more,
-    input logic               seg_err,
-    input logic               rd_req_valid,
-    input logic               rd_req_ready,
+    input logic [XLEN_W-1:0] seg_len,
+    input logic [11:0] seg_boff,
+    input logic seg_last,
+    input logic seg_more,
+    input logic seg_err,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
     input logic [HADDR_W-1:0] rd_req_addr,
-    input logic [ XLEN_W-1:0] rd_req_len,
-    input logic [  TAG_W-1:0] rd_req_tag,
-    input logic               rd_rsp_valid,
-    input logic [  TAG_W-1:0] rd_rsp_tag,
-    input logic               rd_rsp_last,
-    input logic [(1<<TAG_W)-1:0] tag_grant,    // a walker's read granted
+    input logic [XLEN_W-1:0] rd_req_len,
+    input logic [TAG_W-1:0] rd_req_tag,
+    input logic rd_rsp_valid,
+    input logic [TAG_W-1:0] rd_rsp_tag,
+    input logic rd_rsp_last,
+    input logic [(1<<TAG_W)-1:0] tag_grant,  // a walker's read granted
     input logic [(1<<TAG_W)-1:0] tag_restart,  // its walker restarted for a new command
-    input logic [(1<<TAG_W)-1:0] tag_pass,     // a beat handed to the walker
-    input logic [            1:0] gen_owns,     // each generator runs an SGL job
-    input logic [            3:0] gen_engine_0,
-    input logic [            3:0] gen_engine_1
+    input logic [(1<<TAG_W)-1:0] tag_pass,  // a beat handed to the walker
+    input logic [1:0] gen_owns,  // each generator runs an SGL job
+    input logic [3:0] gen_engine_0,
+    input logic [3:0] gen_engine_1
 );
 
   logic active;
@@ -136,8 +136,13 @@ module unv_xlat_chk
   a_stale_dropped :
   assert property (@(posedge clk) disable iff (!active)
       rd_rsp_valid |-> tag_pass[rd_rsp_tag] == tag_owned[rd_rsp_tag])
-  else $error("list beat of tag %0d passed %0d while owned %0d", rd_rsp_tag,
-              tag_pass[rd_rsp_tag], tag_owned[rd_rsp_tag]);
+  else
+    $error(
+        "list beat of tag %0d passed %0d while owned %0d",
+        rd_rsp_tag,
+        tag_pass[rd_rsp_tag],
+        tag_owned[rd_rsp_tag]
+    );
 
   a_pass_only_rsp :
   assert property (@(posedge clk) disable iff (!active)
@@ -235,16 +240,16 @@ module unv_xlat_chk
       end
       for (int j = 0; j < PARKED; j++) begin
         if (shadow_valid[j] && !(dispatch && j == int'(pick))) begin
-          next_ctx[n] = shadow_ctx[j];
+          next_ctx[n]   = shadow_ctx[j];
           next_valid[n] = 1'b1;
           n++;
         end
       end
       if (arrival && n < PARKED && !(dispatch && int'(pick) == PARKED)) begin
-        next_ctx[n] = arrival_ctx;
+        next_ctx[n]   = arrival_ctx;
         next_valid[n] = 1'b1;
       end
-      shadow_ctx <= next_ctx;
+      shadow_ctx   <= next_ctx;
       shadow_valid <= next_valid;
     end
   end
@@ -296,7 +301,7 @@ module unv_xlat_chk
 
   always_comb begin
     for (int j = 0; j < Listed; j++) begin
-      all_ctx[j] = listed_ctx[j];
+      all_ctx[j]   = listed_ctx[j];
       all_chunk[j] = listed_chunk[j];
       all_valid[j] = listed_valid[j];
     end
@@ -321,7 +326,7 @@ module unv_xlat_chk
       n = 0;
       for (int j = 0; j <= Listed; j++) begin
         if (all_valid[j] && !(dispatch && oldest_found && j == oldest) && n < Listed) begin
-          listed_ctx[n] <= all_ctx[j];
+          listed_ctx[n]   <= all_ctx[j];
           listed_chunk[n] <= all_chunk[j];
           n++;
         end

@@ -3,29 +3,29 @@ module unv_xlat_desc_chk
   import unv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 8,
-    parameter int unsigned CountW = 4
+    parameter int unsigned CountW  = 4
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              clear,
-    input logic              start,
-    input logic              hold,
-    input logic [CountW-1:0] count,
-    input logic [       2:0] push_count,
-    input logic              head_valid,
-    input unv_xdesc_e        head_kind,
-    input logic              pop,
-    input logic              wb,
-    input logic              skip,
-    input logic              skip_busy,
-    input logic              skip_pop,
-    input logic              outstanding,
-    input logic              s1_valid,
-    input logic              list_req,
-    input logic              list_grant,
-    input logic              list_rsp_valid,
-    input logic              marked,
-    input logic              stopped
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    clear,
+    input logic                    start,
+    input logic                    hold,
+    input logic       [CountW-1:0] count,
+    input logic       [       2:0] push_count,
+    input logic                    head_valid,
+    input unv_xdesc_e              head_kind,
+    input logic                    pop,
+    input logic                    wb,
+    input logic                    skip,
+    input logic                    skip_busy,
+    input logic                    skip_pop,
+    input logic                    outstanding,
+    input logic                    s1_valid,
+    input logic                    list_req,
+    input logic                    list_grant,
+    input logic                    list_rsp_valid,
+    input logic                    marked,
+    input logic                    stopped
 );
 
   default clocking cb @(posedge clk);

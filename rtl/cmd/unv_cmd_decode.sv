@@ -219,8 +219,11 @@ module unv_cmd_decode
   always_comb begin
     abort_queued = '0;
     for (int i = 0; i < 2; i++) begin
-      if (sqe_entry_valid[i] && (sqe_entries[i][SQE_W+:QID_W] == QID_W'(sqe_dw(head_entry, 10)))
-          && (sqe_dw(head_entry, 10) [15:QID_W] == '0)) begin
+      if (sqe_entry_valid[i] && (sqe_entries[i][SQE_W+:QID_W] == QID_W'(sqe_dw(
+              head_entry, 10
+          ))) && (sqe_dw(
+              head_entry, 10
+          ) [15:QID_W] == '0)) begin
         abort_queued = abort_queued + 2'd1;
       end
     end
@@ -297,16 +300,16 @@ module unv_cmd_decode
       .full        (pair_full),
       .drop        (pair_drop),
       .drop_deleted(pair_drop_deleted),
-      .park       (pair_park),
-      .park_sqid  (head_sqid),
-      .park_ctx   (pref_head),
-      .park_sqe   (head_entry),
-      .park_cand  (pop_cand),
-      .mark       (slot_mark),
-      .slot_sqid  (slot_sqid),
-      .finish     (slot_finish),
-      .cand_live  (pair_cand_live),
-      .busy       (pair_busy)
+      .park        (pair_park),
+      .park_sqid   (head_sqid),
+      .park_ctx    (pref_head),
+      .park_sqe    (head_entry),
+      .park_cand   (pop_cand),
+      .mark        (slot_mark),
+      .slot_sqid   (slot_sqid),
+      .finish      (slot_finish),
+      .cand_live   (pair_cand_live),
+      .busy        (pair_busy)
   );
 
   // The pair formed at injection, waiting for its Write at the intake head
@@ -342,9 +345,11 @@ module unv_cmd_decode
       end else if (s1_take_hw) begin
         inject <= 1'b0;
       end
-      inject_cand <= load_inject
-          ? cand_update(pair_hit_cand, pair_hit_sqid, slot_mark, slot_finish, slot_sqid)
-          : cand_update(inject_cand, inject_sqid, slot_mark, slot_finish, slot_sqid);
+      inject_cand <= load_inject ? cand_update(
+          pair_hit_cand, pair_hit_sqid, slot_mark, slot_finish, slot_sqid
+      ) : cand_update(
+          inject_cand, inject_sqid, slot_mark, slot_finish, slot_sqid
+      );
     end
   end
 
@@ -354,11 +359,23 @@ module unv_cmd_decode
       inject_ctx <= pair_hit_ctx;
       inject_sqid <= pair_hit_sqid;
       inject_forms <= head_hit && (head_fuse == 2'b10);
-      inject_differ <= (sqe_opc(pair_hit_sqe) != OPC_COMPARE)
-          || (sqe_opc(head_entry) != OPC_WRITE)
-          || (sqe_nsid(pair_hit_sqe) != sqe_nsid(head_entry))
-          || (sqe_slba(pair_hit_sqe) != sqe_slba(head_entry))
-          || (sqe_nlb(pair_hit_sqe) != sqe_nlb(head_entry));
+      inject_differ <= (sqe_opc(
+          pair_hit_sqe
+      ) != OPC_COMPARE) || (sqe_opc(
+          head_entry
+      ) != OPC_WRITE) || (sqe_nsid(
+          pair_hit_sqe
+      ) != sqe_nsid(
+          head_entry
+      )) || (sqe_slba(
+          pair_hit_sqe
+      ) != sqe_slba(
+          head_entry
+      )) || (sqe_nlb(
+          pair_hit_sqe
+      ) != sqe_nlb(
+          head_entry
+      ));
       inject_deleted <= !head_hit && pair_drop_deleted;
     end
   end
@@ -404,8 +421,8 @@ module unv_cmd_decode
 
   always_comb begin
     for (int k = 0; k < ABORT_SLOTS; k++) begin
-      s1_match[k] = (inject ? inject_cand[k] : pop_cand[k]) && slot_armed[k]
-          && (sqe_cid(entry) == slot_cid[k]);
+      s1_match[k] = (inject ? inject_cand[k] : pop_cand[k]) && slot_armed[k] &&
+          (sqe_cid(entry) == slot_cid[k]);
     end
   end
 
@@ -423,8 +440,7 @@ module unv_cmd_decode
 
   assign route_abort = head_abort_cmd;
   assign route_park = head_io && (head_fuse == 2'b01) && !pair_full;
-  assign route_fw = to_firmware && !route_abort && (!head_io || head_fuse == 2'b00)
-      && !(|s1_match);
+  assign route_fw = to_firmware && !route_abort && (!head_io || head_fuse == 2'b00) && !(|s1_match);
 
   // The intake head moves only when no first half of its SQ waits and none is being injected
   assign s1_free = !abort_arming;
@@ -606,7 +622,7 @@ module unv_cmd_decode
   // ISSUE STAGE, WAIT LIST AND FTL COMMAND
   cand_t issue_cand;
   cand_t wait_cand;
-  logic issue_busy;
+  logic  issue_busy;
 
   unv_cmd_issue #(
       .NUM_CTX (NUM_CTX),

@@ -13,20 +13,20 @@ module unv_cmd_errlog
     // Command identity, written as each command is delivered
     input logic              info_valid,
     input logic [ CTX_W-1:0] info_ctx,
-    input logic              info_hw,        // completed by the hardware, not by firmware
+    input logic              info_hw,       // completed by the hardware, not by firmware
     input logic [NSID_W-1:0] info_nsid,
     input logic [ LBA_W-1:0] info_slba,
     input logic [      15:0] info_location,
 
     // Completion requests released by the gate
-    input logic                     cpl_valid,
-    input logic        [CTX_W-1:0]  cpl_ctx,
-    input logic        [QID_W-1:0]  cpl_sqid,
-    input logic        [     15:0]  cpl_cid,
-    input unv_status_t              cpl_status,
-    input logic        [NLB_W-1:0]  cpl_pos,  // failing block within the command
+    input logic                    cpl_valid,
+    input logic        [CTX_W-1:0] cpl_ctx,
+    input logic        [QID_W-1:0] cpl_sqid,
+    input logic        [     15:0] cpl_cid,
+    input unv_status_t             cpl_status,
+    input logic        [NLB_W-1:0] cpl_pos,     // failing block within the command
 
-          unv_errlog_if.cmd    errlog
+    unv_errlog_if.cmd errlog
 );
 
   localparam int unsigned CtxAddrW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;

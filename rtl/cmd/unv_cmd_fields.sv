@@ -6,15 +6,15 @@ module unv_cmd_fields
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN  = 1'b1
 ) (
-    input  unv_sqe_t                   entry,
-    input  logic                       io,           // from an I/O SQ
-    input  logic         [        3:0] mdts,
-    input  unv_nsfmt_t   [NS_MAX-1:0]  ns,
-    output unv_cmd_dec_t               fields,       // identity, fuse and status left to the caller
-    output logic                       is_read,
-    output logic                       to_firmware,
-    output unv_status_t                own_status,
-    output logic         [       15:0] own_errloc
+    input  unv_sqe_t                  entry,
+    input  logic                      io,           // from an I/O SQ
+    input  logic         [       3:0] mdts,
+    input  unv_nsfmt_t   [NS_MAX-1:0] ns,
+    output unv_cmd_dec_t              fields,       // identity, fuse and status left to the caller
+    output logic                      is_read,
+    output logic                      to_firmware,
+    output unv_status_t               own_status,
+    output logic         [      15:0] own_errloc
 );
 
   localparam logic [NSID_W-1:0] NsidAll = '1;
@@ -64,8 +64,11 @@ module unv_cmd_fields
   assign limit_shift = {1'b0, mdts} + (fmt.lba4k ? 5'd0 : 5'd3);
   assign mdts_fail = has_data && (mdts != 4'd0) && (32'(blocks) > (32'd1 << limit_shift));
   // PSDT 01b and 10b take SGLs where they are built, 11b is reserved
-  assign psdt_fail = has_data && ((sqe_psdt(entry) == 2'b11) ||
-      (!SGL_EN && sqe_psdt(entry) != 2'b00));
+  assign psdt_fail = has_data && ((sqe_psdt(
+      entry
+  ) == 2'b11) || (!SGL_EN && sqe_psdt(
+      entry
+  ) != 2'b00));
 
   // A PI type needs the metadata, type 3 has no reference tag to check, and a build
   // without PI takes no metadata, PI type or PRINFO

@@ -124,7 +124,7 @@ module unv_cmd_free
     end
   end
 
-  assign pref_head = pref_ctx[0];
+  assign pref_head  = pref_ctx[0];
   assign pref_valid = (pref_count != 2'd0);
 
 endmodule

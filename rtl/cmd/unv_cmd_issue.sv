@@ -197,9 +197,11 @@ module unv_cmd_issue
       end else if (issue_leave) begin
         issue_valid <= 1'b0;
       end
-      issue_cand <= (s3_move && !s3_fail)
-          ? cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid)
-          : cand_update(issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid);
+      issue_cand <= (s3_move && !s3_fail) ? cand_update(
+          s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid
+      ) : cand_update(
+          issue_cand, issue.sqid, slot_mark, slot_finish, slot_sqid
+      );
 
       if (s3_move && !s3_fail && s3.fuse == FUSE_FIRST) begin
         partner_failed <= 1'b0;

@@ -81,10 +81,16 @@ module unv_cmd_range
       end else if (s3_move) begin
         s3_valid <= 1'b0;
       end
-      s2_cand <= s1_take ? cand_update(s1_cand, s1.sqid, slot_mark, slot_finish, slot_sqid)
-                         : cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid);
-      s3_cand <= s2_move ? cand_update(s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid)
-                         : cand_update(s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid);
+      s2_cand <= s1_take ? cand_update(
+          s1_cand, s1.sqid, slot_mark, slot_finish, slot_sqid
+      ) : cand_update(
+          s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid
+      );
+      s3_cand <= s2_move ? cand_update(
+          s2_cand, s2.sqid, slot_mark, slot_finish, slot_sqid
+      ) : cand_update(
+          s3_cand, s3.sqid, slot_mark, slot_finish, slot_sqid
+      );
       if (s3_move && s3.fuse == FUSE_FIRST) begin
         first_failed <= s3_fail;
       end
@@ -111,7 +117,7 @@ module unv_cmd_range
         s3_sum_hi <= {s2_inc_high, 16'h0000};
       end
       s3_sum_lo <= s2_sum_lo[31:0];
-      s3_lo_ge <= (s2_sum_lo[31:0] >= s2.nsze[31:0]);
+      s3_lo_ge  <= (s2_sum_lo[31:0] >= s2.nsze[31:0]);
     end
   end
 

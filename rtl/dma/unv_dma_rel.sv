@@ -70,11 +70,11 @@ module unv_dma_rel
     logic               more;
     logic               err;
     unv_status_t        status;
-    logic               free;    // firmware chunk, empty or error: no block to wait for
-    logic [CountW-1:0]  need;    // PI: pieces of the chunk taken before release
-    logic               bytes;   // host bytes to write: not an error, bit bucket or empty
-    logic [12:0]        skew;    // buffer offset less page offset
-    logic [12:0]        stop;    // page offset after the segment
+    logic               free;       // firmware chunk, empty or error: no block to wait for
+    logic [CountW-1:0]  need;       // PI: pieces of the chunk taken before release
+    logic               bytes;      // host bytes to write: not an error, bit bucket or empty
+    logic [12:0]        skew;       // buffer offset less page offset
+    logic [12:0]        stop;       // page offset after the segment
     logic [12:0]        last_byte;  // page offset of its last byte
   } held_t;
 

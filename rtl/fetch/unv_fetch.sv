@@ -83,20 +83,20 @@ module unv_fetch
   assign qstate.sq_fhead = fhead;
   assign qstate.sq_head  = head;
 
-  logic [TagW-1:0] alloc_tag;
+  logic   [               TagW-1:0] alloc_tag;
 
   // STAGE 1: GRANT AND BASE REQUEST
-  logic                           grant_accept;
-  logic                           p1_valid;
-  logic [                 QW-1:0] p1_qid;
-  count_t                         p1_granted;
-  logic                           p1_base_sent;
-  logic                           p1_advance;
-  logic                           base_fire;
-  logic [$clog2(BaseDepth+1)-1:0] base_owed;
-  logic                           base_pop;
-  logic                           p2_valid;
-  logic                           p2_advance;
+  logic                             grant_accept;
+  logic                             p1_valid;
+  logic   [                 QW-1:0] p1_qid;
+  count_t                           p1_granted;
+  logic                             p1_base_sent;
+  logic                             p1_advance;
+  logic                             base_fire;
+  logic   [$clog2(BaseDepth+1)-1:0] base_owed;
+  logic                             base_pop;
+  logic                             p2_valid;
+  logic                             p2_advance;
 
   assign grant_accept = grant.valid && grant.ready;
   assign base_fire = sq_base.req_valid && sq_base.req_ready;
@@ -148,21 +148,21 @@ module unv_fetch
   end
 
   // STAGE 2: QUEUE STATE
-  logic [       QW-1:0]         p2_qid;
-  count_t                       p2_granted;
-  ptr_t                         p2_tail;
-  ptr_t                         p2_fhead;
-  ptr_t                         p2_size;
-  logic [       QW-1:0]         p2_cqid;
-  logic [       NQ-1:0]         p2_cq_select;  // one-hot p2_cqid, for the credit lookup
-  logic                         p2_stopped;
-  logic                         p2_hazard;
-  logic                         p3_valid;
-  logic                         p3_advance;
-  logic                         commit;
-  logic [       QW-1:0]         p3_cqid;
-  logic [CreditLag-2:0]         commit_hist;
-  logic [CreditLag-2:0][QW-1:0] commit_cq_hist;
+  logic   [       QW-1:0]         p2_qid;
+  count_t                         p2_granted;
+  ptr_t                           p2_tail;
+  ptr_t                           p2_fhead;
+  ptr_t                           p2_size;
+  logic   [       QW-1:0]         p2_cqid;
+  logic   [       NQ-1:0]         p2_cq_select;  // one-hot p2_cqid, for the credit lookup
+  logic                           p2_stopped;
+  logic                           p2_hazard;
+  logic                           p3_valid;
+  logic                           p3_advance;
+  logic                           commit;
+  logic   [       QW-1:0]         p3_cqid;
+  logic   [CreditLag-2:0]         commit_hist;
+  logic   [CreditLag-2:0][QW-1:0] commit_cq_hist;
 
   // The CQ credit lags a grant by a few cycles, so a burst for a CQ granted just before
   // waits here instead of reading a credit that does not count it yet.
@@ -443,33 +443,33 @@ module unv_fetch
       .LAND_SQES(LAND_SQES),
       .OUT_DEPTH(OutDepth)
   ) u_deliver (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (soft_reset),
-      .clear_next  (closing),
-      .commit      (commit),
-      .commit_qid  (p3_qid),
-      .commit_fhead(p3_fhead),
-      .commit_count(p3_count),
-      .alloc_tag   (alloc_tag),
-      .release_tag (release_q),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (soft_reset),
+      .clear_next   (closing),
+      .commit       (commit),
+      .commit_qid   (p3_qid),
+      .commit_fhead (p3_fhead),
+      .commit_count (p3_count),
+      .alloc_tag    (alloc_tag),
+      .release_tag  (release_q),
       .release_count(release_count_q),
-      .rsp_valid   (rd.rsp_valid),
-      .rsp_tag     (rd.rsp_tag[TagW-1:0]),
-      .rsp_data    (rd.rsp_data),
-      .rsp_last    (rd.rsp_last),
-      .rsp_err     (rd.rsp_err),
-      .stopped     (stopped),
-      .evt_busy    (evt_busy),
-      .drop        (drop),
-      .drop_err    (drop_err),
-      .drop_qid    (drop_qid),
-      .drop_fhead  (drop_fhead),
-      .drop_count  (drop_count),
-      .sqe_valid   (sqe.valid),
-      .sqe_ready   (sqe.ready),
-      .sqe_qid     (out_qid),
-      .sqe_entry   (sqe.entry)
+      .rsp_valid    (rd.rsp_valid),
+      .rsp_tag      (rd.rsp_tag[TagW-1:0]),
+      .rsp_data     (rd.rsp_data),
+      .rsp_last     (rd.rsp_last),
+      .rsp_err      (rd.rsp_err),
+      .stopped      (stopped),
+      .evt_busy     (evt_busy),
+      .drop         (drop),
+      .drop_err     (drop_err),
+      .drop_qid     (drop_qid),
+      .drop_fhead   (drop_fhead),
+      .drop_count   (drop_count),
+      .sqe_valid    (sqe.valid),
+      .sqe_ready    (sqe.ready),
+      .sqe_qid      (out_qid),
+      .sqe_entry    (sqe.entry)
   );
 
   assign out_pop  = sqe.valid && sqe.ready;

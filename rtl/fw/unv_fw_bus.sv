@@ -25,13 +25,13 @@ module unv_fw_bus
            unv_bufwin_if.fw                 win,
 
     // Register access
-    input  logic [FW_DATA_W-1:0] reg_rdata,  // for ar_addr, taken as the read starts
+    input  logic [FW_DATA_W-1:0] reg_rdata,   // for ar_addr, taken as the read starts
     output logic [FW_ADDR_W-1:0] ar_addr,
-    output logic [FW_ADDR_W-1:2] aw_addr,    // byte lanes come from the strobes
+    output logic [FW_ADDR_W-1:2] aw_addr,     // byte lanes come from the strobes
     output logic [FW_DATA_W-1:0] w_data,
     output logic [FW_STRB_W-1:0] w_strb,
-    output logic                 reg_write,  // pulse, a register write outside the window
-    output logic                 write_clear // the write was completed during the clear
+    output logic                 reg_write,   // pulse, a register write outside the window
+    output logic                 write_clear  // the write was completed during the clear
 );
 
   // A window read waits in BUS_WIN_READ for its data, and a window write leaves
@@ -100,11 +100,11 @@ module unv_fw_bus
     case (bus_state)
       BUS_IDLE: begin
         if (start_read) begin
-          ar_held_d = 1'b0;
+          ar_held_d   = 1'b0;
           bus_state_d = in_window_ar ? BUS_WIN_READ : BUS_RRESP;
         end else if (start_write) begin
           aw_held_d = 1'b0;
-          w_held_d = 1'b0;
+          w_held_d  = 1'b0;
           if (!in_window_aw) begin
             bus_state_d = BUS_BRESP;
           end else if (w_strb == '1) begin

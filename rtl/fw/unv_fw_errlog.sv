@@ -4,21 +4,21 @@ module unv_fw_errlog
 #(
     parameter int unsigned DEPTH = 16
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           unv_errlog_if.fw               errlog,
-    input  logic                          pop,             // latch the next entry
-    input  logic                          overflow_clear,
-    output logic        [            4:0] count,
-    output logic                          overflow,
-    output logic        [           31:0] total,
-    output logic                          head_valid,
-    output logic        [      QID_W-1:0] head_sqid,
-    output logic        [           15:0] head_cid,
-    output unv_status_t                   head_status,
-    output logic        [           15:0] head_location,
-    output logic        [     NSID_W-1:0] head_nsid,
-    output logic        [      LBA_W-1:0] head_slba
+    input  logic                         clk,
+    input  logic                         rst_n,
+           unv_errlog_if.fw              errlog,
+    input  logic                         pop,             // latch the next entry
+    input  logic                         overflow_clear,
+    output logic            [       4:0] count,
+    output logic                         overflow,
+    output logic            [      31:0] total,
+    output logic                         head_valid,
+    output logic            [ QID_W-1:0] head_sqid,
+    output logic            [      15:0] head_cid,
+    output unv_status_t                  head_status,
+    output logic            [      15:0] head_location,
+    output logic            [NSID_W-1:0] head_nsid,
+    output logic            [ LBA_W-1:0] head_slba
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);

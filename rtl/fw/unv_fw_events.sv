@@ -9,7 +9,7 @@ module unv_fw_events
     input  logic                       run,
     input  logic                       shutdown,
     input  logic           [     31:0] csts,
-    input  logic                       reset_start,  // first cycle of an FLR or NSSR clear
+    input  logic                       reset_start,       // first cycle of an FLR or NSSR clear
     input  logic                       reset_nssr,
     input  logic                       stale_valid,       // a stale handle was rejected
     input  logic           [     31:0] stale_handle,

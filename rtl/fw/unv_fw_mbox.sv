@@ -56,10 +56,10 @@ module unv_fw_mbox
     end
   end
 
-  assign wr_entry.gen = gen;
-  assign wr_entry.ctx = mbox.ctx;
+  assign wr_entry.gen  = gen;
+  assign wr_entry.ctx  = mbox.ctx;
   assign wr_entry.sqid = mbox.sqid;
-  assign wr_entry.sqe = mbox.sqe;
+  assign wr_entry.sqe  = mbox.sqe;
 
   unv_ram_sp #(
       .DEPTH(DEPTH),

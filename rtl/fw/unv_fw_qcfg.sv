@@ -6,51 +6,51 @@ module unv_fw_qcfg
     parameter int unsigned NQ = 129,
     parameter int unsigned NUM_CTX = 1024
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-           unv_ctrl_if.fw          ctrl,
-           unv_qcfg_if.fw          qcfg,
-           unv_qstate_if.reader    qstate,
-    input  logic                   start,      // QCFG_CMD written
-    input  logic       [      2:0] start_op,
-    input  logic       [QID_W-1:0] qid,
-    input  logic       [HADDR_W-1:0] base,
-    input  logic       [QSZ_W-1:0] size,
-    input  logic       [QID_W-1:0] cqid,
-    input  logic       [      1:0] prio,
-    input  logic       [VEC_W-1:0] vector,
-    input  logic                   ien,
-    input  logic       [     15:0] nq_sq,      // I/O SQs allocated, 0's based
-    input  logic       [     15:0] nq_cq,
-    output logic                   busy,
-    output logic                   done,
-    output logic                   error,
-    output unv_qop_e               op,
-    output logic                   done_pulse,  // raises the queue command interrupt
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+           unv_ctrl_if.fw                     ctrl,
+           unv_qcfg_if.fw                     qcfg,
+           unv_qstate_if.reader               qstate,
+    input  logic                              start,      // QCFG_CMD written
+    input  logic                [        2:0] start_op,
+    input  logic                [  QID_W-1:0] qid,
+    input  logic                [HADDR_W-1:0] base,
+    input  logic                [  QSZ_W-1:0] size,
+    input  logic                [  QID_W-1:0] cqid,
+    input  logic                [        1:0] prio,
+    input  logic                [  VEC_W-1:0] vector,
+    input  logic                              ien,
+    input  logic                [       15:0] nq_sq,      // I/O SQs allocated, 0's based
+    input  logic                [       15:0] nq_cq,
+    output logic                              busy,
+    output logic                              done,
+    output logic                              error,
+    output unv_qop_e                          op,
+    output logic                              done_pulse, // raises the queue command interrupt
 
     // Completion and transfer posts
-    input  logic                   write_clear,   // the post was made in the clear
-    input  logic                   cpl_post,      // CPL_STATUS written
-    input  logic                   xfer_start,    // XFER_CTRL written
-    input  logic [   STATUS_W-1:0] post_status,   // CPL_STATUS, or the direction in bit 0
-    input  logic [  FW_DATA_W-1:0] cpl_handle,
-    input  logic [           31:0] cpl_dw0,
-    input  logic [           31:0] cpl_dw1,
-    input  logic [  FW_DATA_W-1:0] xfer_handle,
-    input  logic [           31:0] xfer_offset,
-    input  logic [     XLEN_W-1:0] xfer_len,
-    input  logic [           31:0] xfer_total,
-           unv_fwcpl_if.fw         fwcpl,
-           unv_fwxfer_if.fw        fwxfer,
-    output logic [            2:0] cpl_result,
-    output logic                   xfer_busy,
-    output logic                   xfer_done,
-    output logic                   xfer_rejected,
-    output unv_status_t            xfer_status,
-    output logic                   xfer_finish,   // pulse, the transfer ended
-    output logic                   stale_valid,   // pulse, a post was rejected
-    output logic [  FW_DATA_W-1:0] stale_handle
+    input  logic                            write_clear,    // the post was made in the clear
+    input  logic                            cpl_post,       // CPL_STATUS written
+    input  logic                            xfer_start,     // XFER_CTRL written
+    input  logic            [ STATUS_W-1:0] post_status,    // CPL_STATUS, or the direction in bit 0
+    input  logic            [FW_DATA_W-1:0] cpl_handle,
+    input  logic            [         31:0] cpl_dw0,
+    input  logic            [         31:0] cpl_dw1,
+    input  logic            [FW_DATA_W-1:0] xfer_handle,
+    input  logic            [         31:0] xfer_offset,
+    input  logic            [   XLEN_W-1:0] xfer_len,
+    input  logic            [         31:0] xfer_total,
+           unv_fwcpl_if.fw                  fwcpl,
+           unv_fwxfer_if.fw                 fwxfer,
+    output logic            [          2:0] cpl_result,
+    output logic                            xfer_busy,
+    output logic                            xfer_done,
+    output logic                            xfer_rejected,
+    output unv_status_t                     xfer_status,
+    output logic                            xfer_finish,    // pulse, the transfer ended
+    output logic                            stale_valid,    // pulse, a post was rejected
+    output logic            [FW_DATA_W-1:0] stale_handle
 );
 
   localparam int unsigned SETTLE_CYCLES = 16;  // a grant in flight reaches sq_busy by then
@@ -116,8 +116,7 @@ module unv_fw_qcfg
     if (!rst_n) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= !ctrl.clear_next &&
-          ((admin_state_d != ADMIN_IDLE) || issue_next);
+      valid_q <= !ctrl.clear_next && ((admin_state_d != ADMIN_IDLE) || issue_next);
     end
   end
 

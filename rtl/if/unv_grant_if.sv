@@ -16,8 +16,12 @@ interface unv_grant_if;
   logic [      7:0] free_land;  // SQEs of landing space returned this cycle
   logic [      7:0] free_ctx;  // contexts returned this cycle
 
-  modport arb(output valid, qid, reserve, count, input ready, done_valid, done_qid, burst,
-              free_tags, free_land, free_ctx);
-  modport fetch(input valid, qid, reserve, count, output ready, done_valid, done_qid, burst,
-                free_tags, free_land, free_ctx);
+  modport arb(
+      output valid, qid, reserve, count,
+      input ready, done_valid, done_qid, burst, free_tags, free_land, free_ctx
+  );
+  modport fetch(
+      input valid, qid, reserve, count,
+      output ready, done_valid, done_qid, burst, free_tags, free_land, free_ctx
+  );
 endinterface

@@ -400,7 +400,7 @@ module unv_irq
       if (out_pop) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
       end
-      out_count_q    <= out_count_next;
+      out_count_q <= out_count_next;
       irqev_ready_q  <= !ctrl.clear_next &&
           ((int'(out_count_next) + int'(send_valid) + 1) <= OutDepth);
       irq_wr_valid_q <= !ctrl.clear_next && (out_count_next != '0);
@@ -467,15 +467,15 @@ module unv_irq
   // TABLE ACCESS FROM BAR0
   // A table access takes its RAM cycles only when no interrupt event holds the table port,
   // so an interrupt raised in the cycle of a table write uses the old entry.
-  logic [BAR0_DATA_W-1:0] mx_old;
-  logic [BAR0_DATA_W-1:0] mx_bytes;
-  logic [BAR0_DATA_W-1:0] mx_pba_word;
-  logic [BAR0_DATA_W-1:0] mx_rsp_q;
-  logic                   req_fire;
+  logic      [BAR0_DATA_W-1:0] mx_old;
+  logic      [BAR0_DATA_W-1:0] mx_bytes;
+  logic      [BAR0_DATA_W-1:0] mx_pba_word;
+  logic      [BAR0_DATA_W-1:0] mx_rsp_q;
+  logic                        req_fire;
 
-  mx_state_e              mx_state_next;
-  logic                   mx_ready_q;
-  logic                   mx_rsp_valid_q;
+  mx_state_e                   mx_state_next;
+  logic                        mx_ready_q;
+  logic                        mx_rsp_valid_q;
 
   assign msix.req_ready = mx_ready_q;
   assign req_fire       = msix.req_valid && msix.req_ready;

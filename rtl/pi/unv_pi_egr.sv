@@ -107,10 +107,10 @@ module unv_pi_egr
   logic [WORD_OFF_W-1:0] next_last_word;
 
   // The ready is a flop of the next state, low in the clear
-  logic egr_ready_q;
-  logic next_valid_next;
-  logic unit_full_next;
-  logic pi_req_full_next;
+  logic                  egr_ready_q;
+  logic                  next_valid_next;
+  logic                  unit_full_next;
+  logic                  pi_req_full_next;
 
   assign egr.ready = egr_ready_q;
   assign unit_push = egr.valid && egr_ready_q;
@@ -274,10 +274,18 @@ module unv_pi_egr
   assign pi_issue = pi_rd_valid_q && egr_pi_rd.req_ready;
   assign pi_req_pop = pi_issue && (pi_second || !pi_req_head.two_words);
   assign pi_used_next = clear ? '0 : pi_used + PiCountW'(pi_issue) - PiCountW'(pi_release);
-  assign pi_req_empty_next = clear || ((pi_req_count + ($clog2(UnitDepth + 1))'(unit_push && pi_fetch) -
-                                        ($clog2(UnitDepth + 1))'(pi_req_pop)) == '0);
-  assign pi_req_full_next = !clear && ((pi_req_count + ($clog2(UnitDepth + 1))'(unit_push && pi_fetch) -
-                                        ($clog2(UnitDepth + 1))'(pi_req_pop)) == ($clog2(UnitDepth + 1))'(UnitDepth));
+  assign pi_req_empty_next = clear || ((pi_req_count + ($clog2(
+      UnitDepth + 1
+  ))'(unit_push && pi_fetch) - ($clog2(
+      UnitDepth + 1
+  ))'(pi_req_pop)) == '0);
+  assign pi_req_full_next = !clear && ((pi_req_count + ($clog2(
+      UnitDepth + 1
+  ))'(unit_push && pi_fetch) - ($clog2(
+      UnitDepth + 1
+  ))'(pi_req_pop)) == ($clog2(
+      UnitDepth + 1
+  ))'(UnitDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -325,8 +333,13 @@ module unv_pi_egr
   );
 
   assign unit_pop = !units_empty && (!head_valid || head_done);
-  assign unit_full_next = !clear && ((units_count + ($clog2(UnitDepth + 1))'(unit_push) -
-                                      ($clog2(UnitDepth + 1))'(unit_pop)) == ($clog2(UnitDepth + 1))'(UnitDepth));
+  assign unit_full_next = !clear && ((units_count + ($clog2(
+      UnitDepth + 1
+  ))'(unit_push) - ($clog2(
+      UnitDepth + 1
+  ))'(unit_pop)) == ($clog2(
+      UnitDepth + 1
+  ))'(UnitDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -635,8 +648,8 @@ module unv_pi_egr
     end else begin
       egr.done_valid <= !clear_next &&
           ((ftl_wr_tvalid && ftl_wr_tready && out_end) || (s2_end && dropping));
-      in_packet      <= in_packet_next;
-      pi_busy        <= tvalid_next || in_packet_next;
+      in_packet <= in_packet_next;
+      pi_busy <= tvalid_next || in_packet_next;
     end
   end
 

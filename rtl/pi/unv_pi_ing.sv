@@ -9,7 +9,7 @@ module unv_pi_ing
     input  logic                                 rst_n,
     input  logic                                 clear,
     input  logic                                 clear_next,
-    input  logic                                 discard_next,  // the FTL abort, a cycle ahead
+    input  logic                                 discard_next,   // the FTL abort, a cycle ahead
            unv_ing_if.pi                         ing,
            unv_blkchk_if.pi                      blkchk,
            unv_bufwr_if.src                      ing_wr,
@@ -101,14 +101,14 @@ module unv_pi_ing
   // READY AND ALLOCATION FLOPS
   // Both come from the next state. During the FTL abort the read stream takes every beat and
   // drops it, and in the clear it takes none.
-  logic discard;  // own copy of the FTL abort
-  logic alloc_valid_q;
-  logic tready_q;
-  logic open_next;
-  logic spare_next;
-  logic skip_next;
-  logic room_next;
-  logic packets_full_next;
+  logic                     discard;  // own copy of the FTL abort
+  logic                     alloc_valid_q;
+  logic                     tready_q;
+  logic                     open_next;
+  logic                     spare_next;
+  logic                     skip_next;
+  logic                     room_next;
+  logic                     packets_full_next;
 
   assign chunk.alloc_valid = alloc_valid_q;
   assign ftl_rd_tready = tready_q;
@@ -123,9 +123,9 @@ module unv_pi_ing
   assign beat_chunk = open ? packet_chunk : spare_chunk;
 
   always_comb begin
-    open_next = open;
+    open_next  = open;
     spare_next = spare_valid;
-    skip_next = skip;
+    skip_next  = skip;
     if (discard || (accept && in_end)) open_next = 1'b0;
     else if (first) open_next = 1'b1;
     if (grant) spare_next = 1'b1;
@@ -148,10 +148,10 @@ module unv_pi_ing
       alloc_valid_q <= 1'b0;
       tready_q      <= 1'b0;
     end else begin
-      open          <= open_next;
-      spare_valid   <= spare_next;
-      skip          <= skip_next;
-      discard       <= discard_next;
+      open <= open_next;
+      spare_valid <= spare_next;
+      skip <= skip_next;
+      discard <= discard_next;
       alloc_valid_q <= !clear_next && !discard_next && !spare_next;
       tready_q      <= !clear_next && (discard_next || skip_next ||
                                        (room_next && (open_next || (spare_next && !packets_full_next))));
@@ -421,10 +421,14 @@ module unv_pi_ing
       .entry_valid(landing_entry_valid_unused)
   );
 
-  assign room_next = clear || ((landing_count + ($clog2(Depth + 1))'(accept) -
-                                ($clog2(Depth + 1))'(queue_pop)) != ($clog2(Depth + 1))'(Depth));
-  assign packets_full_next = !clear &&
-      ((packets_count + 2'(packet_push) - 2'(packet_pop)) == 2'd2);
+  assign room_next = clear || ((landing_count + ($clog2(
+      Depth + 1
+  ))'(accept) - ($clog2(
+      Depth + 1
+  ))'(queue_pop)) != ($clog2(
+      Depth + 1
+  ))'(Depth));
+  assign packets_full_next = !clear && ((packets_count + 2'(packet_push) - 2'(packet_pop)) == 2'd2);
 
   // STAGE 1: BUFFER WRITES
   // The data word and the block's tuple go out on their own ports, and the beat moves on
@@ -460,14 +464,14 @@ module unv_pi_ing
   logic    s1_pi_write_next;
   packet_t s1_packet_new;
 
-  assign data_fire   = wr_valid_q && ing_wr.ready;
-  assign pi_fire     = pi_wr_valid_q && ing_pi_wr.ready;
-  assign s1_pi_write = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
-  assign s1_data_ok  = s1_hold || data_fire;
-  assign s1_pi_ok    = !s1_pi_write || s1_pi_hold || pi_fire;
+  assign data_fire     = wr_valid_q && ing_wr.ready;
+  assign pi_fire       = pi_wr_valid_q && ing_pi_wr.ready;
+  assign s1_pi_write   = PI_EN && s1_packet.cfg.pi_en && s1_beat.blk_end;
+  assign s1_data_ok    = s1_hold || data_fire;
+  assign s1_pi_ok      = !s1_pi_write || s1_pi_hold || pi_fire;
   assign s1_packet_new = packet_empty ? packet_new : packet_head;
-  assign s1_done     = s1_data_ok && s1_pi_ok && !track_full;
-  assign s1_advance  = s1_valid && s1_done && s2_ready;
+  assign s1_done       = s1_data_ok && s1_pi_ok && !track_full;
+  assign s1_advance    = s1_valid && s1_done && s2_ready;
 
   always_comb begin
     s1_valid_next   = s1_valid;
@@ -697,24 +701,24 @@ module unv_pi_ing
   assign report_pop = blk_valid_q && ing.blk_ready;
 
   unv_pi_land u_land (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .clear_next   (clear_next),
-      .data_take    (data_fire),
-      .data_done    (ing_wr.done),
-      .pi_take      (pi_fire),
-      .pi_done      (ing_pi_wr.done),
-      .push         (s1_advance && (s1_piece_end || s1_beat.blk_end)),
-      .push_chunk   (s1_beat.chunk),
-      .push_count   (s1_piece_count),
-      .push_piece   (s1_piece_end),
-      .push_block   (s1_beat.blk_end),
-      .full         (track_full),
-      .land_valid   (blkchk.land_valid),
-      .land_chunk   (blkchk.land_chunk),
-      .land_count   (blkchk.land_count),
-      .report_taken (report_pop),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .clear_next        (clear_next),
+      .data_take         (data_fire),
+      .data_done         (ing_wr.done),
+      .pi_take           (pi_fire),
+      .pi_done           (ing_pi_wr.done),
+      .push              (s1_advance && (s1_piece_end || s1_beat.blk_end)),
+      .push_chunk        (s1_beat.chunk),
+      .push_count        (s1_piece_count),
+      .push_piece        (s1_piece_end),
+      .push_block        (s1_beat.blk_end),
+      .full              (track_full),
+      .land_valid        (blkchk.land_valid),
+      .land_chunk        (blkchk.land_chunk),
+      .land_count        (blkchk.land_count),
+      .report_taken      (report_pop),
       .blocks_landed_next(blocks_landed_next)
   );
 

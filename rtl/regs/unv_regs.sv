@@ -127,9 +127,9 @@ module unv_regs
   endfunction
 
   // OWN CLEAR STATE
-  logic unit_clear;
-  logic unit_clear_start;
-  logic unit_clear_func;
+  logic                        unit_clear;
+  logic                        unit_clear_start;
+  logic                        unit_clear_func;
 
   // WRITE ENGINE
   wstate_e                     w_state_q;
@@ -272,12 +272,12 @@ module unv_regs
                                                   (r_decode == DEC_PBA)) && !mx_valid_q &&
       !(w_beat_q && ((w_decode == DEC_TABLE) || (w_decode == DEC_PBA)));
 
-  rstate_e                   r_state_d;
-  logic                      ar_ready_q;
-  logic                      r_valid_q;
-  logic                      r_last_q;
-  logic                      r_fire;
-  logic    [            7:0] r_left_d;
+  rstate_e       r_state_d;
+  logic          ar_ready_q;
+  logic          r_valid_q;
+  logic          r_last_q;
+  logic          r_fire;
+  logic    [7:0] r_left_d;
 
   assign s_bar0_arready = ar_ready_q;
   assign s_bar0_rvalid = r_valid_q;

@@ -377,14 +377,14 @@ module unv_regs_ctrl
   end
 
   // CONTROLLER STATE TO THE UNITS
-  assign ctrl.iosqes      = cc_q[CC_IOSQES_LSB+:4];
-  assign ctrl.iocqes      = cc_q[CC_IOCQES_LSB+:4];
-  assign ctrl.ams         = cc_q[CC_AMS_LSB+:3];
-  assign ctrl.aqa_asqs    = aqa_q[11:0];
-  assign ctrl.aqa_acqs    = aqa_q[27:16];
-  assign ctrl.asq         = asq_q;
-  assign ctrl.acq         = acq_q;
-  assign ctrl.cc          = cc_q;
-  assign ctrl.csts        = csts;
+  assign ctrl.iosqes   = cc_q[CC_IOSQES_LSB+:4];
+  assign ctrl.iocqes   = cc_q[CC_IOCQES_LSB+:4];
+  assign ctrl.ams      = cc_q[CC_AMS_LSB+:3];
+  assign ctrl.aqa_asqs = aqa_q[11:0];
+  assign ctrl.aqa_acqs = aqa_q[27:16];
+  assign ctrl.asq      = asq_q;
+  assign ctrl.acq      = acq_q;
+  assign ctrl.cc       = cc_q;
+  assign ctrl.csts     = csts;
 
 endmodule

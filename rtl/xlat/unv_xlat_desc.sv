@@ -13,20 +13,20 @@ module unv_xlat_desc
     input logic clear,
 
     // START
-    input logic                    hold,              // no read may start now
-    input logic                    start,
-    input logic        [      1:0] start_mode,
-    input unv_dir_e                start_dir,
-    input logic        [    127:0] start_desc,        // SGL1, inline start
-    input logic        [SlotW-1:0] start_slot,        // first descriptor, fetch and reload
-    input logic        [CountW-1:0] start_left,       // descriptors from start_slot on
-    input logic                    start_in_last,
-    input logic                    start_bad,         // segment address not qword aligned
-    input logic                    start_head_valid,  // reload: the head descriptor as saved
-    input unv_xdesc_e              start_head_kind,
-    input logic        [HADDR_W-1:0] start_head_addr,
-    input logic        [     31:0] start_head_len,
-    input logic        [     31:0] start_pos,         // stream position of the head
+    input logic                     hold,              // no read may start now
+    input logic                     start,
+    input logic       [        1:0] start_mode,
+    input unv_dir_e                 start_dir,
+    input logic       [      127:0] start_desc,        // SGL1, inline start
+    input logic       [  SlotW-1:0] start_slot,        // first descriptor, fetch and reload
+    input logic       [ CountW-1:0] start_left,        // descriptors from start_slot on
+    input logic                     start_in_last,
+    input logic                     start_bad,         // segment address not qword aligned
+    input logic                     start_head_valid,  // reload: the head descriptor as saved
+    input unv_xdesc_e               start_head_kind,
+    input logic       [HADDR_W-1:0] start_head_addr,
+    input logic       [       31:0] start_head_len,
+    input logic       [       31:0] start_pos,         // stream position of the head
 
     // HEAD DESCRIPTOR
     output logic                     head_valid,
@@ -35,7 +35,7 @@ module unv_xlat_desc
     output logic       [HADDR_W-1:0] head_addr,
     output logic       [       31:0] head_len,
     input  logic                     pop,
-    input  logic                     wb,        // the head was partly used
+    input  logic                     wb,          // the head was partly used
     input  logic       [HADDR_W-1:0] wb_addr,
     input  logic       [       31:0] wb_len,
 
@@ -77,12 +77,12 @@ module unv_xlat_desc
   localparam logic [1:0] ModeReload = 2'd2;
 
   typedef struct packed {
-    unv_xdesc_e          kind;
-    logic [HADDR_W-1:0]  addr;
-    logic [31:0]         len;
-    logic [SlotW-1:0]    after_slot;  // the descriptor after this one
-    logic [CountW-1:0]   after_left;  // descriptors left in its segment after this one
-    logic                after_last;  // its segment is a last segment
+    unv_xdesc_e         kind;
+    logic [HADDR_W-1:0] addr;
+    logic [31:0]        len;
+    logic [SlotW-1:0]   after_slot;  // the descriptor after this one
+    logic [CountW-1:0]  after_left;  // descriptors left in its segment after this one
+    logic               after_last;  // its segment is a last segment
   } entry_t;
 
   entry_t entry[ENTRIES];
@@ -186,9 +186,9 @@ module unv_xlat_desc
     read_size <= read_qwords;
   end
 
-  assign list_req = read_ready && !outstanding && !s1_valid && !start && !hold;
+  assign list_req  = read_ready && !outstanding && !s1_valid && !start && !hold;
   assign list_addr = {fetch_page, fetch_qoff, 3'b000};
-  assign list_len = XLEN_W'({read_size, 3'b000});
+  assign list_len  = XLEN_W'({read_size, 3'b000});
 
   // BEAT ASSEMBLY
   // A beat holds four qwords. With the qword held from the last beat, up to five are in
@@ -218,7 +218,7 @@ module unv_xlat_desc
         seq[k] = list_rsp_data[lane*64+:64];
       end
     end
-    seq_count = lane_count + 3'(half_valid);
+    seq_count  = lane_count + 3'(half_valid);
     beat_descs = seq_count[2:1];
   end
 
@@ -373,7 +373,7 @@ module unv_xlat_desc
         end
       end
     end
-    mark_now = |(cand_valid & {1'b1, cand[1].kind == XD_MARK, cand[0].kind == XD_MARK});
+    mark_now = |(cand_valid &{1'b1, cand[1].kind == XD_MARK, cand[0].kind == XD_MARK});
 
     // A length of zero adds nothing, so the sum is selected without the test for it. Only the
     // bits that the position keeps are added, and a longer length is flagged beside them.
@@ -477,28 +477,28 @@ module unv_xlat_desc
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      rd_ptr <= '0;
-      wr_ptr <= '0;
-      count <= '0;
-      marked <= 1'b0;
+      rd_ptr  <= '0;
+      wr_ptr  <= '0;
+      count   <= '0;
+      marked  <= 1'b0;
       stopped <= 1'b1;
     end else if (start) begin
       rd_ptr <= '0;
       if (start_mode == ModeReload) begin
-        wr_ptr <= EntryIdxW'(start_pushes);
-        count <= (EntryIdxW + 1)'(start_pushes);
-        marked <= start_end || (start_head_valid && start_head_kind == XD_MARK);
+        wr_ptr  <= EntryIdxW'(start_pushes);
+        count   <= (EntryIdxW + 1)'(start_pushes);
+        marked  <= start_end || (start_head_valid && start_head_kind == XD_MARK);
         stopped <= start_end || (start_head_valid && start_head_kind == XD_MARK);
       end else begin
-        wr_ptr <= EntryIdxW'(start_bad);
-        count <= (EntryIdxW + 1)'(start_bad);
-        marked <= start_bad;
+        wr_ptr  <= EntryIdxW'(start_bad);
+        count   <= (EntryIdxW + 1)'(start_bad);
+        marked  <= start_bad;
         stopped <= start_bad;
       end
     end else begin
       wr_ptr <= wr_ptr + EntryIdxW'(push_count);
       rd_ptr <= rd_ptr + EntryIdxW'(pop || skip_pop);
-      count <= count + (EntryIdxW + 1)'(push_count) - (EntryIdxW + 1)'(pop || skip_pop);
+      count  <= count + (EntryIdxW + 1)'(push_count) - (EntryIdxW + 1)'(pop || skip_pop);
       if (mark_now) begin
         marked  <= 1'b1;
         stopped <= 1'b1;
@@ -586,10 +586,10 @@ module unv_xlat_desc
           dropping <= 1'b1;
         end
         if (!dropping && !list_rsp_err) begin
-          dec_left <= dec_left - CountW'(beat_descs);
+          dec_left   <= dec_left - CountW'(beat_descs);
           half_valid <= seq_count[0];
-          half_data <= held_qword;
-          half_slot <= {rsp_page, rsp_qoff + 9'(lane_count) - 9'd1};
+          half_data  <= held_qword;
+          half_slot  <= {rsp_page, rsp_qoff + 9'(lane_count) - 9'd1};
         end
       end
 
@@ -623,8 +623,8 @@ module unv_xlat_desc
   logic skip_whole;  // the head ends before the request
 
   assign skip_busy = (skip_state != SK_IDLE);
-  assign trim_len = skip_len - skip_gap;
-  assign trim_low = {1'b0, head_addr[31:0]} + {1'b0, skip_gap};
+  assign trim_len  = skip_len - skip_gap;
+  assign trim_low  = {1'b0, head_addr[31:0]} + {1'b0, skip_gap};
 
   always_comb begin
     skip_pop  = 1'b0;
@@ -647,8 +647,8 @@ module unv_xlat_desc
         SK_IDLE: begin
           if (skip) begin
             skip_state <= SK_GAP;
-            skip_cur <= skip_from;
-            skip_end <= skip_to;
+            skip_cur   <= skip_from;
+            skip_end   <= skip_to;
           end
         end
         SK_GAP: begin

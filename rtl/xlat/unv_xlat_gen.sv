@@ -87,9 +87,9 @@ module unv_xlat_gen
     PH_DATA,
     PH_EXT_PI,
     PH_SEP_PI,
-    PH_SWAP,   // data descriptor back to its walk, metadata walk next
+    PH_SWAP,  // data descriptor back to its walk, metadata walk next
     PH_FLUSH,  // descriptor in use back to its walk, engine told
-    PH_PARK    // descriptors ran out, the engine keeps the rest of the request
+    PH_PARK  // descriptors ran out, the engine keeps the rest of the request
   } phase_e;
 
   phase_e phase;
@@ -214,7 +214,7 @@ module unv_xlat_gen
   // ends a piece. The request is handed back to its engine and offered again once the walk
   // has more, so a slow segment read never holds this generator.
   phase_e phase_after;
-  logic park_now;
+  logic   park_now;
 
   always_comb begin
     phase_after = phase;
@@ -330,7 +330,7 @@ module unv_xlat_gen
             pi_page_left <= 13'd4096;
           end else begin
             pi_addr[11:0] <= pi_addr[11:0] + length[11:0];
-            pi_page_left <= pi_page_left - 13'(length);
+            pi_page_left  <= pi_page_left - 13'(length);
           end
         end
         default: ;
@@ -350,7 +350,7 @@ module unv_xlat_gen
   end
 
   assign wb_addr = {x_page, x_off};
-  assign wb_len = {x_high, x_low};
+  assign wb_len  = {x_high, x_low};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -39,8 +39,8 @@ module unv_xlat_sgl
     // SEGMENT READS, DATA WALK FIRST
     output logic [        1:0] list_req,
     input  logic [        1:0] list_grant,
-    output logic [HADDR_W-1:0] list_addr      [2],
-    output logic [ XLEN_W-1:0] list_len       [2],
+    output logic [HADDR_W-1:0] list_addr     [2],
+    output logic [ XLEN_W-1:0] list_len      [2],
     input  logic [        1:0] list_rsp_valid,
     input  logic [HDATA_W-1:0] list_rsp_data,
     input  logic               list_rsp_last,
@@ -178,13 +178,13 @@ module unv_xlat_sgl
     end
 
     if (state == ST_PREP1) begin
-      data_end <= data_start + 32'(data_len);
+      data_end   <= data_start + 32'(data_len);
       meta_start <= {blk_first[28:0], 3'b000};
     end
 
     if (state == ST_PREP2) begin
       meta_end <= meta_start + {25'd0, nblocks, 3'b000};
-      pi_addr <= {mptr[63:32] + 32'(pi_sum_low[32]) + {29'd0, blk_first[31:29]}, pi_sum_low[31:0]};
+      pi_addr  <= {mptr[63:32] + 32'(pi_sum_low[32]) + {29'd0, blk_first[31:29]}, pi_sum_low[31:0]};
     end
   end
 
@@ -377,12 +377,12 @@ module unv_xlat_sgl
   logic data_ready;
   logic meta_ready;
 
-  assign data_ahead = data_pos > data_start;
+  assign data_ahead  = data_pos > data_start;
   assign data_behind = data_pos < data_start;
-  assign meta_ahead = meta_pos > meta_start;
+  assign meta_ahead  = meta_pos > meta_start;
   assign meta_behind = meta_pos < meta_start;
-  assign data_ready = (decode_pos[0] >= {2'b00, data_end}) || marked[0] || full[0];
-  assign meta_ready = !use_meta || (decode_pos[1] >= {2'b00, meta_end}) || marked[1] || full[1];
+  assign data_ready  = (decode_pos[0] >= {2'b00, data_end}) || marked[0] || full[0];
+  assign meta_ready  = !use_meta || (decode_pos[1] >= {2'b00, meta_end}) || marked[1] || full[1];
 
   always_comb begin
     walk_start = '0;
@@ -397,7 +397,7 @@ module unv_xlat_sgl
     if (state == ST_PREP1 && first_req) begin
       walk_start = 2'b11;
     end else if (state == ST_PREP2 && reload_req) begin
-      walk_start = {use_meta, 1'b1};
+      walk_start   = {use_meta, 1'b1};
       walk_mode[0] = ModeReload;
     end
     // A restart waits for the walk's read in flight, which would land on the new walk

@@ -13,22 +13,22 @@ module unv_xlat_walk
 
     // REQUEST
     input  logic                      start,
-    input  logic                      start_first,      // walker restarts at PRP1
-    input  logic                      start_reload,     // position comes from the context RAM
+    input  logic                      start_first,     // walker restarts at PRP1
+    input  logic                      start_reload,    // position comes from the context RAM
     input  logic        [  CTX_W-1:0] req_ctx,
     input  unv_dir_e                  req_dir,
     input  logic        [CHUNK_W-1:0] req_chunk,
-    input  logic        [       11:0] req_byte_off,     // offset in the first 4 KiB
-    input  logic        [       31:0] req_blk_first,    // first block of the request
-    input  logic        [       32:0] req_lin,          // host linear offset of the request
-    input  logic        [       12:0] req_host_len,     // host bytes of the request
-    input  logic        [       32:0] req_total_host,   // host bytes of the command
-    input  logic        [       32:0] req_pi_low,       // MPTR low word plus the PI offset
+    input  logic        [       11:0] req_byte_off,    // offset in the first 4 KiB
+    input  logic        [       31:0] req_blk_first,   // first block of the request
+    input  logic        [       32:0] req_lin,         // host linear offset of the request
+    input  logic        [       12:0] req_host_len,    // host bytes of the request
+    input  logic        [       32:0] req_total_host,  // host bytes of the command
+    input  logic        [       32:0] req_pi_low,      // MPTR low word plus the PI offset
     input  logic        [ XLEN_W-1:0] req_nbytes,
     input  logic        [HADDR_W-1:0] req_prp1,
     input  logic        [HADDR_W-1:0] req_prp2,
     input  unv_layout_t               req_layout,
-    input  logic        [  SaveW-1:0] reload_state,     // context RAM word, the cycle after start
+    input  logic        [  SaveW-1:0] reload_state,    // context RAM word, the cycle after start
     output logic                      busy,
     output logic                      bound,
     output logic        [  CTX_W-1:0] bound_ctx,
@@ -402,9 +402,9 @@ module unv_xlat_walk
     read_chain <= chain_read;
   end
 
-  assign list_req = read_ready && !outstanding && !err_valid && (state != ST_PREP1);
+  assign list_req  = read_ready && !outstanding && !err_valid && (state != ST_PREP1);
   assign list_addr = {fetch_slot, 3'b000};
-  assign list_len = XLEN_W'({read_size, 3'b000});
+  assign list_len  = XLEN_W'({read_size, 3'b000});
 
   // LIST RESPONSES
   logic [2:0] lane_first;
