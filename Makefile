@@ -15,10 +15,10 @@ LINT_SOURCES_full = -f rtl/unv_full.f
 LINT_SOURCES_pnr = -DUNV_RAM_MACROS -f rtl/unv_models.f -f rtl/unv_pnr.f
 LINT_SOURCES_formal = -f rtl/unv_formal.f
 
-.PHONY: all lint test test-sim elab coverage model formal mutants mutants-ci synth pnr gates clean
+.PHONY: all lint lint-format test test-sim elab coverage model formal mutants mutants-ci synth pnr gates clean
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-format
 
 lint-verilator-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
@@ -26,6 +26,16 @@ lint-verilator-%:
 
 lint-slang-%:
 	slang --quiet -Werror --top $(TOP) $(LINT_SOURCES_$*) -f rtl/unv_chk.f
+
+# Every shipped RTL, interface, model and checker file in Verible's format
+FORMAT_SOURCES = $(sort $(shell find rtl -name '*.sv'))
+
+lint-format:
+	@status=0; for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || \
+	    { echo "not in Verible's format: $$file"; status=1; }; \
+	done; \
+	echo "$(words $(FORMAT_SOURCES)) files checked for format"; exit $$status
 
 # TESTS
 test:
