@@ -5,7 +5,7 @@ The controller is twelve units on one clock (``clk``) with one synchronous activ
 (``rst_n``). They talk through SystemVerilog interfaces in ``rtl/if``, and the shared widths,
 codes and structs are in ``rtl/pkg/unv_pkg.sv``. ``unv_top`` has flat ports only. This note
 describes the units as built and the rules every interface follows. What the outside world
-sees is in the interface specification (``doc/interface.rst``).
+sees is in the interface specification.
 
 Block diagram
 -------------
@@ -40,12 +40,17 @@ partners:
   ``ready``, and the payload holds still until it is taken.
 - A ``*_done`` or ``rsp_valid`` signal is a one-cycle pulse with no backpressure. The receiver
   always takes it, so a requester keeps room for every response it can get.
-- Every output that crosses a unit boundary comes from a flop unless the interface says
-  otherwise. Per-queue arrays in ``unv_qstate_if`` are flop arrays of their only writer.
-  The buffer's ready signals are flops, gated by ``ctrl.clear``, which is itself a flop of
-  unv_regs. The gate keeps the rule that nothing is accepted during a clear without a
-  cycle's delay.
-- While ``ctrl.clear`` is high a unit accepts nothing and issues nothing.
+- Every output that crosses a unit boundary comes from a flop. Per-queue arrays in
+  ``unv_qstate_if`` are flop arrays of their only writer. The one exception inside the
+  block is unv_dma's ``cqe_wr.ready``, an AND of about seven of the unit's flops (two gate
+  levels), kept so that a CQE does not lose a cycle.
+- The sequencer announces every clear a cycle ahead (``clear_next`` and its siblings). Each
+  unit takes the announcement into a clear flop of its own (``unv_clear_stage``), and every
+  ready and valid that must be low while the unit is cleared is a flop loaded from the
+  announcement. While its clear flop is high a unit accepts nothing and issues nothing.
+- Because every unit output leaves from a flop, the unit port budgets in
+  ``syn/unv_top.sdc`` are a fifth of the period before each input and a fifth for each
+  output to leave, which leaves four fifths for the first stage behind an input.
 - A staging-buffer word counts as landed only once the buffer has reported its write in the
   RAM, never when the write is accepted. Host write addresses may leave on acceptance, but
   buffer reads, block reports and chunk releases wait for the report.
@@ -61,13 +66,16 @@ partners:
      - regs to all
      - ``run`` (enabled and ready), ``quiesce`` (reset drain: no new AXI request, no new grant,
        no new FTL command), ``ftl_discard`` (FTL abort in progress: the FTL read stream and
-       completion port take and drop every beat), ``clear`` (soft state cleared, a level held
-       for ``NUM_CTX + 64`` cycles, during which each unit must finish its own clearing),
-       ``gen`` (reset generation, advanced at the end of each clear), ``shutdown`` (CC.SHN set:
-       no new grant, in-flight commands finish, then the FTL flush). Status back: ``dma_busy``,
+       completion port take and drop every beat), ``clear_next`` (the soft state is cleared
+       from the next cycle, a level held for ``NUM_CTX + 64`` cycles, during which each unit
+       must finish its own clearing), ``clear_start_next``, ``clear_func_next``,
+       ``clear_flr_next`` and ``clear_nssr_next`` (the same announcement for the clear's
+       first cycle and its kind), ``gen`` (reset generation, advanced in the cycle that
+       announces a clear and never cleared by one), ``shutdown`` (CC.SHN set: no new grant,
+       in-flight commands finish, then the FTL flush). Status back: ``dma_busy``,
        ``pi_busy``, ``cmd_busy`` (commands a shutdown waits for), ``flush_done``,
-       ``admin_load_done``, ``fetch_cfs``, ``fw_cfs``. The sequencer also asserts ``clear``
-       after ``rst_n``.
+       ``admin_load_done``, ``fetch_cfs``, ``fw_cfs``. The announcement and every unit's
+       clear flop reset active, so ``rst_n`` is followed by a clear.
    * - ``unv_db_if``
      - regs to doorbell
      - One doorbell a transfer. A 64-bit write that covers two doorbells gives two transfers,
@@ -85,19 +93,20 @@ partners:
        delivered head ``sq_head`` (reported in CQEs), and ``grant_*``, a pulse for every
        fetch granted with its SQ, the SQ's CQ and its SQE count. Cpl: CQ tail and phase (advanced when a slot is
        taken), ``cq_credit`` (free slots not promised to a fetched command, saturating at
-       zero) and ``sq_busy`` (the SQ has fetched commands whose CQE write is not issued).
+       zero, which may lag low but never high) and ``sq_busy`` (the SQ has fetched commands whose CQE write is not issued).
    * - ``unv_qbase_if``
      - doorbell to fetch, cpl
      - Base address reads from the queue context RAM, answered in order.
    * - ``unv_grant_if``
      - arb and fetch
-     - A grant names an SQ. Fetch sizes the burst itself (SQEs available, arbitration burst,
-       queue wrap, 4 KiB, max read request, CQ credit, tags, landing space, contexts) and
-       pulses ``done_valid`` with the SQ once the new fetch head is visible in
-       ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ from its
-       grant to its ``done``. ``res_normal``, ``res_reserve`` and ``res_admin`` tell whether
-       at least one SQE fits for a weighted, urgent or admin grant after every grant in
-       flight has taken a full burst.
+     - A grant names an SQ, whether it may use the reserve, and the SQEs of tags, landing
+       space and contexts the arbiter has debited for it (``count``). Fetch sizes the burst
+       within that count (SQEs available, arbitration burst, queue wrap, 4 KiB, max read
+       request, CQ credit) and pulses ``done_valid`` with the SQ once the new fetch head is
+       visible in ``sq_fhead``, also when the burst came out empty. The arbiter masks an SQ
+       from its grant to its ``done``. Fetch returns, from registers, what a grant left
+       unused and what a delivered or dropped burst releases (``free_tags``, ``free_land``,
+       ``free_ctx``), and gives the largest burst (``burst``).
    * - ``unv_rd_if``
      - fetch, xlat to dma
      - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
@@ -106,7 +115,7 @@ partners:
    * - ``unv_sqe_if``
      - fetch to cmd
      - SQEs in SQ order. ``ctx_free`` pulses once for every context returned to the free
-       list, and fetch keeps the context credit count.
+       list, and fetch passes it on to the arbiter's context count.
    * - ``unv_mbox_if``, ``unv_fwcpl_if``, ``unv_fwxfer_if``
      - cmd and fw
      - Commands handed to firmware with their context, completions posted by firmware (the
@@ -206,15 +215,23 @@ Units as built
 
 unv_regs
   The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
-  write over two doorbells into two transfers. Its ready signals are gated by ``rst_n`` so
-  that nothing is taken in a cycle whose state the reset discards. The sequencer walks idle,
-  admin load, run, shutdown, quiesce, abort and clear. Every reset but ``rst_n`` goes through
-  quiesce (settle 8 cycles, then wait for ``dma_busy`` and ``pi_busy`` to be low together),
-  the FTL abort handshake and a clear of ``NUM_CTX + 64`` cycles. An FLR or NSSR that comes
-  during quiesce or abort joins the drain, and one that comes during the clear restarts it
-  with ``clear_start`` pulsed again, so unv_fw sees every clear begin. ``clear_flr`` and
-  ``clear_nssr`` tell unv_fw which reset asked for the clear, for its event. ``rst_n`` starts the
-  sequencer in clear. The drain bound holds only while the units keep the promises that the
+  write over two doorbells into two transfers. BAR0 accepts in every cycle, its readies not
+  gated by the clear, and opens in the first cycle after ``rst_n``. A doorbell counts in the
+  cycle its data beat is taken, and one taken from A to A + N + 1 is dropped without an
+  event (A is the cycle the abort acknowledge is sampled, N is ``NUM_CTX + 64``).
+
+  The sequencer walks idle, admin load, run, shutdown, quiesce, abort and clear. Every reset
+  but ``rst_n`` goes through quiesce (settle 8 cycles, then wait for ``dma_busy`` and
+  ``pi_busy`` to be low together), the FTL abort handshake and a clear of N cycles. It
+  announces the clear in A + 1 and holds ``clear_next`` through A + N, so every unit's clear
+  flop is high from A + 2 to A + N + 1. The reset generation advances in A + 1 and is never
+  cleared by a soft clear, so a firmware post inside the clear is stale. CSTS.RDY reads 0
+  and ``ep_flr_done`` pulses in A + N + 2. An FLR or NSSR that comes during quiesce or abort
+  joins the drain, and one that comes during the clear restarts it with
+  ``clear_start_next`` pulsed again, so unv_fw sees every clear begin. ``clear_flr_next``
+  and ``clear_nssr_next`` tell unv_fw which reset asked for the clear, for its event. The
+  release of ``rst_n`` starts the clear walk without the drain, with the announcement and
+  the clear flops reset active, so no port opens before the walk ends. The drain bound holds only while the units keep the promises that the
   interface specification lists, and the top-level checker asserts each of them. The
   controller registers and the sequencer are in ``unv_regs_ctrl``, which takes the registered
   write beat and the read offset from the slave.
@@ -236,24 +253,35 @@ unv_arb
   and the last stage picks the rest of that group first, then the next group with a
   request, so the order is round robin by SQ ID.
 
-  - A grant is loaded at most every four cycles, and only while the last one has been taken.
-    By then the SQ mask, the CQ hold, the positions and the credits written by the previous
-    grant have reached the group winners, and the fetch unit's room flags count it. Fetch
-    takes a grant every other cycle at most, so this costs nothing at line rate.
+  - A grant is loaded at most every four cycles (``LoadGap``, asserted), and only while the
+    last one has been taken. By then the SQ mask, the CQ hold, the positions and the credits
+    written by the previous grant have reached the group winners. Fetch takes a grant every
+    other cycle at most, so this costs nothing at line rate.
+  - The arbiter keeps the counts of free fetch tags, landing space and contexts that it
+    grants against (DR-20). A grant debits its whole size in the cycle it is loaded, and
+    fetch credits back what the burst left unused and, later, what a delivered or dropped
+    burst releases, which reaches the counts 2 to 3 cycles after the release. Weighted grants
+    leave a reserve of 64 SQEs of landing, two tags and ``NUM_CTX / 64 + NUM_CTX / 16``
+    contexts, urgent grants may use all but the admin share of ``NUM_CTX / 64`` contexts,
+    and admin grants may use everything. The size each class may take is worked out from
+    the counts a cycle old, to keep the debit adders off that path. The four-cycle gap
+    between grants makes this safe, since the sizes then always include the previous debit.
   - A granted SQ is masked until fetch reports its new head. Its CQ is held from the grant
     until four cycles after fetch's done, because unv_cpl's CQ credit shows a burst only
-    then. Together with the room flags this keeps grants from coming back empty.
-  - The room of the grant's class (``res_normal``, ``res_reserve``, ``res_admin``) is read
-    in the cycle the grant is loaded. The older copy in the request stage only steers the
-    class choice. The group stage also registers whether SQ 0 wins, which is what decides
-    between the admin room and the class room, so the load of a grant does not wait for the
-    winner's SQ ID. The group winners of all five classes are found side by side, and the
+    then. Together with the counts this keeps grants from coming back empty.
+  - The room of the grant's class is read in the cycle the grant is loaded. The older copy
+    in the request stage only steers the class choice. The group stage also registers
+    whether SQ 0 wins, which is what decides between the admin room and the class room, so
+    the load of a grant does not wait for the winner's SQ ID. The group winners of all five classes are found side by side, and the
     class choice only selects one set of them.
 
 unv_fetch
   Grant, queue state, burst limits and commit, then the read address. Tags, landing space and
-  contexts are reserved in one commit stage, so back-to-back grants see each other's
-  reservations. The landing buffer holds 128 SQEs, bursts are delivered in grant order, and
+  contexts come with the grant from the arbiter's counts. The commit stage sizes the burst
+  within the grant's count and returns the rest. The new fetch head is written from registers
+  a cycle after the commit, which keeps the burst size off the write enables of every SQ,
+  and ``done_valid`` follows a cycle later too. The SQ stays masked in the arbiter until
+  then. The landing buffer holds 128 SQEs, bursts are delivered in grant order, and
   a burst for a CQ waits three cycles after the previous grant to that CQ, because the CQ
   credit in unv_cpl follows a grant two cycles later.
 
@@ -262,13 +290,10 @@ unv_fetch
     passes the queue's end, so the commit stage takes the distance to the tail, or to the
     end once the tail has wrapped, and the minimum of four. A burst that reaches the queue's
     end is found by an equal compare, and the fetch head then goes to zero.
-  - The room flags for the arbiter count every grant between acceptance and commit as a full
-    burst, so a flag read the cycle after a grant was taken already leaves room for it. A
-    flag means room for at least one SQE, and the commit stage sizes the burst.
-  - A weighted grant may use whatever landing space, tags and contexts lie outside the admin
-    and urgent reserve (64 SQEs of landing, two tags, ``NUM_CTX / 16`` contexts), so it no
-    longer needs the whole landing buffer free for a full burst. Admin grants may also use
-    the admin share of ``NUM_CTX / 64`` contexts.
+  - The credits back to the arbiter leave from registers: at the commit a grant's unused
+    SQEs, and its tag when the burst came out empty, and at release a burst's tag and landing
+    space, with its contexts when it was dropped. Contexts returned by unv_cmd pass through
+    the same register.
   - Read responses are registered before the tag table gives the landing slot, because the
     tag arrives late from the DMA unit's routing. The slot is registered again with the data
     in front of the landing RAM. Delivery of a burst starts the cycle after its last beat is
@@ -277,8 +302,7 @@ unv_fetch
   - The landing read address is a register that steps with each beat read and skips a dropped
     burst. Landing space is taken and freed in grant order, so it always points at the head
     burst without a tag table lookup.
-  - A released burst leaves the landing count one cycle after its release, from registers, so
-    the count reads high for that cycle. The burst's CQ credit is read through a one-hot CQ
+  - The burst's CQ credit is read through a one-hot CQ
     select registered in the queue state stage.
   - The landing buffer, the tag table and in-order delivery are in ``unv_fetch_land``. The
     issue, base and output queues are the shared FIFO.
@@ -403,7 +427,16 @@ unv_cmd
   message register is loaded from the lowest entry whose two states differ, resumes first,
   so every message leaves from flops. The pause is offered in the sixth cycle after the
   first beat that reached the cap. With ``RD_PAUSE_UNITS`` 0 no entry is ever
-  made and the outputs stay idle.
+  made and the outputs stay idle. No pause or resume is offered from the cycle after the
+  abort acknowledge to the last cycle of the clear (asserted).
+
+  The gate's FTL completion port takes one completion every second cycle. Its ready is a
+  flop: high with every beat dropped from the cycle after ``ftl_abort_req`` rises through
+  A + 1, low from A + 2 to A + N + 1, and high again in A + N + 2. A beat taken while beats
+  are dropped never reaches the intake register. ``sqe.ready``, the firmware completion
+  ready and the ingress block ready are flops loaded from the clear announcement. A command
+  loaded into the FTL command register in the cycle before ``quiesce`` rises can still be
+  offered in quiesce's first cycle.
 
   Errors that the hardware completes are fed to the firmware error log. The NSID, SLBA and
   parameter error location of each command are written by context in a 1R1W RAM at delivery
@@ -432,9 +465,11 @@ unv_xlat
   context's list goes back once the context has nothing parked. It is read from the store
   (a 1R1W RAM, with the contexts and links in flops) and enters from the RAM's output
   register as an arrival ahead of the port, which stays closed for that cycle, so one
-  arrival a cycle reaches the parking places. The port's ready depends only on flops of the unit and on the
-  request's direction, so no compare of the request's context reaches unv_cmd, and unv_cmd
-  needs no report of waiting contexts. Firmware transfers take the same path.
+  arrival a cycle reaches the parking places. The compare of a held list's context with the
+  parked requests is registered (``held_alone``), which makes a held list head go back one
+  cycle later. ``xreq.ready`` is a flop, so no compare of the
+  request's context reaches unv_cmd, and unv_cmd needs no report of waiting contexts.
+  Firmware transfers take the same path.
 
   Four PRP walker engines hold eight prefetched list entries each and one list tag each.
   Every list or segment read is sized a cycle before it is asked for, so no dispatch decision
@@ -492,7 +527,7 @@ unv_xlat
   position and the sticky error, and a reload reads the rest of the segment again. The
   metadata walk is not saved: after a reload it starts again at MPTR and skips to its
   place. A request that does not start where the walk stands restarts the walk from SGL1
-  and skips forward.
+  and skips forward. The skip's compares are registered.
 
   Each direction has a segment generator of its own, which emits one segment a cycle, and
   the two take turns at the port a segment at a time, holding a segment on the port until it
@@ -502,11 +537,16 @@ unv_xlat
   used up, and writes the rest of a partly used descriptor back to the walk at the end of
   the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
   with one error segment after the segments made before it. A generator takes a request
-  only while unv_dma's segment queue for its direction has room for a whole unit.
+  only while unv_dma's segment queue for its direction has room for a whole unit. Which
+  generator has the port next is chosen a cycle ahead, and ``seg.valid`` and
+  ``rd.req_valid`` leave from flops.
 
 unv_dma
   Segments arrive in one 32-entry queue for each direction. Each queue tells unv_xlat
-  whether it has room for the 20 segments of an extended-LBA unit.
+  whether it has room for the 20 segments of an extended-LBA unit. The segment port's ready
+  is one flop for both queues, so a queue that fills holds the other direction's segments
+  too. The room flags keep a queue from filling unless both generators start units of one
+  direction together.
 
   The read side joins host-contiguous segments into one read of up to the max read request
   size and lands beats through per-tag leftover bytes, so whole buffer words are written.
@@ -577,7 +617,16 @@ unv_dma
   lands whatever the host side does. Every stored segment is therefore released or dropped
   once its own packet has landed, the store waits on nothing but the read stream, and read
   chunks still drain to posted writes, so the buffer's argument against deadlock holds. A
-  full store only holds up the controller-to-host segment queue.
+  full store only holds up the controller-to-host segment queue. Each stored segment keeps
+  its command's failed flag and its page ends, so the drop decision and the cut need no
+  lookup by context.
+
+  The read splitter works out a new read's cut budget from registers (``acc_cut``), and the
+  landing link of a beat is looked up from registers. Every ready of the unit is a flop
+  loaded from the clear announcement, except ``cqe_wr.ready``, which is an AND of about seven
+  flops of the unit so that a CQE is not held a cycle. R and B ready are low exactly in the
+  clear. R ready is high in the first cycle after it, and B ready too unless four
+  write-error events wait for the event FIFO, which is kept through a clear.
 
 unv_buf
   Four data banks and a PI store, each behind ``unv_ram_sp``, shared by seven ports: the
@@ -585,8 +634,9 @@ unv_buf
   firmware window, and a PI store read and write port of each FTL stream. The PI ports
   reach only the PI store, so the tuples never take a cycle from a stream's data port.
   Consecutive words sit in consecutive banks. Partial words are read, merged and written
-  back, which holds the target for one extra cycle. The chunk allocator offers one chunk a
-  direction at a time.
+  back. The chunk allocator offers one chunk a direction at a time. The seven port readies
+  and both chunk offers are flops loaded with the negated clear announcement, so they are
+  low in every cycle of the clear.
 
   Every port ends in a request queue inside the unit (``unv_buf_reqq``), and the bank
   arbitration, the ordering check and the RAM address and enables are computed from the
@@ -603,8 +653,16 @@ unv_buf
   settles into a rotation with the other streams and sees no conflicts. A landing queue's
   head takes its target in a cycle that no other head asks for. It goes ahead of the other
   heads when the queue is full, or in the cycle after another head waited for a word that
-  the queue holds. Queued requests are still served while ``ctrl.clear`` is high, because
-  they were accepted before it.
+  the queue holds. Queued requests are still served while the unit's clear flop is high,
+  because they were accepted before it.
+
+  A merged word is written back in a cycle in which the bank has no access. A merged landing
+  word that finds the bank in use waits in a held register of the bank, and the slot is
+  forced once it has waited 8 cycles (``HOLD_LIMIT``) or the next partial write reaches
+  merge stage 2. Other partial writes are written back from stage 2 in a forced slot,
+  because their requesters count the report from the pop. The arbiter keeps every access
+  off the held word's row, as for merge stages 1 and 2, so the held word also stays in the
+  ordering check until it is in the RAM.
 
   Acceptance is the ordering point. ``unv_buf_order`` keeps, for each of the 32 queue slots,
   one bit for every other slot that holds an older request to the same word, where at least
@@ -630,22 +688,24 @@ unv_buf
   A requester counts a word as landed only once its write is in the RAM, so the buffer
   reports every write of the landing, FTL ingress and PI ingress ports on the port's
   ``done``, in the cycle the RAM takes it and in the order the port handed the writes over.
-  A full write reaches the RAM in the cycle after its pop and a partial one four cycles
-  after, when the merged word is written back. Each queue keeps its counts due in a
-  four-stage shift register (``unv_buf_done``), and a full write popped behind a partial one
-  is counted together with it, so the counts never pass each other. A full write accepted
-  into an empty queue is reported two cycles after its acceptance. The landing words leave
-  the five target queues in no common order, so each target counts its own writes and a
-  32-entry queue of targets, in landing order, hands the counts back to the port one word a
-  cycle (``unv_buf_land_done``). The landing port's ready also falls while that queue is
+  A full write reaches the RAM in the cycle after its pop and a partial one of the FTL
+  ingress or PI ingress port four cycles after, when the merged word is written back. Each
+  of those queues keeps its counts due in a four-stage shift register (``unv_buf_done``),
+  and a full write popped behind a partial one is counted together with it, so the counts
+  never pass each other. A full write accepted into an empty queue is reported two cycles
+  after its acceptance. The landing words leave the five target queues in no common order,
+  so each target counts its own writes and a 32-entry queue of targets, in landing order,
+  hands the counts back to the port one word a cycle (``unv_buf_land_done``). A full landing
+  word is reported in the cycle after its pop when no merge is ahead of it in its bank. A
+  merge, with the full words behind it, is reported a cycle after its RAM write, five
+  cycles after its pop at the earliest. The landing port's ready also falls while that queue is
   full. The firmware window's writes are not reported, because firmware counts no landed
   words.
 
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
   interleaved 16-word runs against the three other streams, all four busy every cycle. It
-  measures 0.959 words a cycle on the landing port and 0.982 to 0.984 on the others. The
-  landing port now waits when any landing queue is full, where it used to wait only for the
-  queue of its own word. ``buf/buf_stream_alone`` measures each stream alone at 1.000 words
+  measures 0.958 words a cycle on the landing port and 0.983 on each of the others. The
+  landing port waits when any landing queue is full. ``buf/buf_stream_alone`` measures each stream alone at 1.000 words
   a cycle, and ``buf/buf_random`` measures all four consecutive streams at 1.000 each.
 
 unv_pi
@@ -658,7 +718,8 @@ unv_pi
   read on the PI port when the unit is accepted and wait in a four-word queue. A block's
   last beat leaves stage 1 only once its PI word is there, and a word is released after its
   last block. The expected reference tag of each block is stepped at read issue and travels
-  with the beat. Stage 3 takes the unit's settings from a register loaded from the unit
+  with the beat. The increment of its upper half is made a cycle ahead
+  (``a_reftag_upper_current`` asserts that it is current when used). Stage 3 takes the unit's settings from a register loaded from the unit
   queue, checks the host tuple (guard, then application tag, then reference tag, unless the
   escape value is present) or inserts a tuple under PRACT. The first failing block ends the
   packet with the abandon bit, and the rest of the unit is read and dropped. While
@@ -691,14 +752,18 @@ unv_pi
   after that word are taken and dropped until ``tlast``. A one-beat packet can reach stage
   1 in the cycle its settings are read, so its settings are not queued.
 
+  Every handshake of the unit is a flop. The FTL read stream's ready is high with every beat
+  dropped from the cycle after ``ftl_abort_req`` rises through A + 1 and low from A + 2 to
+  A + N + 1. After that it follows the normal rule and waits for a chunk held for the next
+  packet, about two cycles after the buffer grants the first one.
+
 unv_cpl
   An input FIFO, the CQ read stage, the slot stage with forwarding, the outcome and base FIFOs
   and the CQE write, each queue a ``unv_fifo``. The outcome and base FIFOs, the CQE register and
   the interrupt event FIFO are in ``unv_cpl_write``, the wait lists in ``unv_cpl_wait`` and the
   CQ credits and SQ busy counts in ``unv_cpl_credit``. Per-CQ state is read by CQ through AND-OR
   lookups that read zero past the last CQ, each a ``unv_cpl_select``. The SQ busy counts take
-  grants and CQE writes one cycle late, from registered one-hot selects, and the CQ credits
-  take the grant's CQ as fetch names it. A completion that finds the input FIFO empty goes
+  grants and CQE writes one cycle late, from registered one-hot selects. A completion that finds the input FIFO empty goes
   straight to the CQ read stage, and a slot decision whose base is known goes straight to the
   CQE register, so the CQE is requested three cycles after the completion. The base of the CQ
   last read is kept and used without a read. A hint from the gate reads the base of its CQ when
@@ -712,9 +777,26 @@ unv_cpl
   written by the completion ahead of it forwarded. Slots are still taken in the order
   completions arrive, so CQEs to one CQ keep the order in which their commands became ready.
 
+  The CQ credit is kept per event. Each CQ has a signed balance of free slots less the slots
+  promised to fetched commands, and the port reads it clamped at zero. A slot taken lowers
+  both, so only a grant and a head doorbell change the balance, each through one shared
+  read, add and write for the CQ it names. A head change is found by comparing each CQ head
+  with the head last counted (one 16-bit inequality per CQ). The lowest marked CQ is
+  registered, and its old and new heads and size are read, the slots freed worked out and
+  added over four stages, which wait together while a grant to the same CQ holds the last
+  one. A head doorbell therefore reaches ``cq_credit`` four cycles after the head flop, one
+  more for each lower-numbered CQ head written in the same cycle and each cycle of such a
+  wait, and the credit only ever lags low. ``full_q`` is still worked out for every CQ every
+  cycle.
+
+  Every handshake of the unit is a flop, low in every cycle of the clear, and ``cplreq.ready``
+  is high again in the first cycle after it.
+
 unv_irq
   The MSI-X table and PBA in flops, one counter and the aggregation state per vector, a
-  global 100 us tick, and a pending scan across groups of sixteen vectors.
+  global 100 us tick, and a pending scan across groups of sixteen vectors. INTx compares the
+  tail and head of every CQ. Every handshake is a flop, low in every cycle of the clear, and
+  ``irqev.ready`` is high again in the first cycle after it.
 
 unv_fw
   The AXI4-Lite slave serves one access at a time. A chunk window request is held in its own
@@ -723,6 +805,13 @@ unv_fw
   one-port RAM, the event FIFO holds 16 events fed round robin from a register for each source, whose
   ready is that register being empty, and through one more register, and a small sequencer loads
   the admin queue pair through the queue configuration port. Queue commands and the admin
-  load sit in ``unv_fw_qcfg``. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  load sit in ``unv_fw_qcfg``, and so does the posting of completions and transfers.
+
+  The slave takes every transfer, in the clear too. A post counts in the cycle the later of
+  its address and data beats is taken, and is rejected as stale when its register write
+  takes effect in the announcement or the clear, since the generation has advanced by then.
+  In A + 1 a completion that unv_cmd has not yet taken is dropped, and CPL_RESULT and
+  XFER_STATUS return to their reset values. Rejections after that survive the clear and
+  count as stale. The error log is a 16-entry FIFO fed by unv_cmd, and the
   asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
   hardware acts on are plain registers on ``unv_fwcfg_if``.
