@@ -9,7 +9,9 @@ transaction-level model in ``dv/tb``. The FTL model applies a write to its media
 completes it, so a command issued before that completion reads the old data. The list of
 tests is in each folder's ``tests.txt``.
 In every top-level test the testbench also fails on an unknown value on any handshake,
-interrupt or reset output of the top after ``rst_n`` rises. ``make gates`` runs
+interrupt or reset output of the top after ``rst_n`` rises, and on any of the 20 handshake
+outputs of the top that is high in a cycle in which ``rst_n`` is low (the assertion
+``handshakes_in_reset`` in ``tb_top``). ``make gates`` runs
 ``reset_idle``, ``init_sequence`` and ``prp_4k`` on the synthesized reduced build, whose
 registers start unknown.
 
@@ -75,14 +77,14 @@ Top level
        read error, PSDT 11b), ``sgl_stale_segment`` (an SGL write whose data read fails
        while the host holds the read of its next segment for 150,000 cycles, then one-block
        SGL reads with a single descriptor until one gets the write's context at the FTL,
-       checked while the old segment read returns, with the host answering reads of different IDs
-out of order so that the held read holds no other), ``sgl_pieces`` (an 8 KiB write and a
-read of it with 60 descriptors over three segments while the host holds the second segment's
-read for 6,000 cycles, and eight one-block SGL commands of the same direction behind each,
-whose host data reads and completions (writes) or completions (reads) must come before the
-held read returns, while the long command still waits), ``sgl_loop`` (two
-       segments that point at one another end a read and a write with 0/0Dh after at most
-       16 segment reads)
+       checked while the old segment read returns, with the host answering reads of
+       different IDs out of order so that the held read holds no other), ``sgl_pieces`` (an
+       8 KiB write and a read of it with 60 descriptors over three segments while the host
+       holds the second segment's read for 6,000 cycles, and eight one-block SGL commands of
+       the same direction behind each, whose host data reads and completions (writes) or
+       completions (reads) must come before the held read returns, while the long command
+       still waits), ``sgl_loop`` (two segments that point at one another end a read and a
+       write with 0/0Dh after at most 16 segment reads)
    * - protection information
      - ``pi_type1``, ``pi_type2``, ``pi_type3`` (each type on 512 B and 4 KiB formats, in
        extended-LBA and separate layout, PRACT off and on, writes read back and reads of
@@ -212,6 +214,42 @@ held read returns, while the long command still waits), ``sgl_loop`` (two
        write, packet and abort times the run saw, the admin queue registers, a stray FTL
        completion and read beat offered during the clear and not taken, BAR0 and firmware
        reads right after the end, and traffic against the model afterwards.
+   * - clear boundaries
+     - ``clear_bounds_cc``, ``clear_bounds_nssr`` and ``clear_bounds_flr`` check the ports
+       against the table of the interface specification (Enable, shutdown and resets, The
+       clear at the ports). In each reset the FTL model acknowledges the abort in a cycle the
+       test chooses (A), and two rounds make offers in A + 1 and A + N + 1, then in A + 2 and
+       A + N + 2: a BAR0 read of CSTS with a doorbell write to SQ 200, a firmware read of GEN
+       with a completion post, and an FTL completion and read beat of a tag with no command.
+       Each offer must be taken in its own cycle, the FTL beats only outside the clear. GEN
+       must read the new generation at both points, CSTS.RDY must read 0 only in A + N + 2,
+       the doorbell must raise EVT_DB_NO_QUEUE only after the clear, both posts must read
+       rejected as stale and count in ERR_COUNT, and ``ep_flr_done`` must pulse in A + N + 2
+       alone for a function-level reset and never otherwise. A monitor fails the run on a
+       host address from A + 1 until the re-enable, on an FTL command, write or pause valid
+       from A + 1 to A + N + 2, and on an FTL or host R and B ready against the table. The
+       host then enables the controller again and runs commands against the model.
+       ``clear_bounds_shutdown`` makes the same offers at the CC.SHN write, at SHST 01b, in
+       the cycle after the flush, at the flush completion and in the cycle after SHST 10b,
+       with two Writes and two Reads held at the FTL, and each must be taken as in normal
+       operation. ``clear_stale_post`` (DR-19) holds an AER and a Get Log Page over a CC.EN
+       clear and posts a transfer and a completion with their old handles inside the clear
+       and again in A + N + 2. Each must read rejected as stale and count in ERR_COUNT,
+       no host memory may change and no CQE may come, and one new admin command must then
+       complete once. ``clear_late_count`` (DR-20) fills the contexts outside the reserve
+       from four weighted SQs with the FTL holding every completion, then rings two of them
+       together and an urgent SQ 0, 40 or 2,000 cycles later. The urgent fetch must meet the
+       urgent bound with k = 0, the weighted commands may hold no context of the reserve
+       and must have taken their whole share, and no SQE read may exceed a burst, the max
+       read request size or a 4 KiB page. ``clear_walk_start`` and
+       ``clear_walk_start_seed2`` (DR-21) start the design from a random state, write CC.EN
+       during the clear walk after ``rst_n``, and ring two admin commands back to back as soon
+       as CSTS.RDY reads 1, which must not be inside the walk, then an I/O command, all
+       against the model. ``clear_rst_valids`` (DR-22) drops ``rst_n`` in mid-traffic with
+       every input valid and ready driven high, and fails unless some handshake output was
+       high in the cycle before and the ``tb_top`` assertion saw at least 8 cycles of
+       ``rst_n`` low, then brings the controller up again. The tests sit in
+       ``dv/tests/unv_tb_clear_tests.svh``.
    * - fused commands
      - ``fused_two_pairs`` (overlapping pairs on two SQs, exactly one Compare matches and the
        other is issued after the winning Write completes), ``fused_with_writes`` (plain
