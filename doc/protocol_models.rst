@@ -1,11 +1,11 @@
 Queue protocol models
 =====================
 
-We checked the NVMe queue protocol of the controller with two Murphi models before the queue RTL was written, and with a third, of the doorbell path, after that path grew to four cycles.
+Three Murphi models check the NVMe queue protocol of the controller.
 The message model covers what the host and the controller exchange.
 The pipeline model covers the queue-context pipeline of ``unv_doorbell``, ``unv_fetch`` and ``unv_cpl`` cycle by cycle.
 The doorbell model covers the CQ head doorbell path of ``unv_doorbell`` and its forward of a head still in its write stage.
-Both sit in ``dv/model`` and run with ``make model``, which calls ``dv/model/run.sh``.
+All three sit in ``dv/model`` and run with ``make model``, which calls ``dv/model/run.sh``.
 The script generates each verifier with rumur, compiles it with ``-O2 -mcx16`` and runs it.
 It then runs every negative variant and expects each one to fail with its own message.
 It exits non-zero if a model finds an error, a deadlock, a failed liveness property or an unhit cover, or if a variant is not caught.
@@ -102,10 +102,8 @@ The checks:
 - every CQ head doorbell is checked against the head of the newest doorbell of its CQ that passed its check,
 - the newest accepted head lies between the written head and the tail, so no accepted doorbell releases a slot that has not been taken (an invariant).
 
-We first put the four stages and both forwards into the pipeline model, on a machine shared with other jobs.
-With every doorbell on the four stages it had explored 4.1 million states after 740 s without finishing, against 0.97 million states for the whole model before.
-With only CQ heads on the four stages it explored 1.85 million states in 560 s, and its liveness proof then settled about a hundred constraints a second with 1.83 million left.
-Both runs were stopped, so the pipeline model keeps its one-cycle capture, and the path and its forward are checked here on their own.
+The path is checked in a model of its own because the pipeline model does not finish with it.
+With every doorbell on the four stages the pipeline model passed 4.1 million states in 740 s, against 0.97 million for the whole model with one-cycle capture, so the pipeline model keeps the one-cycle capture.
 
 Sizes and results
 -----------------
@@ -142,9 +140,8 @@ Each model runs at the smallest size at which requests collide.
 
 The figures come from ``dv/model/run.sh``, which ``make model`` calls, with two verifier threads on a machine shared with other jobs.
 Each time includes the liveness proof.
-In the earlier run the whole script, variants included, took about six minutes.
-The latest run, after the doorbell model was added, ran while the load average on the 8-core machine stood near 70, and took 992 s with ``MODEL_TIME_LIMIT=2400``.
-A run before it with the script's default limit of 600 s stopped the message model at that limit, during its liveness proof.
+The whole script, variants included, took about six minutes in the earlier run and 992 s in the latest, at a load average near 70 on the 8-core machine.
+Under such a load the message model's liveness proof needs more than the script's default limit of 600 s, so the latest run set ``MODEL_TIME_LIMIT=2400``.
 No model found an error in the design, and every variant was caught.
 Every cover point was hit: both SQs waiting on the full CQ, one SQ with a command running while the next is read, back-to-back completions to one CQ, a tail doorbell captured in the cycle of a grant to that SQ, a CQ head forwarded into the lookup and into the check, and a doorbell rejected right behind an accepted one.
 
@@ -160,8 +157,8 @@ What the models leave out
 - In the pipeline model, at most one of an SQE read return, an FTL completion and a CQE write happens per cycle.
 - The pipeline model writes the SQ tail and CQ head one cycle after capture, where the design takes four cycles, so a head reaches the slot stage three cycles earlier than in the design. A later head only frees slots later, so the model's full check is the less strict one.
 - The doorbell model has no SQ tail doorbells (checked against the queue size only, with no forward), no fetch or completion pipeline (a slot is taken as a free event), no queue create or delete, and no doorbell event to firmware. It does not model two doorbells in one 64-bit write.
-- An earlier message model with 3 contexts, a 3-deep write channel and separate steps for the host's doorbells had explored 40 million states after ten minutes without finishing. It was cut down to the size above.
-- An earlier pipeline model let the host stop draining CQ 0 for good and required that SQ 1 still drains. It took 341 s, so the choice was removed. The invariant that no completion waits for a CQ slot covers the same case, because only a waiting completion holds a context on a full CQ.
+- The message model has 2 contexts and a 2-deep write channel. With 3 contexts, a 3-deep write channel and separate steps for the host's doorbells it passed 40 million states in ten minutes without finishing.
+- In the pipeline model the host never stops draining a CQ for good. The invariant that no completion waits for a CQ slot covers that case, because only a waiting completion holds a context on a full CQ.
 
 Negative variants
 -----------------
