@@ -176,7 +176,8 @@ Performance
   conservative. ``tests/throughput_prp_many`` passes, and the cost is not measured beyond it.
 - The fetch head is written a cycle late, so ``done_valid`` comes a cycle later. The urgent
   fetch takes at worst 20, 153 and 168 cycles with 0, 1 and 3 other urgent SQs, against
-  bounds of 40, 941 and 2,737 (``tests/urgent_bound_0``, ``_1`` and ``_3``).
+  the bounds those runs computed from their host read latency, 40, 941 and 2,737
+  (``tests/urgent_bound_0``, ``_1`` and ``_3``).
 - The arbiter grants at most once every four cycles, and weighted traffic uses at most 64 of
   the 128 SQE landing places, since 64 are the admin and urgent reserve.
 - unv_dma's segment port has one ready for both direction queues, so a queue that fills holds
@@ -383,7 +384,7 @@ Verification
   segment read is held ends its command only after that read returns, and no test measures
   that case.
 - The translation unit testbenches alone did not catch a generator taking another engine's
-  descriptor pops. ``a_one_owner`` now fails on it.
+  descriptor pops. ``a_one_owner`` fails on it.
 - No test covers a weight written while class credits are partly used, an SQ passed over
   without moving its class's position, or the largest queues wrapping. A CQ create while
   CC.IOSQES is 5 is taken without the QCFG_STATUS error that the specification asks for at

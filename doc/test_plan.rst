@@ -459,7 +459,7 @@ depends on the count:
 
 A copy of the tree with the lock table's per-bucket epoch check forced ready
 (``ready[b] = 1'b1`` in the lock unit, so a fused Compare no longer waits for the earlier
-writes in its lock buckets) shows that the FTL model catches a missing write wait, now that
+writes in its lock buckets) shows that the FTL model catches a missing write wait, since
 it applies each write to its media only when it completes that write. It ran in the
 simulator, seed 1, with
 
