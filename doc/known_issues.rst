@@ -37,8 +37,8 @@ Failing tests and proofs
        a doorbell taken with its event and a completion post accepted. A completion post in
        A + 1 or A + 2 reads CPL_RESULT 0, is not counted as stale and leaves a CQE written
        to an unknown host address after the clear. That write is host memory corruption, and
-       a release cannot have it. The unit notes put each boundary where the table does, so
-       whether the sequencer's count or the testbench's A is off by one is not settled.
+       a release cannot have it. Whether the design or the testbench's reading of A is a
+       cycle off is not located.
    * - ``tests/clear_bounds_nssr``
      - As ``tests/clear_bounds_cc``, for NSSR.
    * - ``tests/clear_bounds_flr``
@@ -149,8 +149,8 @@ clock). A base figure is that of the RTL before the registered clear.
      - not measured
      - met
 
-unv_cpl has no reduced-build figure here. ``unv_cpl_credit`` alone at 129 queues has
-+8.4 ps (48,409 cells, 9,422 registers) with per-event credits, against -313 ps (66,353
+unv_cpl has no reduced-build figure here. A synthesis of ``unv_cpl_credit`` alone at 129
+queues (no make target) gives +8.4 ps (48,409 cells, 9,422 registers) with per-event credits, against -313 ps (66,353
 cells, 12,667 registers) before.
 
 Features not built
@@ -158,7 +158,8 @@ Features not built
 
 - The whole reduced build has not been laid out as one. Each unit has been through
   ``make pnr`` on its own, on earlier RTL.
-- MSI and INTx have no top-level test (listed under Planned in the test plan).
+- Top-level tests of interrupt coalescing by threshold and time, MSI and INTx are not
+  written (listed under Planned in the test plan).
 
 Weaknesses
 ----------
