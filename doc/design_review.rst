@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show, each
-with its failing case. A second review of the plan later added six cases, and a review of
-later plan changes six more. This note keeps the result. A test name is ``<folder>/<name>`` as ``make test`` runs it. A proof is a line of
-``dv/formal/proofs.txt`` run by ``make formal``, and a protocol model runs under
-``make model``.
+with its failing case. A second review of the plan later added six cases, a review of later
+plan changes six more, and a review of the registered clear five more. This note keeps the
+result. A test name is ``<folder>/<name>`` as ``make test`` runs it. A proof is a line of
+``dv/formal/proofs.txt`` run by ``make formal``, and a protocol model runs under ``make
+model``.
 
 First review
 ------------
@@ -295,3 +296,67 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
        Compare); ``tests/park_abort_timeout``; ``tests/abort_waiting`` (an Abort of a parked
        write and of a Compare draining with its entry); ``tests/fused_lock_shared`` (an
        Abort of a Compare draining while its bucket holds a write).
+
+Review of the registered clear
+------------------------------
+
+One reviewer read the requirements and the plan's new paragraphs on the clear announced a
+cycle ahead, registered unit outputs and the unit budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 8 28 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-19
+     - Firmware posts a transfer and a completion for an admin context during a CC.EN clear.
+       The firmware slave takes them in the first cycle after the clear, before the reset
+       generation has advanced, so the completion reaches the kept admin CQ with a stale
+       CID.
+     - high
+     - The generation advances in the cycle that announces the clear's start and is never
+       cleared. A post during the clear is rejected as stale, and one after it is checked
+       against the new generation.
+     - ``tests/clear_stale_post`` (posts quoting the old generation in the clear and in its
+       first cycle after: no host memory change, no CQE, the post reads rejected as stale);
+       the sequencer checker's ``a_gen_steps_on_announcement`` and ``a_gen_steps_each_clear``
+       in every top-level run
+   * - DR-20
+     - One burst of landing space is free outside the urgent reserve and two WRR SQs wait.
+       With registered outputs the arbiter grants the second SQ before the fetch unit's
+       debit reaches it, and its SQEs land in the reserve.
+     - high
+     - unv_arb keeps the counts of fetch tags, landing space and contexts, debits a grant's
+       need in the grant cycle and is credited back by the fetch unit on release.
+     - ``tests/clear_late_count``, with the arbiter checker's assertions that a weighted
+       grant never takes from the reserve and that the landing space never overflows in
+       every top-level run; ``tests/urgent_bound_0``, ``_1`` and ``_3``
+   * - DR-21
+     - After ``rst_n`` from a random state, the free list, queue enables and MSI-X masks in
+       RAM hold arbitrary values, and two admin commands draw one context.
+     - high
+     - The release of ``rst_n`` starts the clear walk without the drain. The announcement
+       and every unit's clear flops reset active, so every port stays closed until it ends.
+     - ``tests/clear_walk_start`` and ``tests/clear_walk_start_seed2`` (a random start, two
+       admin commands as soon as the controller is ready, then an I/O command);
+       ``tests/reset_idle``, ``tests/init_random_start``
+   * - DR-22
+     - The block is reset alone. In the first cycle of ``rst_n`` the synchronous flops still
+       hold AWVALID high, the host side takes the AW, and its W beats never come.
+     - low
+     - ``rst_n`` gates every top-level valid as it gates the readies.
+     - ``tests/clear_rst_valids`` (``rst_n`` in mid-traffic), and the testbench's assertion
+       that no handshake output is high while ``rst_n`` is low, in every top-level test
+   * - DR-23
+     - An input with a third of the period before it leaves 1.11 ns to the first flop,
+       against 1.1 ns for a 32-bit add alone.
+     - low
+     - Every unit output comes from a flop, so the budgets are a fifth before each input and
+       a fifth for each output to leave, which leaves four fifths for the first stage.
+     - the synthesis report of paths that cross a unit without a register (``make
+       pnr-synth``); ``make pnr`` on every unit with ``syn/unv_top.sdc`` has not been run on
+       this design

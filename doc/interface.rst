@@ -318,8 +318,9 @@ Every reset but ``rst_n`` runs the same sequence of three phases:
   beats, and an FTL write packet already started finishes too. The controller waits at
   least 8 cycles and then until every outstanding host read has returned its last beat and
   every host write has its response.
-- Abort. ``ftl_abort_req`` rises. Until ``ftl_abort_ack`` the FTL read stream and
-  completion port take every beat (ready held high) and drop it. The acknowledge means
+- Abort. ``ftl_abort_req`` rises. From the next cycle until the cycle after
+  ``ftl_abort_ack`` the FTL read stream and completion port take every beat (ready held
+  high) and drop it. The acknowledge means
   that the FTL will send nothing more for any tag, and it ends every read pause (see Read
   pause).
 - Clear. The soft state is cleared for ``NUM_CTX + 64`` cycles (1,088 at the default
@@ -346,7 +347,7 @@ Let A be the cycle in which ``ftl_abort_ack`` is sampled high while ``ftl_abort_
 high, and N be ``NUM_CTX + 64``. The clear takes cycles A + 2 to A + N + 1, and A + N + 2 is
 the first cycle after it. The table gives what each port does around it. The same holds
 for CC.EN, function-level reset and NSSR. A shutdown runs no clear, and its ports keep
-working as during normal operation.
+working as in normal operation.
 
 .. list-table::
    :header-rows: 1
@@ -357,18 +358,24 @@ working as during normal operation.
      - A + 2, first cycle
      - A + N + 1, last cycle
      - A + N + 2, first cycle after
-   * - FTL read data, FTL completion
+   * - FTL completion
      - ready high, the beat is dropped
      - ready low
      - ready low
      - ready high, the beat is taken as usual
+   * - FTL read data
+     - ready high, the beat is dropped
+     - ready low
+     - ready low
+     - as in normal operation: ready once a chunk is held for the next packet, which takes
+       a few cycles after a clear
    * - FTL command, FTL write data, read pause
      - no valid
      - no valid
      - no valid
      - no valid until a command is fetched
    * - BAR0
-     - as given under BAR0
+     - as given under BAR0, doorbell writes dropped
      - as given under BAR0, doorbell writes dropped
      - as given under BAR0, doorbell writes dropped
      - as given under BAR0, doorbell writes taken as in normal operation
@@ -377,8 +384,8 @@ working as during normal operation.
      - every transfer taken
      - every transfer taken
      - every transfer taken
-   * - firmware completion or transfer post (``FW_CPL_STATUS``, ``FW_XFER_CTRL``)
-     - rejected as stale if it quotes the old generation
+   * - firmware completion or transfer post (CPL_STATUS, XFER_CTRL)
+     - rejected as stale
      - rejected as stale
      - rejected as stale
      - checked against the generation as usual
@@ -386,13 +393,23 @@ working as during normal operation.
      - no new address
      - no new address, ready low on R and B
      - no new address, ready low on R and B
-     - R and B ready, addresses as work arrives
+     - R ready, B ready unless four host write errors wait for firmware, addresses as
+       work arrives
+
+The FTL read stream and completion port take and drop every beat from the cycle after
+``ftl_abort_req`` rises through A + 1. A doorbell counts in the cycle its data beat is taken,
+and one taken from A to A + N + 1 is dropped without an event. A BAR0 register read returns
+the value the register holds in the cycle its address is taken. A firmware post counts in the
+cycle the later of its address and data beats is taken. In A + 1 the firmware unit drops a
+completion that the command unit has not yet taken, and sets CPL_RESULT and XFER_STATUS to
+their reset values. A post rejected during the clear reads as rejected as stale in them
+after it, counts in ERR_COUNT and raises ``EVT_STALE`` as any other.
 
 CSTS.RDY reads 0 from A + N + 2 (CC.EN, NSSR), ``ep_flr_done`` is high in A + N + 2 alone,
-and the reset generation read in ``FW_GEN`` has its new value from A + 1. A clear that
-restarts (an FLR or NSSR during a clear) starts again from its first cycle and the
-generation advances again. After ``rst_n`` the clear takes the first N + 1 cycles after
-``rst_n`` rises, with the same port rules, and the generation stays 0.
+and the reset generation read in GEN has its new value from A + 1, one more than
+before. A clear that restarts (an FLR or NSSR during a clear) starts again from its first
+cycle and the generation advances again. After ``rst_n`` the clear takes the first N + 1
+cycles after ``rst_n`` rises, with the same port rules, and the generation stays 0.
 
 Every handshake output of the block is low in each cycle in which ``rst_n`` is low:
 ``s_bar0_awready``, ``s_bar0_wready``, ``s_bar0_bvalid``, ``s_bar0_arready``,
@@ -1296,7 +1313,7 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 14:0 status field; the write posts the completion
    * - 090h
      - CPL_RESULT
-     - 0 accepted, 1 rejected as stale, 2 busy
+     - bit 0 accepted, bit 1 rejected as stale, bit 2 busy
    * - 0A0h to 0A8h
      - XFER_HANDLE, XFER_OFFSET, XFER_LEN
      - a transfer: the command, the byte offset (a multiple of 4 KiB) and length (4 to
@@ -1306,7 +1323,7 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - bit 0: 0 chunk to host, 1 host to chunk; the write starts it
    * - 0B0h
      - XFER_STATUS
-     - 0 busy, 1 done, 2 rejected as stale, 30:16 status
+     - bit 0 busy, bit 1 done, bit 2 rejected as stale, 30:16 status
    * - 0B4h
      - XFER_TOTAL
      - bytes of the command's whole data transfer (for example NUMD of Get Log Page), which
