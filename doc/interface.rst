@@ -1258,6 +1258,12 @@ Abort
 acknowledge it sends nothing more for any tag and forgets every command and every read
 pause.
 
+The FTL sends a completion or a read packet only for a tag whose command it holds. A beat
+for any other tag is outside the protocol and its outcome is not specified, except in the
+cycles in which the controller drops every beat (from the cycle after ``ftl_abort_req``
+rises through A + 1, see The clear at the ports). The block does not check tags against
+the commands it has issued.
+
 Firmware registers
 ------------------
 
