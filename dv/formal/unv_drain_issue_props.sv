@@ -386,8 +386,9 @@ module unv_drain_issue_props
       h_clear_state : assert (ctrl.clear_next == (seq == 4'd9));
       h_quiesce_state : assert (ctrl.quiesce == seq_draining);
       if (window && since_fall != '0 && !(clear_q && !unit_clear)) begin
-        h_window_draining : assert (seq_draining);
+        h_window_draining : assert (seq_draining || unit_clear);
       end
+      h_unit_clear : assert (!unit_clear || seq == 4'd9 || seq == 4'd0);
     end
   end
 
