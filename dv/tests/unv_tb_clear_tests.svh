@@ -10,12 +10,16 @@ localparam int unsigned CLEAR_PROBE_TAG = CTX_MAX - 1;
 // CLEAR MONITOR
 // A is the first cycle after arming with ftl_abort_req and ftl_abort_ack both high. From A + 1
 // the monitor checks the FTL and host handshake levels of the table in The clear at the ports.
+// The read data ready may rise a few cycles after A + N + 2, once a chunk is held for the next
+// packet. With no command open it must then stay high until a beat is taken.
 bit clear_armed = 1'b0;
 longint unsigned clear_a = 0;
 int unsigned clear_host_addresses = 0;
 int unsigned clear_ftl_valids = 0;
 int unsigned clear_ready_faults = 0;  // FTL completion and read data
 int unsigned clear_host_faults = 0;  // host R and B
+longint unsigned clear_rd_ready_at = 0;  // offset where read data ready first rose after the clear
+bit clear_rd_taken = 1'b0;
 longint unsigned clear_flr_done[$];
 
 always @(posedge clk) begin
@@ -36,10 +40,24 @@ always @(posedge clk) begin
         $display("[%0d] FTL valid at A + %0d (command %b, write %b, pause %b)", cycle, offset,
                  ftl_cmd_valid, ftl_wr_tvalid, ftl_rd_pause_valid);
     end
-    if ((offset == 1 || offset == CLEAR_AFTER) && !(ftl_cpl_ready && ftl_rd_tready)) begin
+    if (offset == 1 && !(ftl_cpl_ready && ftl_rd_tready)) begin
       clear_ready_faults++;
-      $display("[%0d] A + %0d: FTL completion ready %b, read data ready %b, expected both high",
-               cycle, offset, ftl_cpl_ready, ftl_rd_tready);
+      $display("[%0d] A + 1: FTL completion ready %b, read data ready %b, expected both high",
+               cycle, ftl_cpl_ready, ftl_rd_tready);
+    end
+    if (offset == CLEAR_AFTER && !ftl_cpl_ready) begin
+      clear_ready_faults++;
+      $display("[%0d] A + N + 2: FTL completion ready low, expected high", cycle);
+    end
+    if (offset >= CLEAR_AFTER) begin
+      if (ftl_rd_tready && clear_rd_ready_at == 0) clear_rd_ready_at = offset;
+      if (!ftl_rd_tready && clear_rd_ready_at != 0 && !clear_rd_taken) begin
+        clear_ready_faults++;
+        if (clear_ready_faults <= 3)
+          $display("[%0d] A + %0d: FTL read data ready fell with no beat taken since it rose in A + %0d",
+                   cycle, offset, clear_rd_ready_at);
+      end
+      if (ftl_rd_tvalid && ftl_rd_tready) clear_rd_taken = 1'b1;
     end
     if (offset >= 2 && offset <= CLEAR_LAST && (ftl_cpl_ready || ftl_rd_tready)) begin
       clear_ready_faults++;
@@ -68,6 +86,8 @@ task automatic clear_arm();
   clear_ftl_valids = 0;
   clear_ready_faults = 0;
   clear_host_faults = 0;
+  clear_rd_ready_at = 0;
+  clear_rd_taken = 1'b0;
   clear_flr_done.delete();
   clear_armed = 1'b1;
 endtask
@@ -80,6 +100,10 @@ task automatic clear_check_monitor(input string name);
   if (clear_ftl_valids != 0)
     tb_fail($sformatf("%s: FTL command, write or pause valid in %0d cycles from A + 1 to A + N + 2",
                       name, clear_ftl_valids));
+  if (clear_rd_ready_at == 0)
+    tb_fail($sformatf("%s: FTL read data ready never rose after the clear", name));
+  else
+    $display("MEASURE %s read data ready from A + %0d", name, clear_rd_ready_at);
   if (clear_ready_faults != 0)
     tb_fail($sformatf("%s: %0d cycles with an FTL completion or read data ready against the clear's table",
                       name, clear_ready_faults));
@@ -108,7 +132,8 @@ task automatic clear_wait_edge(input longint unsigned at, input string what);
   while (cycle < at) @(negedge clk);
 endtask
 
-// A completion and a read beat of a tag with no command, valid in cycle at alone
+// A completion and a read beat of a tag with no command, valid in cycle at alone. Only a cycle
+// in which every beat is dropped may be given, since the valid is withdrawn after one cycle.
 task automatic clear_ftl_beats(input longint unsigned at, output bit cpl_taken, output bit rd_taken);
   clear_wait_edge(at, "FTL beats");
   force ftl_cpl_valid = 1'b1;
@@ -306,8 +331,9 @@ endtask
 
 // CLEAR BOUNDARIES OF ONE RESET
 // Round 0 offers in A + 1 and A + N + 1, round 1 in A + 2 and A + N + 2. Each offer is a BAR0
-// read of CSTS with a doorbell write, a firmware read of GEN with a completion post, and an FTL
-// completion with a read beat.
+// read of CSTS with a doorbell write and a firmware read of GEN with a completion post. An FTL
+// completion and read beat go in A + 1 of both rounds. In the other cycles the FTL beats would
+// be outside the protocol, so the monitor checks the ready levels there instead.
 task automatic clear_round(input string kind, input int unsigned round);
   unv_tb_cmd log_cmd;
   bit [31:0] old_handle;
@@ -323,10 +349,8 @@ task automatic clear_round(input string kind, input int unsigned round);
   longint unsigned offsets[2];
   longint unsigned at[2];
   clear_offer_t seen[2];
-  bit cpl_taken[2];
-  bit rd_taken[2];
-  bit expect_taken;
-  bit in_clear;
+  bit cpl_taken;
+  bit rd_taken;
   bit flr;
   string name;
   longint unsigned start;
@@ -346,8 +370,9 @@ task automatic clear_round(input string kind, input int unsigned round);
   fw.read(FW_GEN, generation);
   fw.read(FW_ERR_COUNT, count_before);
   new_handle = clear_regen(old_handle, GEN_W'(generation + 1));
-  // an old handle where the generation decides, a new one inside the clear
-  post_handle[0] = round == 0 ? old_handle : new_handle;
+  // new handles from A + 1 to A + N + 1, so only the clear rejects them, and an old one in
+  // A + N + 2, where the generation decides
+  post_handle[0] = new_handle;
   post_handle[1] = round == 0 ? new_handle : old_handle;
   fw.write(FW_CPL_HANDLE, post_handle[0]);
   fw.write(FW_CPL_DW0, 32'd0);
@@ -391,7 +416,7 @@ task automatic clear_round(input string kind, input int unsigned round);
     fork
       clear_offer(at[point], BAR0_CSTS, CLEAR_PROBE_DOORBELL, doorbell_value[point], FW_GEN,
                   FW_CPL_STATUS, 32'd0, seen[point]);
-      clear_ftl_beats(at[point], cpl_taken[point], rd_taken[point]);
+      if (point == 0) clear_ftl_beats(planned + 1, cpl_taken, rd_taken);
     join
     clear_release();
     clear_post_result($sformatf("%s, post at A + %0d", name, offsets[point]), 1'b1);
@@ -407,19 +432,17 @@ task automatic clear_round(input string kind, input int unsigned round);
   while (cycle < clear_a + CLEAR_AFTER + 200) @(posedge clk);
 
   // every offer against the table
+  if (!cpl_taken || !rd_taken)
+    tb_fail($sformatf("%s, A + 1: FTL completion taken %0d and read beat taken %0d, expected both",
+                      name, cpl_taken, rd_taken));
   for (int point = 0; point < 2; point++) begin
     string where;
     where = $sformatf("%s, A + %0d", name, offsets[point]);
-    in_clear = offsets[point] >= 2 && offsets[point] <= CLEAR_LAST;
     clear_check_taken(where, at[point], BAR0_CSTS, CLEAR_PROBE_DOORBELL, FW_GEN, FW_CPL_STATUS,
                       seen[point]);
-    expect_taken = !in_clear;
-    if (cpl_taken[point] != expect_taken || rd_taken[point] != expect_taken)
-      tb_fail($sformatf("%s: FTL completion taken %0d and read beat taken %0d, expected %0d", where,
-                        cpl_taken[point], rd_taken[point], expect_taken));
-    if (seen[point].fw_value[GEN_W-1:0] == generation[GEN_W-1:0])
-      tb_fail($sformatf("%s: GEN reads %0d, the generation before the reset", where,
-                        seen[point].fw_value[GEN_W-1:0]));
+    if (seen[point].fw_value[GEN_W-1:0] != GEN_W'(generation + 1))
+      tb_fail($sformatf("%s: GEN reads %0d, expected %0d, one more than before the reset", where,
+                        seen[point].fw_value[GEN_W-1:0], GEN_W'(generation + 1)));
     if (!flr && seen[point].bar0_value[CSTS_RDY] != (offsets[point] != CLEAR_AFTER))
       tb_fail($sformatf("%s: CSTS reads %h, RDY expected %0d", where, seen[point].bar0_value,
                         offsets[point] != CLEAR_AFTER));
@@ -431,14 +454,12 @@ task automatic clear_round(input string kind, input int unsigned round);
     tb_fail($sformatf("%s: GEN reads %0d, then %0d in the same reset", name, seen[0].fw_value,
                       seen[1].fw_value));
 
-  // doorbells of SQ 200: dropped without an event in the clear, an event after it
+  // doorbells of SQ 200: dropped without an event from A to A + N + 1, an event after it
   clear_pop_events(kinds, values);
   for (int point = 0; point < 2; point++) begin
     bit raised;
     raised = clear_doorbell_event(kinds, values, doorbell_value[point]);
-    if (offsets[point] == 1)
-      $display("%s: the doorbell at A + 1 %s", name, raised ? "raised an event" : "raised no event");
-    else if (raised != (offsets[point] == CLEAR_AFTER))
+    if (raised != (offsets[point] == CLEAR_AFTER))
       tb_fail($sformatf("%s: the doorbell write at A + %0d %s EVT_DB_NO_QUEUE", name, offsets[point],
                         raised ? "raised" : "did not raise"));
   end
