@@ -399,8 +399,9 @@ working as in normal operation.
 The FTL read stream and completion port take and drop every beat from the cycle after
 ``ftl_abort_req`` rises through A + 1. A doorbell counts in the cycle its data beat is taken,
 and one taken from A to A + N + 1 is dropped without an event. A BAR0 register read returns
-the value the register holds in the cycle its address is taken. A firmware post counts in the
-cycle the later of its address and data beats is taken. In A + 1 the firmware unit drops a
+the value the register holds in the cycle after its address is taken, so a CSTS read taken
+in A + N + 1 reads RDY 0. A firmware post counts in the cycle the later of its address and
+data beats is taken. In A + 1 the firmware unit drops a
 completion that the command unit has not yet taken, and sets CPL_RESULT and XFER_STATUS to
 their reset values. A post rejected during the clear reads as rejected as stale in them
 after it, counts in ERR_COUNT and raises ``EVT_STALE`` as any other.

@@ -443,9 +443,10 @@ task automatic clear_round(input string kind, input int unsigned round);
     if (seen[point].fw_value[GEN_W-1:0] != GEN_W'(generation + 1))
       tb_fail($sformatf("%s: GEN reads %0d, expected %0d, one more than before the reset", where,
                         seen[point].fw_value[GEN_W-1:0], GEN_W'(generation + 1)));
-    if (!flr && seen[point].bar0_value[CSTS_RDY] != (offsets[point] != CLEAR_AFTER))
+    // a register read returns the value of the cycle after its address is taken
+    if (!flr && seen[point].bar0_value[CSTS_RDY] != (offsets[point] + 1 < CLEAR_AFTER))
       tb_fail($sformatf("%s: CSTS reads %h, RDY expected %0d", where, seen[point].bar0_value,
-                        offsets[point] != CLEAR_AFTER));
+                        offsets[point] + 1 < CLEAR_AFTER));
     if (flr && offsets[point] == CLEAR_AFTER && seen[point].bar0_value[CSTS_RDY])
       tb_fail($sformatf("%s: CSTS reads %h after the function-level reset", where,
                         seen[point].bar0_value));
