@@ -29,25 +29,6 @@ Failing tests and proofs
    * - ``tests/sgl_segment_hold_read``
      - Passes with seeds 1 and 2. With seed 3 the background reads complete 116 against 123
        (94 %, against 95 %). The cause is not located.
-   * - ``tests/clear_bounds_cc``
-     - Checks each port against the table of the interface specification (Enable, shutdown
-       and resets, The clear at the ports). The run finds the FTL completion and read data
-       ready low in A + 1, host R and B ready through the clear, the FTL completion ready
-       from A + N + 1, read data ready low in A + N + 2, and in A + N + 1 CSTS.RDY reading 0,
-       a doorbell taken with its event and a completion post accepted. A completion post in
-       A + 1 or A + 2 reads CPL_RESULT 0, is not counted as stale and leaves a CQE written
-       to an unknown host address after the clear. That write is host memory corruption, and
-       a release cannot have it. Whether the design or the testbench's reading of A is a
-       cycle off is not located.
-   * - ``tests/clear_bounds_nssr``
-     - As ``tests/clear_bounds_cc``, for NSSR.
-   * - ``tests/clear_bounds_flr``
-     - As ``tests/clear_bounds_cc``, for a function-level reset. ``ep_flr_done`` pulses in
-       A + N + 2 alone, as specified.
-   * - ``tests/clear_stale_post``
-     - Transfer and completion posts made inside the clear count in ERR_COUNT, but read
-       XFER_STATUS 0 and CPL_RESULT 0 instead of rejected as stale, so firmware cannot tell
-       from the status register that the post was refused.
 
 Missed targets
 --------------
@@ -60,20 +41,16 @@ Missed targets
      - bound
      - best figure
      - measured by
-   * - whole-design slack at full size, against the bare 1,667 ps clock and with 10 % of
-       the period held back
+   * - whole-design slack at full size against the bare 1,667 ps clock, every unit
      - 0 ps
-     - ``make synth`` on this RTL: see the README
+     - every unit meets but unv_fetch, -8 ps on its free-tag pick (``u_deliver.tag_free``
+       to itself), after the rounds of cuts before (-9 ps and -40 ps in earlier runs)
      - ``make synth``
-   * - slack of every unit with 10 % of the period held back, reduced build
+   * - whole-design slack at full size with 10 % of the period held back, every unit
      - 0 ps
-     - seven units miss (table below)
-     - ``make pnr-synth``
-   * - slack of unv_dma against the bare clock
-     - 0 ps
-     - about -81 ps (-248 ps with the margin held back) in a synthesis of unv_dma alone,
-       full size not measured because that run ran out of memory
-     - synthesis of the unit alone, no make target
+     - unv_regs, unv_pi and unv_fw meet it, the other nine miss by 26 to 175 ps (table
+       below)
+     - ``make synth``
    * - worst setup and hold slack at WC and BC, each unit laid out
      - 0 ps
      - the layout of this RTL has not been run
@@ -88,70 +65,48 @@ Missed targets
        the Verilator coverage runs (3,593 s)
      - ``.ci/run``
 
-Worst paths of the reduced build with 10 % of the period held back (add 167 ps for the bare
-clock). A base figure is that of the RTL before the registered clear.
+Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the RTL
+of commit ffd9021, with the margin held back (add 167 ps for the bare clock):
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 12 62
+   :widths: 16 14 70
 
    * - unit
      - slack (ps)
-     - base (ps)
      - worst path
    * - unv_fetch
-     - -145.3
-     - -143.1
-     - the delivered-head update, from the output FIFO's read pointer through
-       ``head[out_qid]`` and ``sq_size``, the add and the compare, to ``head[]`` (worse at
-       129 queues)
-   * - unv_cmd
-     - -125
-     - not measured
-     - ``u_data.ch_release`` through the release pick and the event choice to the status
-       table
+     - -175.0
+     - the free-tag pick, ``u_deliver.tag_free`` back into itself
    * - unv_xlat
-     - -125
-     - not measured
-     - ``job_pointer`` through the round-robin job choice and the job data select to
-       ``pi_page_left``
-   * - unv_pi
-     - -98.2
-     - not measured
-     - ingress ``ref_first`` and ``blk`` into ``s2_beat``
-   * - unv_irq
-     - -83
-     - not measured
-     - ``ep_msi_mme`` through the MSI fold mask to the data RAM enable
-   * - unv_arb
-     - -43.4
-     - +115.9
-     - ``class_q`` to ``win_size`` to the ``ctx_free`` adder
-   * - unv_buf
-     - -36.6
-     - -54.1
-     - the held write-back's new ``op_valid`` to ``busy``
+     - -161.9
+     - an SGL walk's skip length to its skip position (``u_sgl.u_data.skip_len`` to ``skip_cur``)
+   * - unv_cpl
+     - -118.3
+     - the slot stage's registers to the CQE data (``s2`` to ``u_write.cqe_wr.data``)
    * - unv_dma
-     - -248 (unit alone)
-     - not measured
-     - ``head_piece`` to the write enables of ``read_link``, ``read_next`` and
-       ``read_piece``
-   * - unv_fw
-     - +4.5
-     - not measured
-     - met
+     - -104.8
+     - the read splitter's page space left to its buffer offset (``u_rd.cur_page_left`` to ``cur_boff``)
+   * - unv_buf
+     - -96.4
+     - unv_dma's source request flag to the merge flags of a bank (``src_rd.req_pi`` to ``port_merging``)
+   * - unv_cmd
+     - -91.9
+     - unv_pi's egress status into the command unit's chunk positions (``egr.done_status`` to ``u_data.ch_pos``)
+   * - unv_arb
+     - -74.8
+     - the arbitration mode to the class pending flags (``wrr_mode`` to ``class_pending_q``)
    * - unv_doorbell
-     - +231.0
-     - -41.3
-     - met
-   * - unv_regs
-     - +263.1
-     - not measured
-     - met
+     - -68.9
+     - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
+   * - unv_irq
+     - -26.2
+     - ``rst_n`` to the aggregation counters (``agg_count_q``)
 
-unv_cpl has no reduced-build figure here. A synthesis of ``unv_cpl_credit`` alone at 129
-queues (no make target) gives +8.4 ps (48,409 cells, 9,422 registers) with per-event credits, against -313 ps (66,353
-cells, 12,667 registers) before.
+Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
+path elsewhere in the unit. unv_cpl's credit unit, rebuilt to update per event, synthesized
+alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against -313 ps with
+66,353 cells and 12,667 registers before (a synthesis of the module alone, no make target).
 
 Features not built
 ------------------
@@ -252,6 +207,12 @@ Performance
 Function
 ^^^^^^^^
 
+- The block does not check FTL tags against the commands it has issued, as the interface
+  specification allows. A completion or read beat for a tag with no command, which a correct
+  FTL never sends, is taken as usual outside the abort: in a run that offered such a
+  completion and read beat in the first cycle after a clear, the context count rose past
+  1,024 and a CQE went to an unknown host address. A check needs a per-context flag in the
+  command gate. Not built.
 - A fused first half waiting at shutdown is dropped only when no SQ has fetched SQEs left to
   deliver. After an SQE read error the failed burst is never delivered, so the host sees
   CSTS.SHST stay at 01b and the shutdown never completes (CSTS.CFS is set). This is a hang,
@@ -405,7 +366,6 @@ Verification
 Flow
 ^^^^
 
-- ``make synth`` on this RTL: see the README.
 - The layout of this RTL has not been run (``make pnr``). Earlier layouts ran on earlier RTL
   with a third of the period on each unit port.
 - The report of paths that enter a unit and leave it without a register (``make
