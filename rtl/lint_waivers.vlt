@@ -58,3 +58,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch*.sv" -match "*empty r
 // unv_grant_if: the contexts returned in one cycle never exceed NUM_CTX, so a build with
 // fewer contexts reads only the low bits of the count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_grant_if.sv" -match "Bits of signal are not used: 'free_ctx'*"
+
+// unv_clear_stage: a unit with no state of its own to clear in the first cycle of a clear, or
+// on a function-level reset alone, leaves those copies of the clear open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*empty reference: 'clear_start'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*" -match "*empty reference: 'clear_func'"

@@ -46,10 +46,6 @@ module unv_doorbell
 
   // CLEAR
   logic clear;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic clear_start;
-  logic clear_func;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   unv_clear_stage u_clear (
       .clk             (clk),
@@ -58,8 +54,8 @@ module unv_doorbell
       .clear_start_next(ctrl.clear_start_next),
       .clear_func_next (ctrl.clear_func_next),
       .clear           (clear),
-      .clear_start     (clear_start),
-      .clear_func      (clear_func)
+      .clear_start     (),
+      .clear_func      ()
   );
 
   // QUEUE CONTEXT FLOPS
