@@ -406,6 +406,7 @@ module unv_irq_order_dma_props
       h_shapes : assert (view_shapes_ok);
       h_cqes_owed : assert (cqes_owed == view_cqes);
       h_messages_owed : assert (messages_owed == view_messages);
+      h_message_open : assert (u_dma.u_wr.irq_open == (!message_held && !u_dma.clear));
       h_watch_cqe : assert (!watch_cqe || watch_cqe_found);
       h_watch_message :
       assert (!watch_message || (watch_message_found &&
