@@ -279,7 +279,8 @@ module unv_regs_tb
 
   always @(posedge clk) begin
     evt.ready <= ($urandom_range(99) >= backpressure);
-    if (evt.valid && evt.ready) begin
+    // Flops hold their start values until the first edge of rst_n, so nothing counts before it
+    if (rst_n && evt.valid && evt.ready) begin
       events.push_back('{evt.kind, int'(evt.qid), int'(evt.data)});
     end
   end
