@@ -61,8 +61,8 @@ Missed targets
      - ``tests/sgl_small_descriptors_cross``
    * - CI on 8 cores
      - about 30 minutes
-     - 66 minutes (3,972 s) on a machine that a synthesis run and a layout shared, set by
-       the Verilator coverage runs (3,593 s)
+     - 48 minutes (2,896 s) in the last run, on a machine that two synthesis runs and
+       other simulations shared, set by the Verilator coverage runs (2,736 s)
      - ``.ci/run``
 
 Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the RTL
@@ -369,9 +369,10 @@ Flow
 - The layout of this RTL has not been run (``make pnr``). Earlier layouts ran on earlier RTL
   with a third of the period on each unit port.
 - The report of paths that enter a unit and leave it without a register (``make
-  pnr-synth``) wrote nothing in its earlier versions because of a scripting fault, so the
-  units were checked for such paths by reading the RTL and by unit-alone timing checks. The
-  unit budgets are not checked against the whole build.
-- CI takes about twice the half-hour target, set by the Verilator coverage runs at ``-O0``.
+  pnr-synth``) lists none for any unit on the RTL of commit ffd9021. It gives one line an
+  endpoint, the worst such path to it, so it shows whether a unit has such a path but not
+  every path. The unit budgets are checked only by a layout, which has not been run.
+- CI takes over half again the half-hour target, set by the Verilator coverage runs at
+  ``-O0``.
   An ``-O1`` build was too slow to compile, and any change to a test group's list of names
   rebuilds every group.
