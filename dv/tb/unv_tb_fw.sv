@@ -323,10 +323,52 @@ module unv_tb_fw
 
     task automatic write(input bit [15:0] addr, input bit [31:0] value,
                          input bit [3:0] strobe = 4'hF);
+      longint unsigned aw_cycle;
+      longint unsigned w_cycle;
+      acquire();
+      offer_write(addr, value, aw_cycle, w_cycle, strobe);
+      busy = 1'b0;
+    endtask
+
+    task automatic read(input bit [15:0] addr, output bit [31:0] value);
+      longint unsigned ar_cycle;
+      acquire();
+      offer_read(addr, ar_cycle, value);
+      read_data = r_data;
+      read_unknown = $isunknown(r_data);
+      busy = 1'b0;
+    endtask
+
+    // Offers at a chosen cycle, called in the half period before it, without waiting for
+    // the bus to be free; write and read take the bus first and then make the same offer
+    task automatic offer_read(input bit [15:0] addr, output longint unsigned ar_cycle,
+                              output bit [31:0] value);
+      int unsigned waited;
+      araddr <= addr;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware read %h: no handshake", addr);
+      end while (!ar_taken);
+      ar_cycle = sample_cycle;
+      arvalid <= 1'b0;
+      rready <= 1'b1;
+      do begin
+        @(sampled);
+        if (++waited > timeout) $fatal(1, "firmware read %h: no data", addr);
+      end while (!r_taken);
+      rready <= 1'b0;
+      value = r_data;
+      if (r_response != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, r_response));
+    endtask
+
+    task automatic offer_write(input bit [15:0] addr, input bit [31:0] value,
+                               output longint unsigned aw_cycle, output longint unsigned w_cycle,
+                               input bit [3:0] strobe = 4'hF);
       bit address_done;
       bit data_done;
       int unsigned waited;
-      acquire();
       awaddr <= addr;
       awvalid <= 1'b1;
       wdata <= value;
@@ -338,91 +380,6 @@ module unv_tb_fw
       while (!(address_done && data_done)) begin
         @(sampled);
         if (++waited > timeout) $fatal(1, "firmware write %h: no handshake", addr);
-        if (aw_taken) begin
-          awvalid <= 1'b0;
-          address_done = 1'b1;
-        end
-        if (w_taken) begin
-          wvalid <= 1'b0;
-          data_done = 1'b1;
-        end
-      end
-
-      bready <= 1'b1;
-      do begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware write %h: no response", addr);
-      end while (!b_taken);
-      bready <= 1'b0;
-      if (b_response != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, b_response));
-      busy = 1'b0;
-    endtask
-
-    task automatic read(input bit [15:0] addr, output bit [31:0] value);
-      int unsigned waited;
-      acquire();
-      araddr <= addr;
-      arvalid <= 1'b1;
-      waited = 0;
-      do begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware read %h: no handshake", addr);
-      end while (!ar_taken);
-      arvalid <= 1'b0;
-
-      rready <= 1'b1;
-      do begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware read %h: no data", addr);
-      end while (!r_taken);
-      rready <= 1'b0;
-      value = r_data;
-      read_data = r_data;
-      read_unknown = $isunknown(r_data);
-      if (r_response != 2'b00) tb_fail($sformatf("firmware read %h: response %0d", addr, r_response));
-      busy = 1'b0;
-    endtask
-
-    // Offers at a chosen cycle, called in the half period before it; the channels are
-    // driven apart and neither waits for the bus to be free
-    task automatic offer_read(input bit [15:0] addr, output longint unsigned ar_cycle,
-                              output bit [31:0] value);
-      int unsigned waited;
-      araddr <= addr;
-      arvalid <= 1'b1;
-      waited = 0;
-      do begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware offered read %h: no handshake", addr);
-      end while (!ar_taken);
-      ar_cycle = sample_cycle;
-      arvalid <= 1'b0;
-      rready <= 1'b1;
-      do begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware offered read %h: no data", addr);
-      end while (!r_taken);
-      rready <= 1'b0;
-      value = r_data;
-      if (r_response != 2'b00) tb_fail($sformatf("firmware offered read %h: response %0d", addr, r_response));
-    endtask
-
-    task automatic offer_write(input bit [15:0] addr, input bit [31:0] value,
-                               output longint unsigned aw_cycle, output longint unsigned w_cycle);
-      bit address_done;
-      bit data_done;
-      int unsigned waited;
-      awaddr <= addr;
-      awvalid <= 1'b1;
-      wdata <= value;
-      wstrb <= 4'hF;
-      wvalid <= 1'b1;
-      address_done = 1'b0;
-      data_done = 1'b0;
-      waited = 0;
-      while (!(address_done && data_done)) begin
-        @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware offered write %h: no handshake", addr);
         if (aw_taken && !address_done) begin
           awvalid <= 1'b0;
           address_done = 1'b1;
@@ -437,10 +394,10 @@ module unv_tb_fw
       bready <= 1'b1;
       do begin
         @(sampled);
-        if (++waited > timeout) $fatal(1, "firmware offered write %h: no response", addr);
+        if (++waited > timeout) $fatal(1, "firmware write %h: no response", addr);
       end while (!b_taken);
       bready <= 1'b0;
-      if (b_response != 2'b00) tb_fail($sformatf("firmware offered write %h: response %0d", addr, b_response));
+      if (b_response != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, b_response));
     endtask
 
     task automatic set_namespace(input int unsigned nsid);
