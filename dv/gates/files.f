@@ -8,6 +8,7 @@ rtl/dma/unv_dma_pkg.sv
 -f rtl/unv_models.f
 
 // TESTBENCH
++define+UNV_GATES
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/unv_tb_pkg.sv

@@ -266,8 +266,11 @@ task automatic test_park_full_list();
   most_parked = 0;
   for (int unsigned step = 0; step < 5000; step++) begin
     @(posedge clk);
+    // The netlist of the gate-level tests keeps no names inside the units
+`ifndef UNV_GATES
     if (dut.u_cmd.u_decode.u_issue.u_wait.used > most_parked)
       most_parked = dut.u_cmd.u_decode.u_issue.u_wait.used;
+`endif
     if (step == 1000) submit(write[1]);
     if (step == 2000) begin
       fused_half(compare[2], 3, OPC_COMPARE, 2'b01, 1, base + 64'd4000, 8);
