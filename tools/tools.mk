@@ -97,10 +97,11 @@ GATE_TESTS ?= reset_idle init_sequence prp_4k
 
 # The testbench sets the feature parameters, which the netlist has built in with every
 # feature on; the copy of the netlist takes them and leaves them unread
+GATE_PARAMS = parameter bit SGL_EN = 1, PI_EN = 1, WRR_EN = 1, parameter int RD_PAUSE_UNITS = 1
 .PHONY: gates
 gates: $(PNR_NETLIST)
 	mkdir -p $(GATES_WORK)
-	sed -e 's/^module unv_top(/module unv_top #(parameter bit SGL_EN = 1, PI_EN = 1, WRR_EN = 1) (/' \
+	sed -e 's/^module unv_top(/module unv_top #($(GATE_PARAMS)) (/' \
 	  $(PNR_NETLIST) > $(GATES_WORK)/unv_top.v
 	grep -q '^module unv_top #(parameter bit SGL_EN' $(GATES_WORK)/unv_top.v
 	@status=0; for test in $(GATE_TESTS); do \
