@@ -20,15 +20,27 @@ Failing tests and proofs
      - Background reads beside two 128 KiB writes of 160 to 224 byte Data Blocks must keep
        95 % of the CQEs they complete alone. They complete 119 against 114 (104 %), 109
        against 114 (95 %) and 109 against 130 (83 %) with seeds 1, 2 and 3 in the simulator.
-       Counters on a copy of the tree show that no read pause was sent in either window, each
-       bank is about 84 % busy beside the writes and 28.5 % of the landing words are partial.
-       With the reads' ports given first claim on every bank, seed 3 reached 94.9 % and the
-       reads' buffer traffic was close to that of the reads alone. About 5 % is therefore lost
-       outside the buffer and the pause stage. The translation unit's SGL walk of the writes'
-       descriptors and the host interface are candidates, not measured.
+       The loss is real on every seed and lies mostly in unv_buf's bank conflicts. Counters
+       on a copy of the tree show the reads' FTL read stream moving 88.6 %, 89.3 % and
+       90.4 % of its beats alone (seeds 1 to 3). The banks are busy in about 85 % of cycles,
+       because about 28 % of the writes' landing words are partial and take a read and a
+       write-back each. The FTL ingress port then waits about 1,000 cycles a window against
+       about 50 alone, with ``ftl_rd_tready`` low as long, and unv_dma's source read port
+       waits about 2,100 cycles against 600. Part of the rest is SQE reads waiting behind
+       the writes' data on the host read channel (168 cycles from submission to unv_cmd
+       against 30, seed 3). No read pause is sent. With unv_buf's source read port given
+       first claim (a copy), the reads reached 98.7 % to 99.5 % of their beats alone, but
+       the writes' beats moved by -12 % to +7 % and the CQE counts gave 88 % to 92 %, so the
+       change was not taken. The count also moves by up to 16 commands with the window's
+       position (see Verification).
    * - ``tests/sgl_segment_hold_read``
-     - Passes with seeds 1 and 2. With seed 3 the background reads complete 116 against 123
-       (94 %, against 95 %). The cause is not located.
+     - Passes with seeds 1 and 2 (99 % both). With seed 3 the background reads complete 116
+       against 123 (94 %, against 95 %). No throughput is lost. Counters on a copy of the tree
+       show the reads' FTL read stream moving as many beats beside the held command as alone
+       (16,519 against 16,524, 16,724 against 16,739 and 16,714 against 16,493 with seeds 1
+       to 3), and no buffer, host or CQE port counter changes between the windows. The
+       shortfall is the window edge. Read CQEs leave in groups of up to 16, and with seed 3
+       a second window starting 500 cycles later counts 131 against the 123 alone.
 
 Missed targets
 --------------
@@ -122,6 +134,15 @@ Weaknesses
 Performance
 ^^^^^^^^^^^
 
+- unv_dma takes a CQE into its ordered queue only while the segment splitter holds no data
+  piece. Under a steady read stream the CQE port is held in about 80 % of cycles, a read's
+  CQE waits about 1,000 of the 2,400 cycles from its submission, and CQEs leave in groups of
+  up to 16. A closed-loop reader therefore sees its FTL stream run dry between groups
+  (counters on a copy of the tree, ``tests/sgl_small_descriptors_cross`` alone, seeds 1 to 3).
+- SQE reads share the host read channel with data reads, and the host model returns ready
+  bursts in random order. Beside two 128 KiB writes of small descriptors an SQE read takes
+  90 to 114 cycles against 7 alone (counters on a copy of the tree,
+  ``tests/sgl_small_descriptors_cross``, seeds 1 to 3).
 - A read with PI on the 512 B format completes in exactly 12 cycles from its FTL completion
   to its CQE address, against a bound of 12, with no margin (``tests/latency_formats``).
 - The CQ credit follows a head doorbell 4 cycles later, one more for each lower-numbered CQ
@@ -337,6 +358,14 @@ Verification
   in 20,000-cycle windows whose edges move the figure by a few commands.
 - ``tests/reset_cc_reenable`` polls CSTS, so it cannot see RDY low for a single cycle. The
   reset tests' drain figures include a few cycles of polling.
+- ``tests/sgl_small_descriptors_cross`` and the ``sgl_segment_hold`` tests count CQEs in
+  20,000-cycle windows. Read CQEs leave in groups of up to 16, so moving a window by 250 to
+  750 cycles changed a count by up to 16 (12 %) in runs with seeds 1 to 3, more than the
+  5 % the tests allow. The alone window starts 3,000 cycles after the load, about one
+  command's latency, so it can also hold CQEs of the warm-up. In a copy of the tree whose
+  unv_buf gives the source read port first claim, ``tests/sgl_segment_hold_read`` failed
+  with all three seeds (87 % to 91 %) while its reads' FTL stream moved more beats beside
+  the held command than alone.
 - The throughput tests' request counts have window-edge effects of a few requests, and
   ``tests/join_reads`` counts against the strict fewest writes.
 - MDTS is not specified for extended-LBA metadata, so the data tests raise it to 256 KiB.
