@@ -1,7 +1,8 @@
 // Overflow, underflow and occupancy checks for every FIFO instance.
 module unv_fifo_chk #(
     parameter int unsigned DEPTH  = 2,
-    parameter int unsigned CountW = 2
+    parameter int unsigned CountW = 2,
+    parameter int unsigned WIDTH  = 8
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -10,7 +11,9 @@ module unv_fifo_chk #(
     input logic              pop,
     input logic              empty,
     input logic              full,
-    input logic [CountW-1:0] count
+    input logic [CountW-1:0] count,
+    input logic [ WIDTH-1:0] head,
+    input logic [ WIDTH-1:0] head_entry  // the entry at the read pointer
 );
 
   default clocking cb @(posedge clk);
@@ -51,18 +54,26 @@ module unv_fifo_chk #(
   )))
   else $error("FIFO count moved by more than its push and pop");
 
+  // HEAD
+  a_head_is_entry :
+  assert property (!empty |-> head === head_entry)
+  else $error("FIFO head differs from the entry at its read pointer");
+
 endmodule
 
 bind unv_fifo unv_fifo_chk #(
     .DEPTH (DEPTH),
-    .CountW(CountW)
+    .CountW(CountW),
+    .WIDTH (WIDTH)
 ) fifo_chk (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
-    .push (push),
-    .pop  (pop),
+    .push(push),
+    .pop(pop),
     .empty(empty),
-    .full (full),
-    .count(count)
+    .full(full),
+    .count(count),
+    .head(head),
+    .head_entry(mem[read_ptr])
 );

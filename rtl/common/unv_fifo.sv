@@ -2,6 +2,7 @@
 module unv_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2,  // a power of two
+    parameter bit HEAD_REG = 1'b0,  // head from a register, for a head that leaves the unit
     localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
@@ -31,7 +32,6 @@ module unv_fifo #(
     end
   end
 
-  assign head = mem[read_ptr];
   assign empty = (count == '0);
   assign count_next = count + CountW'(push) - CountW'(pop);
 
@@ -40,6 +40,28 @@ module unv_fifo #(
     if (push) begin
       mem[write_ptr] <= push_data;
     end
+  end
+
+  // HEAD
+  // The registered head is loaded from the entry behind the popped one, or from the push when
+  // that entry is the one being written.
+  if (HEAD_REG) begin : g_head_reg
+    logic [WIDTH-1:0] head_q;
+    logic [ PtrW-1:0] next_ptr;
+
+    assign next_ptr = (DEPTH > 1) ? read_ptr + PtrW'(1) : '0;
+
+    always_ff @(posedge clk) begin
+      if (push && ((count == '0) || (pop && (count == CountW'(1))))) begin
+        head_q <= push_data;
+      end else if (pop) begin
+        head_q <= mem[next_ptr];
+      end
+    end
+
+    assign head = head_q;
+  end else begin : g_head_mux
+    assign head = mem[read_ptr];
   end
 
   // POINTERS
