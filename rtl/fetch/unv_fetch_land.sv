@@ -244,7 +244,8 @@ module unv_fetch_land
 
   unv_fifo #(
       .WIDTH($bits(out_t)),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_out (
       .clk        (clk),
       .rst_n      (rst_n),
