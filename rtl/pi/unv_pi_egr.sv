@@ -251,7 +251,8 @@ module unv_pi_egr
 
   unv_fifo #(
       .WIDTH($bits(pi_req_t)),
-      .DEPTH(UnitDepth)
+      .DEPTH(UnitDepth),
+      .HEAD_REG(1'b1)
   ) u_pi_req (
       .clk        (clk),
       .rst_n      (rst_n),

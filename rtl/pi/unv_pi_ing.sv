@@ -542,11 +542,19 @@ module unv_pi_ing
   localparam int unsigned Slots = HDATA_W / PI_W;
 
   logic [PI_W-1:0] word_tuples[Slots];
+  logic [Slots-1:0] s1_slot;  // the beat's block slot, one-hot, to spread the select's load
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        s1_slot[slot] <= (queue_head.blk[1:0] == 2'(slot));
+      end
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      ing_pi_wr.data[slot*PI_W+:PI_W] = (s1_beat.blk[1:0] == 2'(slot)) ? host_tuple :
-          word_tuples[slot];
+      ing_pi_wr.data[slot*PI_W+:PI_W] = s1_slot[slot] ? host_tuple : word_tuples[slot];
     end
   end
 
@@ -732,7 +740,8 @@ module unv_pi_ing
 
   unv_fifo #(
       .WIDTH($bits(report_t)),
-      .DEPTH(ReportDepth)
+      .DEPTH(ReportDepth),
+      .HEAD_REG(1'b1)
   ) u_reports (
       .clk        (clk),
       .rst_n      (rst_n),
