@@ -245,7 +245,8 @@ module unv_cpl_write
 
   unv_fifo #(
       .WIDTH($bits(irq_t)),
-      .DEPTH(IrqDepth)
+      .DEPTH(IrqDepth),
+      .HEAD_REG(1'b1)
   ) u_irq (
       .clk        (clk),
       .rst_n      (rst_n),
