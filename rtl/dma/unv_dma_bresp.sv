@@ -74,7 +74,8 @@ module unv_dma_bresp
   // Kept through a clear, so an error answered during the drain still reaches firmware
   unv_fifo #(
       .WIDTH(32),
-      .DEPTH(4)
+      .DEPTH(4),
+      .HEAD_REG(1'b1)
   ) u_evt (
       .clk(clk),
       .rst_n(rst_n),
