@@ -501,9 +501,27 @@ module unv_doorbell
     end
   end
 
+  // The head is a register of its own, loaded from the entry behind the popped one, or from
+  // the push when that entry is the one being written
+  event_t evt_head_q;
+  logic [EventPtrWidth-1:0] evt_next_ptr;
+  logic evt_head_new;
+
+  assign evt_next_ptr = evt_rd_ptr_q + 1'b1;
+  assign evt_head_new = (evt_count_q == '0) ||
+      (evt_pop && (evt_count_q == (EventPtrWidth + 1)'(1)));
+
+  always_ff @(posedge clk) begin
+    if (evt_push_q && evt_head_new) begin
+      evt_head_q <= evt_new_q;
+    end else if (evt_pop) begin
+      evt_head_q <= evt_mem[evt_next_ptr];
+    end
+  end
+
   assign evt.valid = evt_valid_q;
-  assign evt.kind  = evt_mem[evt_rd_ptr_q].kind;
-  assign evt.qid   = evt_mem[evt_rd_ptr_q].qid;
-  assign evt.data  = evt_mem[evt_rd_ptr_q].data;
+  assign evt.kind  = evt_head_q.kind;
+  assign evt.qid   = evt_head_q.qid;
+  assign evt.data  = evt_head_q.data;
 
 endmodule
