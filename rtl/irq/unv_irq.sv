@@ -413,9 +413,26 @@ module unv_irq
     end
   end
 
+  // The head is a register of its own, loaded from the entry behind the popped one, or from
+  // the push when that entry is the one being written
+  message_t out_head_q;
+  logic [OutPtrWidth-1:0] out_next_ptr;
+  logic out_head_new;
+
+  assign out_next_ptr = out_rd_ptr_q + 1'b1;
+  assign out_head_new = (out_count_q == '0) || (out_pop && (out_count_q == (OutPtrWidth + 1)'(1)));
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q && out_head_new) begin
+      out_head_q <= s1_message;
+    end else if (out_pop) begin
+      out_head_q <= out_mem[out_next_ptr];
+    end
+  end
+
   assign irq_wr.valid = irq_wr_valid_q;
-  assign irq_wr.addr  = out_mem[out_rd_ptr_q].addr;
-  assign irq_wr.data  = 128'(out_mem[out_rd_ptr_q].data);
+  assign irq_wr.addr  = out_head_q.addr;
+  assign irq_wr.data  = 128'(out_head_q.data);
   assign irq_wr.len   = 5'(MessageBytes);
 
   // PER-VECTOR UPDATES
