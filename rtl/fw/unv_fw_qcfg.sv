@@ -121,47 +121,62 @@ module unv_fw_qcfg
   end
 
   // QUEUE CONTEXT WRITES
-  always_comb begin
-    qcfg.valid = valid_q;
-    qcfg.op = op;
-    qcfg.qid = qid;
-    qcfg.base = base;
-    qcfg.qsize = size;
-    qcfg.cqid = cqid;
-    qcfg.prio = prio;
-    qcfg.vector = vector;
-    qcfg.ien = ien;
-    if (admin_state == ADMIN_SQ) begin
-      qcfg.op = QOP_CREATE_SQ;
-      qcfg.qid = '0;
-      qcfg.base = admin_sq_base;
-      qcfg.qsize = admin_sq_size;
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
-    end else if (admin_state == ADMIN_CQ) begin
-      qcfg.op = QOP_CREATE_CQ;
-      qcfg.qid = '0;
-      qcfg.base = admin_cq_base;
-      qcfg.qsize = admin_cq_size;
-      qcfg.cqid = '0;
-      qcfg.prio = '0;
-      qcfg.vector = '0;
-      qcfg.ien = 1'b1;
+  // The fields leave from registers, loaded with what the next cycle offers: the admin queue
+  // being loaded, else the firmware's arguments.
+  logic                   admin_take;
+  logic     [HADDR_W-1:0] admin_sq_base_d;
+  logic     [HADDR_W-1:0] admin_cq_base_d;
+  logic     [  QSZ_W-1:0] admin_sq_size_d;
+  logic     [  QSZ_W-1:0] admin_cq_size_d;
+  unv_qop_e               op_d;
+
+  assign admin_take = ctrl.admin_load && (admin_state == ADMIN_IDLE);
+  assign admin_sq_base_d = admin_take ? ctrl.asq : admin_sq_base;
+  assign admin_cq_base_d = admin_take ? ctrl.acq : admin_cq_base;
+  assign admin_sq_size_d = admin_take ? QSZ_W'(ctrl.aqa_asqs) : admin_sq_size;
+  assign admin_cq_size_d = admin_take ? QSZ_W'(ctrl.aqa_acqs) : admin_cq_size;
+  assign op_d = take ? new_op : op;
+
+  always_ff @(posedge clk) begin
+    qcfg.op <= op_d;
+    qcfg.qid <= qid;
+    qcfg.base <= base;
+    qcfg.qsize <= size;
+    qcfg.cqid <= cqid;
+    qcfg.prio <= prio;
+    qcfg.vector <= vector;
+    qcfg.ien <= ien;
+    if (admin_state_d == ADMIN_SQ) begin
+      qcfg.op <= QOP_CREATE_SQ;
+      qcfg.qid <= '0;
+      qcfg.base <= admin_sq_base_d;
+      qcfg.qsize <= admin_sq_size_d;
+      qcfg.cqid <= '0;
+      qcfg.prio <= '0;
+      qcfg.vector <= '0;
+      qcfg.ien <= 1'b1;
+    end else if (admin_state_d == ADMIN_CQ) begin
+      qcfg.op <= QOP_CREATE_CQ;
+      qcfg.qid <= '0;
+      qcfg.base <= admin_cq_base_d;
+      qcfg.qsize <= admin_cq_size_d;
+      qcfg.cqid <= '0;
+      qcfg.prio <= '0;
+      qcfg.vector <= '0;
+      qcfg.ien <= 1'b1;
     end
   end
+
+  assign qcfg.valid = valid_q;
 
   // ADMIN LOAD
   // The admin queue registers are copied at the load pulse, so that no path runs from the
   // register unit through this one to the queue units.
   always_ff @(posedge clk) begin
-    if (ctrl.admin_load && admin_state == ADMIN_IDLE) begin
-      admin_sq_base <= ctrl.asq;
-      admin_cq_base <= ctrl.acq;
-      admin_sq_size <= QSZ_W'(ctrl.aqa_asqs);
-      admin_cq_size <= QSZ_W'(ctrl.aqa_acqs);
-    end
+    admin_sq_base <= admin_sq_base_d;
+    admin_cq_base <= admin_cq_base_d;
+    admin_sq_size <= admin_sq_size_d;
+    admin_cq_size <= admin_cq_size_d;
   end
 
   always_comb begin
