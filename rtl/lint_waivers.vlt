@@ -55,6 +55,11 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/arb/unv_arb.sv" -match "*empty refere
 // are never looked into
 lint_off -rule PINCONNECTEMPTY -file "*rtl/fetch/unv_fetch*.sv" -match "*empty reference: '*'"
 
+// unv_fifo: the translation unit's segment queue of two is never looked into
+lint_off -rule PINCONNECTEMPTY -file "*rtl/xlat/unv_xlat.sv" -match "*empty reference: 'count'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/xlat/unv_xlat.sv" -match "*empty reference: 'entries'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/xlat/unv_xlat.sv" -match "*empty reference: 'entry_valid'"
+
 // unv_grant_if: the contexts returned in one cycle never exceed NUM_CTX, so a build with
 // fewer contexts reads only the low bits of the count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/unv_grant_if.sv" -match "Bits of signal are not used: 'free_ctx'*"

@@ -475,7 +475,6 @@ module unv_xlat
 
   // SEGMENT GENERATORS
   logic [1:0] out_valid;
-  logic [1:0] out_valid_next;
   logic [1:0] out_ready;
   logic [CTX_W-1:0] out_ctx[2];
   unv_dir_e out_dir[2];
@@ -549,7 +548,6 @@ module unv_xlat
         .park_pi_boff  (gen_park_pi_boff[d]),
         .park_pi_addr  (gen_park_pi_addr[d]),
         .seg_valid     (out_valid[d]),
-        .seg_valid_next(out_valid_next[d]),
         .seg_ready     (out_ready[d]),
         .seg_ctx       (out_ctx[d]),
         .seg_dir       (out_dir[d]),
@@ -566,41 +564,88 @@ module unv_xlat
   end
 
   // SEGMENT PORT
-  // The generators take turns a segment at a time. A segment offered and not taken stays on
-  // the port, so the choice is held until it goes. The choice is made a cycle ahead from the
-  // generators' next valids, so the port is a register and a 2:1 select.
-  logic out_pick;
-  logic out_turn;
-  logic out_turn_next;
-  logic out_pick_next;
+  // The generators take turns a segment at a time into a two-entry queue whose head is a
+  // register, so the port leaves from flops. The queue empties at the clear's announcement,
+  // so the valid is low from the clear's first cycle.
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    unv_dir_e           dir;
+    logic [HADDR_W-1:0] haddr;
+    logic [XLEN_W-1:0]  len;
+    unv_seg_target_e    target;
+    logic [CHUNK_W-1:0] chunk;
+    logic [11:0]        boff;
+    logic               last;
+    logic               more;
+    logic               err;
+    unv_status_t        status;
+  } seg_t;
 
-  assign out_ready[0] = seg.ready && !out_pick;
-  assign out_ready[1] = seg.ready && out_pick;
-  assign out_turn_next = (seg.valid && seg.ready) ? !out_pick : out_turn;
-  assign out_pick_next = (seg.valid && !seg.ready) ? out_pick :
-      ((out_valid_next == 2'b11) ? out_turn_next : out_valid_next[1]);
+  seg_t out_in;
+  seg_t out_head;
+  logic out_turn;
+  logic out_side;
+  logic out_push;
+  logic out_empty;
+  logic out_full;
+
+  assign out_side = (out_valid == 2'b11) ? out_turn : out_valid[1];
+  assign out_push = |out_valid && !out_full;
+  assign out_ready[0] = !out_full && !out_side;
+  assign out_ready[1] = !out_full && out_side;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       out_turn <= 1'b0;
-      out_pick <= 1'b0;
-    end else begin
-      out_turn <= out_turn_next;
-      out_pick <= out_pick_next;
+    end else if (out_push) begin
+      out_turn <= !out_side;
     end
   end
 
-  assign seg.valid  = out_valid[out_pick];
-  assign seg.ctx    = out_ctx[out_pick];
-  assign seg.dir    = out_dir[out_pick];
-  assign seg.haddr  = out_haddr[out_pick];
-  assign seg.len    = out_len[out_pick];
-  assign seg.target = out_target[out_pick];
-  assign seg.chunk  = out_chunk[out_pick];
-  assign seg.boff   = out_boff[out_pick];
-  assign seg.last   = out_last[out_pick];
-  assign seg.more   = out_more[out_pick];
-  assign seg.err    = out_err[out_pick];
-  assign seg.status = out_status[out_pick];
+  always_comb begin
+    out_in.ctx    = out_ctx[out_side];
+    out_in.dir    = out_dir[out_side];
+    out_in.haddr  = out_haddr[out_side];
+    out_in.len    = out_len[out_side];
+    out_in.target = out_target[out_side];
+    out_in.chunk  = out_chunk[out_side];
+    out_in.boff   = out_boff[out_side];
+    out_in.last   = out_last[out_side];
+    out_in.more   = out_more[out_side];
+    out_in.err    = out_err[out_side];
+    out_in.status = out_status[out_side];
+  end
+
+  unv_fifo #(
+      .WIDTH   ($bits(seg_t)),
+      .DEPTH   (2),
+      .HEAD_REG(1'b1)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear || ctrl.clear_next),
+      .push       (out_push),
+      .push_data  (out_in),
+      .pop        (seg.valid && seg.ready),
+      .head       (out_head),
+      .empty      (out_empty),
+      .full       (out_full),
+      .count      (),
+      .entries    (),
+      .entry_valid()
+  );
+
+  assign seg.valid  = !out_empty;
+  assign seg.ctx    = out_head.ctx;
+  assign seg.dir    = out_head.dir;
+  assign seg.haddr  = out_head.haddr;
+  assign seg.len    = out_head.len;
+  assign seg.target = out_head.target;
+  assign seg.chunk  = out_head.chunk;
+  assign seg.boff   = out_head.boff;
+  assign seg.last   = out_head.last;
+  assign seg.more   = out_head.more;
+  assign seg.err    = out_head.err;
+  assign seg.status = out_head.status;
 
 endmodule

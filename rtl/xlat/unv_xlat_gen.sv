@@ -63,7 +63,6 @@ module unv_xlat_gen
 
     // SEGMENTS
     output logic                          seg_valid,
-    output logic                          seg_valid_next,
     input  logic                          seg_ready,
     output logic            [  CTX_W-1:0] seg_ctx,
     output unv_dir_e                      seg_dir,
@@ -423,6 +422,8 @@ module unv_xlat_gen
   // OUTPUT REGISTER
   logic seg_discard;
   assign seg_discard = x_phase && (x_kind == XD_BUCKET);
+
+  logic seg_valid_next;
 
   assign seg_valid_next = !clear_next && (out_free ? step : seg_valid);
 
