@@ -40,15 +40,17 @@ partners:
   ``ready``, and the payload holds still until it is taken.
 - A ``*_done`` or ``rsp_valid`` signal is a one-cycle pulse with no backpressure. The receiver
   always takes it, so a requester keeps room for every response it can get.
-- Every output that crosses a unit boundary comes from a flop. Per-queue arrays in
-  ``unv_qstate_if`` are flop arrays of their only writer. The one exception inside the
-  block is unv_dma's ``cqe_wr.ready``, an AND of about seven of the unit's flops (two gate
-  levels), kept so that a CQE does not lose a cycle.
+- Every output that crosses a unit boundary comes from the unit's own flops, directly or
+  through a few gates (a two-way select, a byte swap), and never from an input of the unit.
+  FIFO heads that leave a unit are registers (``unv_fifo`` with ``HEAD_REG``). Per-queue
+  arrays in ``unv_qstate_if`` are flop arrays of their only writer. unv_dma's
+  ``cqe_wr.ready`` is an AND of about seven of the unit's flops (two gate levels), kept so
+  that a CQE does not lose a cycle.
 - The sequencer announces every clear a cycle ahead (``clear_next`` and its siblings). Each
   unit takes the announcement into a clear flop of its own (``unv_clear_stage``), and every
   ready and valid that must be low while the unit is cleared is a flop loaded from the
   announcement. While its clear flop is high a unit accepts nothing and issues nothing.
-- Because every unit output leaves from a flop, the unit port budgets in
+- Because every unit output leaves from the unit's flops, the unit port budgets in
   ``syn/unv_top.sdc`` are a fifth of the period before each input and a fifth for each
   output to leave, which leaves four fifths for the first stage behind an input.
 - A staging-buffer word counts as landed only once the buffer has reported its write in the
@@ -530,16 +532,15 @@ unv_xlat
   and skips forward. The skip's compares are registered.
 
   Each direction has a segment generator of its own, which emits one segment a cycle, and
-  the two take turns at the port a segment at a time, holding a segment on the port until it
-  is taken. A generator never waits on a segment read, since it cuts the request instead.
+  the two take turns a segment at a time into a two-entry queue in front of the port. A generator never waits on a segment read, since it cuts the request instead.
   For an SGL request a generator copies the head
   descriptor, cuts it at host pages, blocks and PI pieces, takes the next one as each is
   used up, and writes the rest of a partly used descriptor back to the walk at the end of
   the request. A Bit Bucket on a read becomes discard segments. A mark ends the request
   with one error segment after the segments made before it. A generator takes a request
-  only while unv_dma's segment queue for its direction has room for a whole unit. Which
-  generator has the port next is chosen a cycle ahead, and ``seg.valid`` and
-  ``rd.req_valid`` leave from flops.
+  only while unv_dma's segment queue for its direction has room for a whole unit, and the
+  two segments that the port queue can hold are not in that count. The port queue's head
+  is a register, so every ``seg`` field leaves from a flop, as does ``rd.req_valid``.
 
 unv_dma
   Segments arrive in one 32-entry queue for each direction. Each queue tells unv_xlat

@@ -53,8 +53,9 @@ Builds: the full build uses the defaults. The reduced place-and-route build has 
 pairs, 64 contexts and 16 KiB of buffer. The formal build has 4 queue pairs, 8 contexts,
 4 read tags and SGL, PI and WRR left out.
 
-Every output of every unit comes from a flop, so that no path runs from one unit's logic
-into another's. The reset sequencer announces each clear a cycle ahead, every unit takes the
+Every output of every unit comes from the unit's own flops, directly or through a few
+gates, never from one of its inputs, so that no path runs from one unit's logic into
+another's. The reset sequencer announces each clear a cycle ahead, every unit takes the
 announcement into a clear flop of its own, and the readies and valids that must be low during
 a clear are flops set from the announcement. The only outputs of the block with a path from
 an input through logic are the handshakes gated by ``rst_n`` (see The clear at the ports).

@@ -284,8 +284,6 @@ Timing
 
 - ``cqe_wr.ready`` of unv_dma is an AND of about seven of the unit's flops, two gate levels,
   kept to spare the CQE a cycle. It is the one unit ready that does not leave from a flop.
-- unv_fetch's ``sqe.entry`` comes through its output FIFO's read multiplexer, not from a
-  flop.
 - Per-queue logic is left in three units: unv_arb compares tail against fetch head for all
   129 SQs every cycle and looks up each SQ's CQ flag out of 129, unv_cpl works out
   ``full_q`` for every CQ every cycle, and unv_irq compares tail and head of every CQ for
