@@ -57,6 +57,11 @@ CORE_UTILIZATION_unv_irq = 10
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.55
 
+# Setup is repaired to a 20 ps margin, because detailed routing takes some picoseconds from
+# paths that repair left just met after global routing (unv_cmd's mailbox SQE output ended
+# 0.7 ps short with no margin).
+export SETUP_SLACK_MARGIN = 20
+
 # Hold is repaired to 5 ps, because detailed routing took up to 2 ps of hold slack at BC from
 # paths that repair had left at zero after global routing. At 20 ps the repair of unv_irq
 # reached its limit of buffers, a fifth of the cells, and left more unrepaired. unv_cmd ended
