@@ -84,7 +84,15 @@ Top level
        the same direction behind each, whose host data reads and completions (writes) or
        completions (reads) must come before the held read returns, while the long command
        still waits), ``sgl_loop`` (two segments that point at one another end a read and a
-       write with 0/0Dh after at most 16 segment reads)
+       write with 0/0Dh after at most 16 segment reads), ``sgl_bucket_pi_4k`` (reads on PI
+       type 1 with 4 KiB blocks, with separate metadata at a contiguous MPTR and through a
+       metadata SGL and in extended LBA, and Bit Buckets over one unit's data, over a unit
+       in three buckets and an empty one, from inside the unit before, over two units in a
+       row, over every unit, over only the first part of a unit, and in extended LBA over a
+       unit and the first three bytes of its tuple. The FTL read stream runs at 5 to 25 % of
+       its rate, so a unit's first piece lands long before its tuple. The tuples of the units
+       that end in a bucket are compared at the host with the media, and every PI segment
+       that leaves ``unv_dma_rel`` must wait for all eight pieces of its block)
    * - protection information
      - ``pi_type1``, ``pi_type2``, ``pi_type3`` (each type on 512 B and 4 KiB formats, in
        extended-LBA and separate layout, PRACT off and on, writes read back and reads of

@@ -366,6 +366,237 @@ task automatic test_sgl_errors();
   drain();
 endtask
 
+// BIT BUCKETS OVER 4 KIB UNITS
+// A 4 KiB block's tuple comes with its last piece, and a unit whose data all go to Bit
+// Buckets has no data segment ahead of its PI segment to hold it back. The read stream runs
+// at 5 to 25 % of its rate, so the first piece of a unit lands long before its tuple.
+localparam int unsigned BUCKET_SHAPES = 7;
+
+bit bucket_watch = 1'b0;
+int unsigned bucket_pi_early = 0;  // PI segments stored before their chunk's tuple was taken
+int unsigned bucket_pi_released = 0;
+int unsigned bucket_pi_short = 0;  // released to wait for fewer pieces than the whole block
+
+always @(posedge clk)
+  if (rst_n && bucket_watch) begin
+    if (dut.u_dma.u_rel.in_valid && dut.u_dma.u_rel.in_ready &&
+        dut.u_dma.u_rel.in_target == SEG_PI && !dut.u_dma.u_rel.in_err &&
+        dut.u_dma.u_rel.taken[dut.u_dma.u_rel.in_chunk] < 4'd8)
+      bucket_pi_early++;
+    if (dut.u_dma.u_rel.out_valid && dut.u_dma.u_rel.out_ready &&
+        dut.u_dma.u_rel.out_target == SEG_PI && dut.u_dma.u_rel.out_bytes &&
+        !dut.u_dma.u_rel.out_drop) begin
+      bucket_pi_released++;
+      if (dut.u_dma.u_rel.out_need != 4'd8) bucket_pi_short++;
+    end
+  end
+
+function automatic string bucket_shape_name(input int unsigned shape);
+  case (shape)
+    0: return "one bucket over a unit";
+    1: return "a unit in three buckets and an empty one";
+    2: return "one bucket from the unit before over a unit";
+    3: return "two units in a row";
+    4: return "every unit";
+    5: return "a bucket over the first part of a unit";
+    default: return "one bucket over a unit and part of its tuple";
+  endcase
+endfunction
+
+// Bit Buckets over the stream spans of one shape, and data descriptors cut at random around
+// them. ending returns the units whose last data byte goes to a bucket.
+function automatic void bucket_layout(input unv_tb_xfer xfer, input int unsigned shape,
+                                      ref int unsigned ending[$]);
+  int unsigned host_block;
+  int unsigned unit;
+  int unsigned first[$];
+  int unsigned length[$];
+  int unsigned forced[$];
+  int unsigned position;
+  host_block = data_model.host_block_bytes(xfer);
+  unit = $urandom_range(shape == 2 ? 1 : 0, xfer.blocks - (shape == 3 ? 2 : 1));
+  ending.delete();
+  case (shape)
+    0, 1: begin
+      first = '{unit * host_block};
+      length = '{4096};
+      ending = '{unit};
+    end
+    2: begin
+      first = '{unit * host_block - 1000};
+      length = '{5096};
+      ending = '{unit - 1, unit};
+    end
+    3: begin
+      first = '{unit * host_block, (unit + 1) * host_block};
+      length = '{4096, 4096};
+      ending = '{unit, unit + 1};
+    end
+    4:
+    for (int unsigned block = 0; block < xfer.blocks; block++) begin
+      first.push_back(block * host_block);
+      length.push_back(4096);
+      ending.push_back(block);
+    end
+    5: begin
+      first = '{unit * host_block};
+      length = '{$urandom_range(1, 4095)};
+    end
+    default: begin
+      first = '{unit * host_block};
+      length = '{4099};
+      ending = '{unit};
+    end
+  endcase
+
+  foreach (first[i]) begin
+    forced.push_back(first[i]);
+    forced.push_back(first[i] + length[i]);
+  end
+  if (shape == 1) begin
+    forced.push_back(first[0] + $urandom_range(1, 2047));
+    forced.push_back(first[0] + $urandom_range(2048, 4095));
+  end
+  sgl_layout(xfer, forced.size() + $urandom_range(1, 6), $urandom_range(1, 4), forced);
+  position = 0;
+  foreach (xfer.elems[e]) begin
+    foreach (first[i])
+      if (position >= first[i] && position < first[i] + length[i]) xfer.elems[e].kind = SGL_BUCKET;
+    position += xfer.elems[e].length;
+  end
+
+  // an empty bucket after the unit's first one, in the same segment
+  if (shape == 1) begin
+    unv_tb_sgl_elem empty;
+    int unsigned at;
+    int unsigned held;
+    at = 0;
+    while (xfer.elems[at].kind != SGL_BUCKET) at++;
+    empty = new(SGL_BUCKET, 0);
+    xfer.elems.insert(at + 1, empty);
+    held = 0;
+    foreach (xfer.segment_elems[k]) begin
+      held += xfer.segment_elems[k];
+      if (at < held) begin
+        xfer.segment_elems[k]++;
+        break;
+      end
+    end
+  end
+endfunction
+
+// The tuple bytes of one unit that reach the host, against the media. Returns how many were
+// compared.
+function automatic int unsigned check_unit_tuple(input unv_tb_xfer xfer, input unv_tb_cmd cmd,
+                                                 input int unsigned unit, input string shape);
+  bit [63:0] addrs[$];
+  int unsigned skip_first[$];
+  int unsigned skip_length[$];
+  bit [63:0] tuple;
+  int unsigned compared;
+  int unsigned wrong;
+  data_model.range_addresses(cmd, addrs);
+  data_model.bucket_spans(xfer, skip_first, skip_length);
+  tuple = media_tuple(model.expected_media, xfer.nsid, xfer.slba + unit, 4096);
+  compared = 0;
+  wrong = 0;
+  for (int unsigned i = 0; i < PI_BYTES; i++) begin
+    int index;
+    index = data_model.tuple_index(xfer, addrs.size(), unit, i, skip_first, skip_length);
+    if (index < 0) continue;
+    compared++;
+    if (model.host.read8(addrs[index]) != tuple_host_byte(tuple, i)) wrong++;
+  end
+  if (wrong != 0)
+    tb_fail($sformatf("%s, %s: %0d of %0d tuple bytes of unit %0d wrong at the host",
+                      cmd.name(), shape, wrong, compared, unit));
+  return compared;
+endfunction
+
+// Reads on PI type 1 with 4 KiB blocks, with separate metadata at a contiguous MPTR, through
+// a metadata SGL, and in extended LBA, each shape on one command
+task automatic test_sgl_bucket_units();
+  unv_tb_cmd cmds[$];
+  unv_tb_xfer xfers[$];
+  int unsigned shapes[$];
+  int unsigned check_cmd[$];  // command and unit of every unit whose data end in a bucket
+  int unsigned check_unit[$];
+  int unsigned tuple_bytes;
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [63:0] lba;
+  data_bring_up(1, 64);
+  ftl.out_of_order = 1'b1;
+
+  // every chunk's PI slot holds a tuple of other blocks, so a tuple read too early shows
+  for (int ext = 0; ext < 2; ext++) begin
+    int unsigned nsid;
+    nsid = pi_nsid(1, 1'b1, ext);
+    data_model.preload_pi(nsid, 64'd3000, 40, 16'h5A00 + 16'(nsid), 32'd3000);
+    xfer = new_xfer(OPC_READ, nsid, 64'd3000, 40);
+    protect(xfer, 1'b0);
+    data_io(cmd, xfer, 1);
+    wait_done(cmd);
+  end
+
+  bucket_watch = 1'b1;
+  tuple_bytes = 0;
+  lba = 64'd1000;
+  for (int layout = 0; layout < 3; layout++) begin
+    int unsigned nsid;
+    int unsigned count;
+    nsid = pi_nsid(1, 1'b1, layout == 2);
+    count = (layout == 2) ? BUCKET_SHAPES : BUCKET_SHAPES - 1;
+    cmds.delete();
+    xfers.delete();
+    shapes.delete();
+    check_cmd.delete();
+    check_unit.delete();
+    ftl.rd_valid_pct = $urandom_range(5, 25);
+    for (int unsigned shape = 0; shape < count; shape++) begin
+      int unsigned ending[$];
+      xfer = new_xfer(OPC_READ, nsid, lba, $urandom_range(3, 6));
+      protect(xfer, 1'b0);
+      data_model.preload_pi(nsid, lba, xfer.blocks, xfer.lbat, 32'(lba));
+      bucket_layout(xfer, shape, ending);
+      xfer.meta_sgl = (layout == 1);
+      cmd = data_build(xfer, 1);
+      data_submit(xfer, cmd, 1'b0);
+      foreach (ending[i]) begin
+        check_cmd.push_back(cmds.size());
+        check_unit.push_back(ending[i]);
+      end
+      cmds.push_back(cmd);
+      xfers.push_back(xfer);
+      shapes.push_back(shape);
+      lba += 8;
+    end
+    ring_sq(1);
+    foreach (cmds[i]) wait_done(cmds[i]);
+    foreach (check_cmd[i])
+      tuple_bytes += check_unit_tuple(xfers[check_cmd[i]], cmds[check_cmd[i]], check_unit[i],
+                                      bucket_shape_name(shapes[check_cmd[i]]));
+    $display("sgl_bucket_pi_4k %s: %0d commands, read stream at %0d %%, %0d units end in buckets",
+             choose(layout == 2, "extended", choose(layout == 1, "metadata SGL", "MPTR")),
+             cmds.size(), ftl.rd_valid_pct, check_cmd.size());
+    ftl.rd_valid_pct = 100;
+  end
+  bucket_watch = 1'b0;
+
+  $display("sgl_bucket_pi_4k: %0d tuple bytes of those units checked at the host", tuple_bytes);
+  $display("sgl_bucket_pi_4k: %0d PI segments released, %0d stored before their tuple was taken",
+           bucket_pi_released, bucket_pi_early);
+  $display("sgl_bucket_pi_4k: %0d released to wait for fewer than eight pieces", bucket_pi_short);
+  if (tuple_bytes == 0)
+    tb_fail("sgl_bucket_pi_4k: no tuple of a unit ending in a bucket was checked");
+  if (bucket_pi_early == 0)
+    tb_fail("sgl_bucket_pi_4k: no PI segment was stored before its tuple was taken");
+  if (bucket_pi_short != 0)
+    tb_fail($sformatf("sgl_bucket_pi_4k: %0d PI segments left before their block's last piece",
+                      bucket_pi_short));
+  drain();
+endtask
+
 // PROTECTION INFORMATION
 // One PI type on both formats and both layouts, PRACT off and on: writes with every check,
 // read back with every check, and reads of preloaded blocks
@@ -1092,8 +1323,8 @@ endtask
 // SELECTION
 function automatic bit is_data_test(input string name);
   return name inside {"sgl_13k", "sgl_4k", "sgl_128k", "sgl_shapes", "sgl_segment_order",
-                      "sgl_errors", "pi_type1", "pi_type2", "pi_type3", "pi_errors",
-                      "pi_error_log", "data_random", "pi_random", "throughput_nopi",
+                      "sgl_errors", "sgl_bucket_pi_4k", "pi_type1", "pi_type2", "pi_type3",
+                      "pi_errors", "pi_error_log", "data_random", "pi_random", "throughput_nopi",
                       "throughput_pi_separate", "throughput_pi_extended", "latency_formats",
                       "read_cut_draining", "read_cut_guard_last", "read_cut_landing",
                       "join_reads"};
@@ -1107,6 +1338,7 @@ task automatic run_data_test(input string name);
     "sgl_shapes": test_sgl_shapes();
     "sgl_segment_order": test_sgl_segment_order();
     "sgl_errors": test_sgl_errors();
+    "sgl_bucket_pi_4k": test_sgl_bucket_units();
     "pi_type1": test_pi_type(1);
     "pi_type2": test_pi_type(2);
     "pi_type3": test_pi_type(3);
