@@ -238,11 +238,6 @@ Function
   deliver. After an SQE read error the failed burst is never delivered, so the host sees
   CSTS.SHST stay at 01b and the shutdown never completes (CSTS.CFS is set). This is a hang,
   and a release cannot have it.
-- The PI segment of a 4 KiB block is released once one piece of its chunk is taken. When
-  every data byte of such a unit goes to a Bit Bucket, its buffer read can come before the
-  tuple is written, and the host would receive a stale tuple. This is data corruption, and a
-  release cannot have it. It was found by reading ``unv_dma_rel``, and no test sends such a
-  unit.
 - A command loaded in the cycle before ``quiesce`` rises can still be offered to the FTL in
   quiesce's first cycle, one command at most.
 - After a read packet of the wrong length, unv_pi's reference tag and block count for that
@@ -314,6 +309,13 @@ Verification
   data checks.
 - The buffer's report timing is checked only as never more writes reported than taken and
   every write reported once traffic stops.
+- The PI segment of a 4 KiB block asks unv_dma_rel for one piece of its chunk. It waits for
+  the tuple, which comes with the block's last piece, only because every data and Bit Bucket
+  segment of its unit is stored ahead of it and waits for the pieces under its bytes. No
+  checker asserts this. ``tests/sgl_bucket_pi_4k`` checks from the testbench that every PI
+  segment of its 4 KiB reads leaves with all eight pieces to wait for, and checks the tuples
+  at the host, including units whose data all go to Bit Buckets. No test puts a Bit Bucket
+  in a metadata SGL.
 - The one-CQE checks (proofs ``fetch_deliver``, ``cmd_request``, ``cpl_cqe`` and
   ``cpl_cqe_wait``, and ``a_cqe_for_fetched``) catch a second CQE and one without a
   command, not one that never comes, which is left to the testbench's end-of-test check.
