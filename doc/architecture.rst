@@ -588,12 +588,15 @@ unv_dma
   The head's data leaves in parts as the buffer takes the pieces of its chunk, counting the
   taken strobe of the same cycle, so a piece that closes its write has that write's address on
   AW two cycles after its taken strobe, ahead of its block's check and of its landing. A PI
-  segment leaves once its slot's tuple is taken. Each part carries the taken count at which it
-  left, and the buffer-read queue makes a part's reads only once the landing count of its
-  chunk, counting the strobe of the cycle, has reached that number. The W beats therefore
+  segment of a 512 B format leaves once its slot's tuple is taken. A 4 KiB block's tuple
+  comes with the block's last piece, and its PI segment leaves behind the unit's data and
+  Bit Bucket segments, each of which waits for the pieces under its bytes, although a Bit
+  Bucket writes nothing. Each part carries the taken count at which it left, and the
+  buffer-read queue makes a part's reads only once the landing count of its chunk, counting
+  the strobe of the cycle, has reached that number. The W beats therefore
   follow the address by the landing time, and the CQE's data beat stays behind them on the one
   write ID. What is left of a chunk whose block failed, or of a context with a failed block or
-  segment, is dropped whole. Firmware, bit-bucket and error segments leave at once. The
+  segment, is dropped whole. Firmware and error segments leave at once. The
   splitter holds one segment and a second one behind it. It reports a unit issued when it
   takes the unit's last segment and keeps CQEs out of the ordered queue while it holds
   pieces, which is what lets the gate open before the pieces reach the AW queue. A segment
