@@ -377,6 +377,8 @@ int unsigned bucket_pi_early = 0;  // PI segments stored before their chunk's tu
 int unsigned bucket_pi_released = 0;
 int unsigned bucket_pi_short = 0;  // released to wait for fewer pieces than the whole block
 
+// The netlist of the gate-level tests keeps no names inside the units
+`ifndef UNV_GATES
 always @(posedge clk)
   if (rst_n && bucket_watch) begin
     if (dut.u_dma.u_rel.in_valid && dut.u_dma.u_rel.in_ready &&
@@ -390,6 +392,7 @@ always @(posedge clk)
       if (dut.u_dma.u_rel.out_need != 4'd8) bucket_pi_short++;
     end
   end
+`endif
 
 function automatic string bucket_shape_name(input int unsigned shape);
   case (shape)
