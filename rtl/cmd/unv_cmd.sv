@@ -144,6 +144,7 @@ module unv_cmd
       .clear_next         (clear_next),
       .quiesce            (ctrl.quiesce),
       .shutdown           (ctrl.shutdown),
+      .fetch_cfs          (ctrl.fetch_cfs),
       .cmd_busy           (ctrl.cmd_busy || ctrl.dma_busy),
       .mdts               (fwcfg.mdts),
       .ns                 (fwcfg.ns),

@@ -10,6 +10,7 @@ module unv_cmd_pair
     input logic          clear,
     input logic [NQ-1:0] sq_valid,
     input logic          shutdown,
+    input logic          fetch_cfs, // an SQE read failed, its burst is never delivered
 
     // SQEs fetched and not yet taken from the intake, which a shutdown still delivers
     input logic [NQ-1:0][QSZ_W-1:0] sq_fhead,
@@ -76,12 +77,14 @@ module unv_cmd_pair
   logic shutdown_settled;
   logic [NQ-1:0] undelivered;
   logic fetched_any;
+  logic fetch_failed;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       settle <= '0;
       undelivered <= '0;
       fetched_any <= 1'b0;
+      fetch_failed <= 1'b0;
     end else begin
       if (!shutdown) begin
         settle <= '0;
@@ -91,7 +94,8 @@ module unv_cmd_pair
       for (int q = 0; q < NQ; q++) begin
         undelivered[q] <= (sq_fhead[q] != sq_head[q]);
       end
-      fetched_any <= |undelivered;
+      fetched_any  <= |undelivered;
+      fetch_failed <= fetch_cfs;
     end
   end
 
@@ -99,7 +103,9 @@ module unv_cmd_pair
 
   // A first half still waits at shutdown while any SQE fetched before it is undelivered. The
   // check covers every SQ, because a fetch held back by a full landing buffer has not yet
-  // moved its own SQ's fetch head.
+  // moved its own SQ's fetch head. After an SQE read error the failed burst stays undelivered
+  // for good, so the counts are ignored and the first half is dropped once the shutdown has
+  // settled. The controller needs a reset anyway.
   always_comb begin
     for (int e = 0; e < PAIR_ENTRIES; e++) begin
       queued[e] = (queued_valid[0] && queued_sqid[0] == sqid[e])
@@ -114,8 +120,8 @@ module unv_cmd_pair
     end else begin
       for (int e = 0; e < PAIR_ENTRIES; e++) begin
         deleted[e] <= !valid_pad[sqid[e]];
-        drop_ready[e] <= !valid_pad[sqid[e]]
-            || (shutdown_settled && !fetched_any && !(|undelivered) && !queued[e]);
+        drop_ready[e] <= !valid_pad[sqid[e]] || (shutdown_settled && !queued[e]
+            && (fetch_failed || (!fetched_any && !(|undelivered))));
       end
     end
   end

@@ -67,7 +67,7 @@ interface unv_ctrl_if;
   modport cmd(
       input run, quiesce, ftl_discard, clear_next, clear_start_next, clear_func_next, gen,
       input iosqes, iocqes, ams, shutdown,
-      input dma_busy,
+      input fetch_cfs, dma_busy,
       output cmd_busy, flush_done
   );
 endinterface

@@ -502,6 +502,7 @@ module tb_unv_cmd #(
     ctrl.ams = '0;
     ctrl.shutdown = 1'b0;
     ctrl.dma_busy = 1'b0;
+    ctrl.fetch_cfs = 1'b0;
     sqe.valid = 1'b0;
     sqe.sqid = '0;
     sqe.entry = '0;

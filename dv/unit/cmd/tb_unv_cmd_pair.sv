@@ -13,6 +13,7 @@ module tb_unv_cmd_pair;
   logic clear;
   logic [NumQ-1:0] sq_valid;
   logic shutdown;
+  logic fetch_cfs;
   logic [NumQ-1:0][QSZ_W-1:0] sq_fhead;
   logic [NumQ-1:0][QSZ_W-1:0] sq_head;
   logic [1:0] queued_valid;
@@ -41,6 +42,7 @@ module tb_unv_cmd_pair;
       .clear       (clear),
       .sq_valid    (sq_valid),
       .shutdown    (shutdown),
+      .fetch_cfs   (fetch_cfs),
       .sq_fhead    (sq_fhead),
       .sq_head     (sq_head),
       .queued_valid(queued_valid),
@@ -113,6 +115,7 @@ module tb_unv_cmd_pair;
     @(negedge clk);
     clear = 1'b1;
     shutdown = 1'b0;
+    fetch_cfs = 1'b0;
     @(negedge clk);
     clear = 1'b0;
     sq_valid = '1;
@@ -125,7 +128,7 @@ module tb_unv_cmd_pair;
     int waited;
     rst_n = 1'b0;
     cycle = 0;
-    {clear, shutdown, take, park} = '0;
+    {clear, shutdown, fetch_cfs, take, park} = '0;
     {park_sqid, park_ctx, lookup_sqid, queued_sqid} = '0;
     sq_valid = '1;
     sq_fhead = '0;
@@ -183,6 +186,25 @@ module tb_unv_cmd_pair;
     sq_head[6] = 16'd9;
     drop_after(4, 20, waited);
     check(waited >= 0, "first half not dropped once every fetched SQE was delivered");
+
+    // After an SQE read error the failed burst is never delivered: without a shutdown the first
+    // half still waits, and with one it drops once the shutdown has settled
+    restart();
+    park_first(7, 9);
+    sq_fhead[7] = 16'd6;
+    sq_head[7] = 16'd5;
+    sq_fhead[2] = 16'd3;
+    sq_head[2] = 16'd1;
+    fetch_cfs = 1'b1;
+    repeat (100) begin
+      #1 check(!drop, "first half dropped after a read error without a shutdown");
+      @(negedge clk);
+    end
+    shutdown = 1'b1;
+    drop_after(7, 200, waited);
+    check(waited >= Settle && waited <= Settle + 6,
+          $sformatf("first half dropped %0d cycles into the shutdown after a read error", waited));
+    check(!last_deleted, "drop after a read error marked as a deleted SQ");
 
     // A deleted SQ drops its first half at once, shutdown or not
     restart();
