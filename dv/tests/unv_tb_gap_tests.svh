@@ -403,7 +403,86 @@ task automatic test_shutdown_fused_fetched();
   drain();
 endtask
 
-// 6. ABORT OF A COMMAND THE HOST LEAVES UNFETCHED
+// 6. SHUTDOWN AFTER THE READ OF A SECOND HALF FAILS
+// As in 5, the first half is fetched alone and waits. The read of the next page, which holds
+// its second half, ends in an error, so CSTS.CFS rises and the second half is never delivered.
+// CC.SHN must still reach SHST 10b, with the first half completed alone with 0/0Ah.
+localparam int unsigned GAP_SHUTDOWN_BOUND = 1000;  // CC.SHN beat to SHST 10b, idle host and FTL
+
+task automatic test_shutdown_fused_read_error();
+  unv_tb_cmd cmd;
+  unv_tb_cmd compare;
+  unv_tb_cmd write;
+  bit [31:0] csts;
+  bit [63:0] slot_addr;
+  longint unsigned start;
+  longint unsigned shn_beat;
+  bring_up(1, 128);
+  for (int i = 0; i < 63; i++) io(cmd, OPC_FLUSH, 1, 1, 0, 1, 0, 0, 1'b0);
+  ring_sq(1);
+  drain();
+  fused_half(compare, 1, OPC_COMPARE, 2'b01, 1, 64'd44200, 8);
+  fused_half(write, 1, OPC_WRITE, 2'b10, 1, 64'd44200, 8);
+  compare.status = status_of(SCT_GENERIC, SC_FUSED_MISSING);
+  submit(compare);
+  wait_cycles(2000);
+  if (compare.done) tb_fail("the first half completed before its second half was written");
+
+  // the second half's read fails
+  slot_addr = model.sq[1].base + 64'd64 * SQE_BYTES;
+  host.read_error_first.push_back(slot_addr);
+  host.read_error_last.push_back(slot_addr + SQE_BYTES - 1);
+  submit(write);
+  start = cycle;
+  do begin
+    bar0.read32(BAR0_CSTS, csts);
+    if (cycle - start > 20000) begin
+      tb_fail($sformatf("CSTS.CFS did not rise after the SQE read error (CSTS %h)", csts));
+      break;
+    end
+  end while (!csts[CSTS_CFS]);
+  host.read_error_first.delete();
+  host.read_error_last.delete();
+  wait_cycles(500);
+  if (compare.done) tb_fail("the first half completed before CC.SHN was written");
+
+  // shutdown
+  bar0.write32(BAR0_CC, cc_value(1'b1, 2'b01));
+  shn_beat = gap_bar0_beat;
+  do begin
+    bar0.read32(BAR0_CSTS, csts);
+    if (cycle - shn_beat > GAP_SHUTDOWN_BOUND) begin
+      tb_fail($sformatf("CSTS.SHST did not reach 10b within %0d cycles of the CC.SHN beat (CSTS %h)",
+                        GAP_SHUTDOWN_BOUND, csts));
+      break;
+    end
+  end while (csts[CSTS_SHST_LSB+:2] != 2'b10);
+  if (csts[CSTS_SHST_LSB+:2] == 2'b10)
+    $display("MEASURE shutdown_fused_read_error SHST 10b read %0d cycles after the CC.SHN beat",
+             cycle - shn_beat);
+  if (!csts[CSTS_CFS])
+    tb_fail($sformatf("CSTS.CFS is clear at the end of the shutdown (CSTS %h)", csts));
+  if (!compare.done) tb_fail("the first half has no CQE at the end of the shutdown");
+  else if (compare.cqe_cycle < shn_beat + 64)
+    tb_fail($sformatf("the first half completed %0d cycles after the CC.SHN beat, before the 64th",
+                      compare.cqe_cycle - shn_beat));
+  retire(write);
+
+  // a reset clears CFS, and the controller runs again
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  wait_ready(1'b0, 200000);
+  bar0.read32(BAR0_CSTS, csts);
+  if (csts[CSTS_CFS]) tb_fail($sformatf("CSTS.CFS still set after the reset (CSTS %h)", csts));
+  host_forgets();
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 16, 1);
+  create_io_sq(1, 16, 1);
+  for (int i = 0; i < 4; i++) io(cmd, OPC_READ, 1, 1, 64'd44200 + 8 * i, 8);
+  drain();
+endtask
+
+// 7. ABORT OF A COMMAND THE HOST LEAVES UNFETCHED
 // The SQ's CQ is full, so the named command is never fetched. The Abort gives up after its
 // bound and reports that nothing was aborted, and its slot is free again.
 task automatic test_abort_unfetched();
@@ -441,7 +520,7 @@ task automatic test_abort_unfetched();
   drain();
 endtask
 
-// 7. FIRMWARE TRANSFERS OF A DATASET MANAGEMENT COMMAND UNDER AN SGL
+// 8. FIRMWARE TRANSFERS OF A DATASET MANAGEMENT COMMAND UNDER AN SGL
 // The test takes firmware's place for the command: it moves the ranges into the firmware
 // chunk and compares the chunk with the host buffer in descriptor order.
 task automatic gap_fw_dsm(input bit [1:0] psdt, input int unsigned ranges, input int unsigned pieces,
@@ -545,7 +624,7 @@ task automatic test_fw_sgl_transfer();
   drain();
 endtask
 
-// 8. A FAILED SGL WRITE WHOSE SEGMENT READ IS STILL OUT, AND ITS CONTEXT REUSED
+// 9. A FAILED SGL WRITE WHOSE SEGMENT READ IS STILL OUT, AND ITS CONTEXT REUSED
 // The write has three segments. The first data read of its second segment fails while the
 // host holds the read of its third. SGL reads with one Data Block descriptor in the SQE
 // follow until one gets the write's context at the FTL. They read no segment, so they are
@@ -794,7 +873,7 @@ task automatic test_sgl_pieces();
   drain();
 endtask
 
-// 9. SGL SEGMENTS THAT CHAIN IN A LOOP WITHOUT DATA
+// 10. SGL SEGMENTS THAT CHAIN IN A LOOP WITHOUT DATA
 // Two segments of one Segment descriptor each point at one another, and SGL1 points at the
 // first. The 17th segment descriptor in a row ends the command with 0/0Dh before its segment
 // is read, and nothing is written to the host.
@@ -837,7 +916,7 @@ task automatic test_sgl_loop();
   drain();
 endtask
 
-// 10. A MISSING WRITE WAIT SEEN IN THE DATA
+// 11. A MISSING WRITE WAIT SEEN IN THE DATA
 // A plain write from SQ 2 is held at the FTL, and a pair on SQ 1 compares against the data
 // that write brings. The FTL model applies a write at its completion, so a Compare issued
 // before the write completes reads the old data and fails.
@@ -880,9 +959,9 @@ endtask
 // SELECTION
 function automatic bit is_gap_test(input string name);
   return name inside {"park_rate", "fused_three_sq", "fused_wait_full", "abort_waiting",
-                      "shutdown_fused_fetched", "abort_unfetched", "fw_sgl_transfer",
-                      "sgl_stale_segment", "sgl_pieces", "sgl_loop", "fused_write_wait_data",
-                      "fused_overlap_reorder", "fused_lock_shared"};
+                      "shutdown_fused_fetched", "shutdown_fused_read_error", "abort_unfetched",
+                      "fw_sgl_transfer", "sgl_stale_segment", "sgl_pieces", "sgl_loop",
+                      "fused_write_wait_data", "fused_overlap_reorder", "fused_lock_shared"};
 endfunction
 
 task automatic run_gap_test(input string name);
@@ -893,6 +972,7 @@ task automatic run_gap_test(input string name);
     "fused_wait_full": test_fused_wait_full();
     "abort_waiting": test_abort_waiting();
     "shutdown_fused_fetched": test_shutdown_fused_fetched();
+    "shutdown_fused_read_error": test_shutdown_fused_read_error();
     "abort_unfetched": test_abort_unfetched();
     "fw_sgl_transfer": test_fw_sgl_transfer();
     "sgl_stale_segment": test_sgl_stale_segment();
