@@ -76,8 +76,9 @@ partners:
        announces a clear and never cleared by one), ``shutdown`` (CC.SHN set: no new grant,
        in-flight commands finish, then the FTL flush). Status back: ``dma_busy``,
        ``pi_busy``, ``cmd_busy`` (commands a shutdown waits for), ``flush_done``,
-       ``admin_load_done``, ``fetch_cfs``, ``fw_cfs``. The announcement and every unit's
-       clear flop reset active, so ``rst_n`` is followed by a clear.
+       ``admin_load_done``, ``fetch_cfs`` (also read by cmd for the shutdown), ``fw_cfs``.
+       The announcement and every unit's clear flop reset active, so ``rst_n`` is followed
+       by a clear.
    * - ``unv_db_if``
      - regs to doorbell
      - One doorbell a transfer. A 64-bit write that covers two doorbells gives two transfers,
@@ -376,7 +377,9 @@ unv_cmd
   path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
   injected the same way and completed with an error. At shutdown that waits until no SQ
   has fetched SQEs left to deliver (fetch head against delivered head, every SQ, registered)
-  and 64 cycles have passed, so a second half already fetched still pairs. The drop flags
+  and 64 cycles have passed, so a second half already fetched still pairs. After an SQE read
+  error (``fetch_cfs``) it waits for the 64 cycles alone, because the failed burst is never
+  delivered and its SQ's delivered head stays behind its fetch head. The drop flags
   of the four entries are registered, which keeps the lookup by each entry's SQ ID off the
   injection choice.
 

@@ -514,6 +514,11 @@ a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN wr
 during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
 then reads 10b again if CC.SHN is still set.
 
+After an SQE read error (CSTS.CFS set) the SQEs of the failed read are never delivered, and
+the shutdown does not wait for them. A first half waiting for its second half is completed
+alone as described under Fused Compare and Write, and SHST reaches 10b as usual. CSTS.CFS
+stays set, so the host must still reset the controller.
+
 Queues
 ------
 
@@ -1726,6 +1731,9 @@ Write.
        left to deliver
      - 0/0Ah
      -
+   * - CC.SHN is set while the first half waits, after an SQE read error
+     - 0/0Ah
+     - 0/0Ah, as a second half without a first, if it is delivered later
 
 A pair, or a parked command, that is waiting when a reset starts is cleared with every other
 command and gets no CQE, and the lock table, the wait list and the pairing entries are empty
@@ -1735,7 +1743,10 @@ When CC.SHN is set, a first half that waits for its second half still pairs with
 SQE of its SQ if that SQE was fetched before the shutdown, and the pair then completes with
 the outcomes above (both halves run when both pass). A first half is completed alone with
 0/0Ah only when no SQE fetched before the shutdown is left to deliver, and not before the
-64th cycle after the BAR0 data beat that sets CC.SHN.
+64th cycle after the BAR0 data beat that sets CC.SHN. After an SQE read error the fetched
+SQEs are not waited for, because those of the failed read never arrive. The first half is
+then completed alone with 0/0Ah from that 64th cycle on, even when its second half is still
+being read from another burst.
 
 Abort
 ^^^^^

@@ -234,10 +234,10 @@ Function
   completion and read beat in the first cycle after a clear, the context count rose past
   1,024 and a CQE went to an unknown host address. A check needs a per-context flag in the
   command gate. Not built.
-- A fused first half waiting at shutdown is dropped only when no SQ has fetched SQEs left to
-  deliver. After an SQE read error the failed burst is never delivered, so the host sees
-  CSTS.SHST stay at 01b and the shutdown never completes (CSTS.CFS is set). This is a hang,
-  and a release cannot have it.
+- After an SQE read error, a fused first half waiting at shutdown is completed alone from the
+  64th cycle after the CC.SHN beat without waiting for SQEs fetched before the shutdown. A pair
+  whose second half is still being read then gets 0/0Ah on both halves. CSTS.CFS is set, so
+  a reset follows anyway. No test reaches that timing.
 - A command loaded in the cycle before ``quiesce`` rises can still be offered to the FTL in
   quiesce's first cycle, one command at most.
 - After a read packet of the wrong length, unv_pi's reference tag and block count for that

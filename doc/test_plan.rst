@@ -52,7 +52,11 @@ Top level
        ``fw_reset_values``
    * - resets and shutdown
      - ``reset_traffic``, ``flr_mid_traffic``, ``nssr_mid_traffic``, ``cc_disable_traffic``,
-       ``cc_disable_one_write``, ``shutdown_with_aer``, ``shutdown_full_cq``
+       ``cc_disable_one_write``, ``shutdown_with_aer``, ``shutdown_full_cq``,
+       ``shutdown_fused_read_error`` (a first half waits and the read of its second half
+       fails, then CC.SHN is written: SHST must read 10b within 1,000 cycles of the CC.SHN
+       beat with CSTS.CFS set, the first half must complete with 0/0Ah no earlier than the
+       64th cycle, and after a reset CFS must read 0 and commands run again)
    * - buffer quotas
      - ``write_quota_16``
    * - random
