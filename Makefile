@@ -77,7 +77,7 @@ formal:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)'
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)' -j $(JOBS)
 
 mutants-ci:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim 'sim=$(SIM_RUN)' -j $(JOBS) \
