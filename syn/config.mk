@@ -68,6 +68,10 @@ export SETUP_SLACK_MARGIN = 20
 # 4.1 ps short at BC after repair to 5 ps, on an input path into its decode FIFO, so it is
 # repaired to 15 ps.
 HOLD_SLACK_MARGIN_unv_cmd = 15
+# unv_dma ended 4.4 ps short at BC after repair to 5 ps, on its buffer read data input, where
+# repair after global routing would not take the setup slack to mend it, so it is repaired
+# to 15 ps as well.
+HOLD_SLACK_MARGIN_unv_dma = 15
 export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),5)
 
 # The repair after the clock tree stops adding hold buffers at a fifth of the cells (the
