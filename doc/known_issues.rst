@@ -326,7 +326,7 @@ Verification
   ``cpl_order`` and ``irq_order_cpl`` hold for 14 cycles from reset, so the chain behind "no
   MSI-X write before its CQE" holds for 14 cycles, with the clear held low and no data
   traffic in the host DMA part. The inductions of ``irq_order_irq`` and ``irq_order_dma`` read
-  14 internal signals of unv_dma and 25 of unv_irq.
+  14 internal signals of unv_dma and 24 of unv_irq.
 - ``cpl_cqe`` does not reach a request's CQE after its wait list hands it back (cycle 17).
   ``cpl_cqe_wait`` does, with every request on one CQ and no stalled base or interrupt port,
   so wait lists of several CQs at once are in no proof.

@@ -252,7 +252,8 @@ module unv_irq_order_irq_props
 
     out_ok = int'(u_irq.out_count_q) + int'(u_irq.s1_valid_q) <= OutDepth &&
         u_irq.out_wr_ptr_q == 2'(u_irq.out_rd_ptr_q + 2'(u_irq.out_count_q)) &&
-        (!u_irq.irqev_ready_q || int'(u_irq.out_count_q) + int'(u_irq.s1_valid_q) < OutDepth);
+        (!u_irq.irqev_ready_q || int'(u_irq.out_count_q) + int'(u_irq.s1_valid_q) < OutDepth) &&
+        (u_irq.out_count_q == '0 || u_irq.out_head_q == u_irq.out_mem[u_irq.out_rd_ptr_q]);
     held = '0;
     for (int v = 0; v < NQ; v++) begin
       held[v] = CreditW'(u_irq.pending_q[v]) + CreditW'(u_irq.armed_q[v]) +
