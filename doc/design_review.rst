@@ -355,8 +355,9 @@ cycle ahead, registered unit outputs and the unit budgets.
      - An input with a third of the period before it leaves 1.11 ns to the first flop,
        against 1.1 ns for a 32-bit add alone.
      - low
-     - Every unit output comes from a flop, so the budgets are a fifth before each input and
-       a fifth for each output to leave, which leaves four fifths for the first stage.
+     - Every unit output comes from the unit's own flops, so the budgets are a fifth before
+       each input and a fifth for each output to leave, which leaves four fifths for the
+       first stage.
      - the synthesis report of paths that cross a unit without a register (``make
-       pnr-synth``); ``make pnr`` on every unit with ``syn/unv_top.sdc`` has not been run on
-       this design
+       pnr-synth``), and ``make pnr`` on every unit with ``syn/unv_top.sdc``, which meets
+       both corners on the release RTL

@@ -1226,7 +1226,7 @@ tags wait until one of them is freed.
 The pauses also slow Reads whose host writes lag behind their data, since those units count
 as waiting too. With a cap of a quarter of the quota (4), ``tests/throughput_sgl_pi_extended``
 moved 13.33 and 12.46 GB/s (simulator, seed 1), below the 13.5 GB/s target, and with half
-(8) it moves 15.52 and 16.23 GB/s, which is why the cap is half of the quota.
+(8) it moves 15.61 and 14.99 GB/s on the release RTL, which is why the cap is half of the quota.
 
 The controller keeps at most 16 tags with a pause outstanding, counting those whose resume
 has not been taken yet. A tag that reaches the cap while all 16 are in use is not paused,

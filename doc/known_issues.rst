@@ -18,10 +18,10 @@ Failing tests and proofs
      - failure and reason
    * - ``tests/sgl_small_descriptors_cross``
      - Background reads beside two 128 KiB writes of 160 to 224 byte Data Blocks must keep
-       95 % of the CQEs they complete alone. They complete 119 against 114 (104 %), 109
-       against 114 (95 %) and 109 against 130 (83 %) with seeds 1, 2 and 3 in the simulator.
-       The loss is real on every seed and lies mostly in unv_buf's bank conflicts. Counters
-       on a copy of the tree show the reads' FTL read stream moving 88.6 %, 89.3 % and
+       95 % of the CQEs they complete alone. On the release RTL they complete 113 against
+       114 (99 %), 118 against 114 (103 %) and 104 against 130 (80 %) with seeds 1, 2 and 3
+       in the simulator. The loss is real on every seed and lies mostly in unv_buf's bank
+       conflicts. Counters on a copy of the tree before the release's output registers show the reads' FTL read stream moving 88.6 %, 89.3 % and
        90.4 % of its beats alone (seeds 1 to 3). The banks are busy in about 85 % of cycles,
        because about 28 % of the writes' landing words are partial and take a read and a
        write-back each. The FTL ingress port then waits about 1,000 cycles a window against
@@ -34,13 +34,13 @@ Failing tests and proofs
        change was not taken. The count also moves by up to 16 commands with the window's
        position (see Verification).
    * - ``tests/sgl_segment_hold_read``
-     - Passes with seeds 1 and 2 (99 % both). With seed 3 the background reads complete 116
-       against 123 (94 %, against 95 %). No throughput is lost. Counters on a copy of the tree
-       show the reads' FTL read stream moving as many beats beside the held command as alone
+     - Passes with seeds 1 and 2 (99 % and 97 % on the release RTL). With seed 3 the
+       background reads complete 116 against 125 (92 %, against 95 %). No throughput is lost.
+       Counters on a copy of the tree before the release's output registers show the reads' FTL read stream moving as many beats beside the held command as alone
        (16,519 against 16,524, 16,724 against 16,739 and 16,714 against 16,493 with seeds 1
        to 3), and no buffer, host or CQE port counter changes between the windows. The
        shortfall is the window edge. Read CQEs leave in groups of up to 16, and with seed 3
-       a second window starting 500 cycles later counts 131 against the 123 alone.
+       a second window starting 500 cycles later counted 131 against the 123 alone there.
 
 Missed targets
 --------------
@@ -55,21 +55,17 @@ Missed targets
      - measured by
    * - whole-design slack at full size against the bare 1,667 ps clock, every unit
      - 0 ps
-     - every unit meets but unv_fetch, -8 ps on its free-tag pick (``u_deliver.tag_free``
-       to itself), after the rounds of cuts before (-9 ps and -40 ps in earlier runs)
+     - every unit meets but unv_fetch, -25.2 ps from a landing beat's tag to the tag table
+       (``u_deliver.beat_tag`` to ``tags``), on the release RTL
      - ``make synth``
    * - whole-design slack at full size with 10 % of the period held back, every unit
      - 0 ps
-     - unv_regs, unv_pi and unv_fw meet it, the other nine miss by 26 to 175 ps (table
+     - unv_regs, unv_buf and unv_fw meet it, the other nine miss by 9.6 to 192.2 ps (table
        below)
      - ``make synth``
-   * - worst setup and hold slack at WC and BC, each unit laid out
-     - 0 ps
-     - the layout of this RTL has not been run
-     - ``make pnr UNIT=<unit>``
    * - background reads beside small-descriptor writes
      - 95 % of their CQEs alone
-     - 83 % with seed 3
+     - 80 % with seed 3
      - ``tests/sgl_small_descriptors_cross``
    * - CI on 8 cores
      - about 30 minutes
@@ -77,8 +73,8 @@ Missed targets
        other simulations shared, set by the Verilator coverage runs (2,736 s)
      - ``.ci/run``
 
-Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the RTL
-of commit ffd9021, with the margin held back (add 167 ps for the bare clock):
+Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the
+release RTL (commit eaafc1a), with the margin held back (add 167 ps for the bare clock):
 
 .. list-table::
    :header-rows: 1
@@ -88,43 +84,46 @@ of commit ffd9021, with the margin held back (add 167 ps for the bare clock):
      - slack (ps)
      - worst path
    * - unv_fetch
-     - -175.0
-     - the free-tag pick, ``u_deliver.tag_free`` back into itself
-   * - unv_xlat
-     - -161.9
-     - an SGL walk's skip length to its skip position (``u_sgl.u_data.skip_len`` to ``skip_cur``)
-   * - unv_cpl
-     - -118.3
-     - the slot stage's registers to the CQE data (``s2`` to ``u_write.cqe_wr.data``)
+     - -192.2
+     - a landing beat's tag to the tag table (``u_deliver.beat_tag`` to ``tags``)
    * - unv_dma
-     - -104.8
-     - the read splitter's page space left to its buffer offset (``u_rd.cur_page_left`` to ``cur_boff``)
-   * - unv_buf
-     - -96.4
-     - unv_dma's source request flag to the merge flags of a bank (``src_rd.req_pi`` to ``port_merging``)
-   * - unv_cmd
-     - -91.9
-     - unv_pi's egress status into the command unit's chunk positions (``egr.done_status`` to ``u_data.ch_pos``)
+     - -127.6
+     - the read splitter's first-piece flags to the read data link (``u_rd.acc_first`` to ``u_rd.u_data.read_link``)
+   * - unv_xlat
+     - -123.0
+     - a PRP walker's head page to its error page (``g_engine[3].u_walk.head_page`` to ``err_page``)
+   * - unv_cpl
+     - -82.0
+     - the credit unit's hot SQ flags to the SQ busy counts (``u_credit.cqe_sq_hot_q`` to ``u_credit.busy``)
    * - unv_arb
      - -74.8
      - the arbitration mode to the class pending flags (``wrr_mode`` to ``class_pending_q``)
-   * - unv_doorbell
-     - -68.9
-     - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
    * - unv_irq
-     - -26.2
-     - ``rst_n`` to the aggregation counters (``agg_count_q``)
+     - -59.4
+     - the mask write flag to the MSI-X table word (``mask_write_q`` to ``mx_word_q``)
+   * - unv_pi
+     - -51.1
+     - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
+   * - unv_cmd
+     - -26.0
+     - the range check's upper sum to the wait list's overlap compare (``u_decode.u_range.s3_sum_hi`` to ``u_decode.u_issue.u_wait.partial``)
+   * - unv_doorbell
+     - -9.6
+     - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
 
 Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
-path elsewhere in the unit. unv_cpl's credit unit, rebuilt to update per event, synthesized
+path elsewhere in the unit. The whole-design figure also moves between runs of units whose
+RTL did not change: a run with one change in unv_fetch alone gave unv_doorbell -81.2,
+unv_cmd -71.4 and unv_cpl -177.8 ps, against -9.6, -26.0 and -82.0 above (that change was
+not kept, since it did not improve unv_fetch). unv_cpl's credit unit, rebuilt to update per event, synthesized
 alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against -313 ps with
 66,353 cells and 12,667 registers before (a synthesis of the module alone, no make target).
 
 Features not built
 ------------------
 
-- The whole reduced build has not been laid out as one. Each unit has been through
-  ``make pnr`` on its own, on earlier RTL.
+- The reduced build is laid out unit by unit, from one netlist. No layout of the whole build
+  with the top-level wiring between the units has been run.
 - Top-level tests of interrupt coalescing by threshold and time, MSI and INTx are not
   written (listed under Planned in the test plan).
 
@@ -158,9 +157,11 @@ Performance
 - The arbiter grants at most once every four cycles, and weighted traffic uses at most 64 of
   the 128 SQE landing places, since 64 are the admin and urgent reserve.
 - unv_dma's segment port has one ready for both direction queues, so a queue that fills holds
-  the other direction. The checker counts the cycles in which a segment waits only for that
-  reason: 0 in every top-level test run (throughput tests included) and up to 9,161 in unit
-  tests whose testbench ignores the room flags. No worst-case bound is derived.
+  the other direction. The room flags that keep a queue from filling do not count the two
+  segments that unv_xlat's port queue can hold. The checker counts the cycles in which a
+  segment waits only for that reason: 0 in every top-level test run (throughput tests
+  included) and up to 9,161 in unit tests whose testbench ignores the room flags. No
+  worst-case bound is derived.
 - A merged landing word waits in a held register for a cycle in which no port wants its
   bank, at most 8 cycles or until the next partial write reaches stage 2. A merge is
   reported at the earliest 5 cycles after its pop, with the full words behind it in its
@@ -178,7 +179,7 @@ Performance
   allows 200.
 - The read pause cap is half the read quota (8 units at the reset quota). Streaming Reads
   whose host writes lag their data count as waiting too, so pauses can cost throughput. At
-  8 every throughput test moves 15.2 GB/s or more each way (simulator, seed 1). On earlier
+  8 every throughput test moves 14.9 GB/s or more each way (simulator, seed 1). On earlier
   RTL a cap of 4 left ``tests/throughput_sgl_pi_extended`` at 13.33 and 12.46 GB/s, which
   is why the default is 8.
 - In the reduced build the cap is one unit of a read quota of two, so a held Read whose late
@@ -194,7 +195,7 @@ Performance
 - A write unit leaves unv_cmd's egress order at most every third cycle.
 - Each write's generator slot asks for chunks only below half the write quota in units not
   yet left (7 of 15 at full size). Two writes whose host data is late at once leave no slot
-  for the writes behind. The throughput tests meet their target at 15.26 to 16.70 GB/s host
+  for the writes behind. The throughput tests meet their target at 14.99 to 17.01 GB/s host
   to controller (simulator, seed 1). A single long write at a low quota is not measured.
 - An SGL request is cut in pieces whenever its walk's descriptor queue runs dry, and each
   cut closes a joined host read or write. No throughput test makes pieces, so the cost under
@@ -390,17 +391,20 @@ Verification
   free. For unv_irq an x of the RTL may take any value, so its two 9-entry RAMs are
   unchecked past the ninth entry.
 - ``make gates`` covers 25 handshake, interrupt and reset outputs, not data, IDs, ``last``
-  or responses, and has not run on this RTL.
+  or responses. It ran its three tests on the release netlist, all passing.
 
 Flow
 ^^^^
 
-- The layout of this RTL has not been run (``make pnr``). Earlier layouts ran on earlier RTL
-  with a third of the period on each unit port.
+- The unit layouts check each unit's ports against its budgets in ``syn/unv_top.sdc``, with
+  the reference clock pin of one of its own flops. The top-level paths between the units
+  are not timed by any run.
 - The report of paths that enter a unit and leave it without a register (``make
-  pnr-synth``) lists none for any unit on the RTL of commit ffd9021. It gives one line an
-  endpoint, the worst such path to it, so it shows whether a unit has such a path but not
-  every path. The unit budgets are checked only by a layout, which has not been run.
+  pnr-synth``) lists none for any unit on the release RTL. It gives one line an endpoint,
+  the worst such path to it, so it shows whether a unit has such a path but not every path.
+- Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
+  netlist), but a change in one unit changes the netlists of units whose RTL did not
+  change, so every unit is laid out again from the release netlist.
 - CI takes over half again the half-hour target, set by the Verilator coverage runs at
   ``-O0``.
   An ``-O1`` build was too slow to compile, and any change to a test group's list of names
