@@ -87,12 +87,11 @@ proc top_port_delays {} {
     # register's fast-corner clock-to-output with a short wire. On the way out, a third of the
     # period covers the wire and the setup time of the endpoint's input register, and the
     # minimum of -10 ps is that register's hold time at the fast corner.
-    port_delays {s_bar0_* m_host_* ep_*} [expr {$period * 0.30}] 15 \
-      [expr {$period * 0.30}] -10
+    port_delays {s_bar0_* m_host_* ep_*} [expr {$period / 3.0}] 15 [expr {$period / 3.0}] -10
 
     # The FTL's command, completion and stream ports are budgeted as meeting register slices,
     # like the endpoint's
-    port_delays {ftl_*} [expr {$period * 0.30}] 15 [expr {$period * 0.30}] -10
+    port_delays {ftl_*} [expr {$period / 3.0}] 15 [expr {$period / 3.0}] -10
 
     # The firmware bus is budgeted for a bridge on the same clock with one gate level after
     # its output register, so its inputs take two fifths of the period
