@@ -218,8 +218,8 @@ Units as built
 
 unv_regs
   The BAR0 slave decodes registers, doorbells and the MSI-X region, and splits a 64-bit
-  write over two doorbells into two transfers. BAR0 accepts in every cycle, its readies not
-  gated by the clear, and opens in the first cycle after ``rst_n``. A doorbell counts in the
+  write over two doorbells into two transfers. The BAR0 readies are not gated by the clear,
+  and BAR0 opens in the first cycle after ``rst_n``. A doorbell counts in the
   cycle its data beat is taken, and one taken from A to A + N + 1 is dropped without an
   event (A is the cycle the abort acknowledge is sampled, N is ``NUM_CTX + 64``).
 

@@ -98,7 +98,9 @@ Ports
    * - ``ep_bus_master_en``
      - in
      - 1
-     - bus master enable; while low no host read or write is started
+     - bus master enable. An address decided before ``ep_bus_master_en`` falls may be
+       offered in its first low cycle, and is held until taken. None is offered from the
+       second low cycle.
    * - ``ep_msix_en``, ``ep_msix_fmask``
      - in
      - 1, 1
@@ -191,7 +193,9 @@ a level. The FTL ports follow.
 Reset and the first cycle
 -------------------------
 
-``rst_n`` low for at least one cycle clears every register of the block. In the first
+``rst_n`` low for at least one cycle clears every register of the block. ``rst_n`` is the
+reset of the BAR0, host and firmware AXI interfaces and of the FTL ports, so the endpoint's
+application side, the firmware bridge and the FTL must be reset with it. In the first
 cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers and registers
 read their reset values. The block then clears its tables for ``NUM_CTX + 64`` cycles
 (1,088 at the default size). CC.EN may be written during that time; CSTS.RDY rises only
@@ -261,7 +265,8 @@ NUM_IOQ raises ``EVT_DB_NO_QUEUE``. A doorbell reads as zero, and a write to it 
 when both of its low byte strobes are set. A 64-bit write that covers two doorbells (DSTRD 0)
 writes both, the lower address first.
 
-BAR0 accepts transfers in every cycle, during a clear too. Doorbells written during a clear
+BAR0 is never closed, a clear included. It takes one read every third cycle and one write
+every fifth while RREADY and BREADY are held high. Doorbells written during a clear
 are dropped without an event. MSI-X table and PBA accesses made during a clear are answered
 after it. PBA writes are dropped.
 
@@ -330,9 +335,9 @@ Every reset but ``rst_n`` runs the same sequence of three phases:
   advances in the cycle before the clear's first, so firmware handles quoted from before
   the reset are rejected from then on.
 
-From the third cycle after the BAR0 write that clears CC.EN (or writes NSSR, or the cycle
-``ep_flr_req`` rises) until the clear ends, no host read or write address is offered that
-had not been offered before. While a unit is being cleared none of its ports accepts
+From the fourth cycle after the BAR0 data beat that clears CC.EN or writes NSSR, and from
+the third cycle after ``ep_flr_req`` rises, until the clear ends, no host read or write
+address is offered that had not been offered before. While a unit is being cleared none of its ports accepts
 a transfer: the FTL ports take nothing but the beats dropped during the abort, and BAR0
 follows the rules given under BAR0. A function-level reset clears CC, AQA, ASQ and ACQ in
 the first cycle of its clear, so the host may write them again while the tables are still
@@ -399,7 +404,10 @@ working as in normal operation.
 
 The FTL read stream and completion port take and drop every beat from the cycle after
 ``ftl_abort_req`` rises through A + 1. A doorbell counts in the cycle its data beat is taken,
-and one taken from A to A + N + 1 is dropped without an event. A BAR0 register read returns
+and one taken from A to A + N + 1 is dropped without an event. A doorbell taken from the
+reset write (or the rise of ``ep_flr_req``) until A is checked as in normal operation, so one
+to a queue that does not exist raises ``EVT_DB_NO_QUEUE`` with its value, which also sets
+AEN_PENDING bit 0, and the pointer that a valid one writes is lost in the clear. A BAR0 register read returns
 the value the register holds in the cycle after its address is taken, so a CSTS read taken
 in A + N + 1 reads RDY 0. A firmware post counts in the cycle the later of its address and
 data beats is taken. In A + 1 the firmware unit drops a
