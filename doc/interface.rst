@@ -518,9 +518,11 @@ their CQE, fused pairs among them (see Fused Compare and Write). When every
 command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
-a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
+a slot in a full CQ, because the host may have stopped serving that CQ. A command has
+finished once its completion has been released to the CQE path, so SHST can read 10b before
+the host has accepted the write of the last CQE. CC.EN written 0
 during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
-then reads 10b again if CC.SHN is still set.
+then reads 10b again if CC.SHN is still set. CC.SHN written 00b leaves SHST unchanged.
 
 After an SQE read error (CSTS.CFS set) the SQEs of the failed read are never delivered, and
 the shutdown does not wait for them. A first half waiting for its second half is completed
@@ -557,9 +559,9 @@ A doorbell is ignored, and raised to firmware as an event, in these cases:
 
 An SQ is fetched only up to the tail the host wrote. Every fetch reads at most one
 arbitration burst of SQEs and never crosses the queue's end or a 4 KiB boundary. SQEs of one
-SQ are executed and reported in SQ order, and the SQ head in a CQE is the index of the
-next SQE the controller has not yet taken from its landing buffer: it is at least one past
-the completed command's slot and never beyond the tail.
+SQ are taken in SQ order, and their CQEs follow the order in which the commands complete.
+The SQ head in a CQE is the index of the next SQE the controller has not yet taken from its
+landing buffer: it is at least one past the completed command's slot and never beyond the tail.
 
 A fetch is granted to an SQ only while the commands already fetched for its CQ, counting
 grants still inside the arbiter, leave a free slot in that CQ. A fetched command therefore
@@ -567,9 +569,14 @@ rarely waits for a CQ slot. When one does (the CQ was shrunk by a head doorbell 
 firmware completion came without a fetch), it joins that CQ's wait list, which resumes
 whenever the CQ has a free slot, not only on the cycle of a head doorbell.
 
-Deleting an SQ stops its fetches at once. Firmware completes the delete only when the
-SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
-host memory or posts a CQE after the delete completes.
+A fetch granted to an SQ before its delete takes effect still reads its SQEs. Its read
+address is offered by the 9th cycle after the QCFG_CMD write is taken while ARREADY stays
+high, and later by one cycle for every cycle ARREADY is low. Its commands run to their CQE
+before the delete completes. No other SQE read of the SQ is offered after the write.
+QCFG_STATUS reads done once every command of the SQ has its CQE queued behind its data on
+the one write ID. The Delete's completion, posted after that, is written after them, so no
+command of a deleted SQ writes host memory or posts a CQE after the host sees the delete
+complete.
 
 Arbitration
 -----------
@@ -614,12 +621,11 @@ SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
 High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
 bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
 in that order, that has an SQ to grant and credit left, and takes one credit from that class.
-A class with credit left whose SQs hold SQEs and have CQ slots, but all still have a grant in
-flight, is waited for (about ten cycles), so its weight holds even with one SQ in the class.
 When no class with SQEs to fetch and a free CQ slot has credit left, all three credits are
-reloaded. With every
-class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
-A weight written while credits are partly used applies from the next reload.
+reloaded. A class whose SQs all have a grant in flight is passed over and keeps its credit,
+so with every class backlogged each round still holds HPW + 1 high, MPW + 1 medium and
+LPW + 1 low grants. The order of grants inside a round is free. A weight written while
+credits are partly used applies from the next reload.
 
 Each class keeps its own round-robin position and its credit. An SQ that empties, is
 deleted, or waits for room in its CQ is passed over without moving either, and a class with
