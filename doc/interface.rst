@@ -701,6 +701,11 @@ without an FTL command:
      - passed through (for example 2/81h, 2/85h)
      - FTL completion
 
+PSDT is checked on Read, Write and Compare. Write Zeroes and Flush ignore it. MDTS limits the
+data bytes alone, not metadata interleaved with them (the base specification counts it), and
+does not apply to Write Zeroes and Flush. A command that ends with 0/13h may have read its
+list page before the fault was found.
+
 The first error of a command sets its status. Every error the controller finds itself
 carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
 by the FTL. Its host buffer is undefined: blocks that landed before the error was found may
@@ -741,7 +746,7 @@ BUILD register, and firmware then returns SGLS 000F0001h in Identify Controller:
 byte alignment and granularity, Bit Bucket descriptors, a byte-aligned contiguous metadata
 buffer, SGLs longer than the data, and MPTR holding an SGL. Where ``SGL_EN`` is clear, BUILD
 bit 0 reads 0, SGLS is 0 and PSDT 01b and 10b end with Invalid Field in Command. PSDT 11b
-always ends that way. Admin commands use PRP.
+ends that way in either build. Admin commands use PRP.
 
 A descriptor is 16 bytes: the address in bytes 7:0, the length in bytes 11:8 and the
 identifier in byte 15 (type in bits 7:4, subtype in bits 3:0). These descriptors are
@@ -1073,7 +1078,8 @@ CQE's data beat behind them. Nothing waits for a write response. A read error re
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
 
 A write error response (SLVERR or DECERR) is counted in ERR_COUNT bits 31:16, its address
-is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with that address as the event's data.
+is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with the low 32 bits of that address as
+the event's data.
 unv_dma holds up to four such events for the event FIFO. While four are waiting it holds
 BREADY low, so no error response is lost before it reaches the event FIFO. BREADY is low
 only briefly, because the event FIFO takes events from its sources in turn whether or not it
@@ -1095,11 +1101,19 @@ aggregation threshold (``FW_FEAT_COAL`` bits 7:0, 0's based) is reached or the a
 time (bits 15:8, 100 us units) has passed since the vector's first uncounted CQE. One 100 us
 tick (60,000 cycles) serves every vector, so a vector fires between (TIME - 1) and TIME ticks
 after its first uncounted CQE, and TIME 0 fires the cycle after the CQE is counted. A masked
-vector, or every vector under the function mask, sets its pending bit instead, and fires
-when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
-MSI-X off and MSI on, MSI is used (vector folded to the enabled vectors, masked by INTMS).
+vector, or every vector under the function mask, sets its pending bit when it would fire
+(threshold or time reached), not on every CQE, and its count runs on across the mask. It
+fires when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
+MSI-X off and MSI on, MSI is used. The vector modulo 2^MME (MME taken as at most 5) replaces
+the low MME bits of ``ep_msi_data``, INTMS bit (vector modulo 2^MME) masks it, and a message
+held by the mask is sent when INTMC clears the bit.
 With both off, ``ep_intx`` is high while a CQ with interrupts enabled holds entries not yet
-consumed and vector 0 is not masked by INTMS.
+consumed and vector 0 is not masked by INTMS. It rises in the third cycle after a completion
+takes its CQ slot, which is one cycle before the CQE's write address is offered when no write
+waits ahead of it. It follows an INTMS or INTMC write in the third cycle after the BAR0 data
+beat, and a CQ head doorbell in the eighth (the ninth for the upper doorbell of a 64-bit
+write), and later only while events of earlier invalid doorbells wait to reach the event
+FIFO.
 
 FTL ports
 ---------
@@ -1119,7 +1133,8 @@ Data streams
 
 Both streams carry one packet for every unit: 4 KiB of block data, eight 512 B blocks or
 one 4 KiB block, or fewer blocks for the last unit of a command. ``tlast`` ends the packet,
-and the beats of a packet are contiguous. Packets of different tags may alternate. Packets
+and no beat of another packet comes between its beats, while TVALID may be low between
+them. Packets of different tags may alternate. Packets
 of one tag go in LBA order.
 
 On the write stream the packets of different tags need not follow the order of their FTL
