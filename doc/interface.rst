@@ -1355,7 +1355,9 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 14:0 status field; the write posts the completion
    * - 090h
      - CPL_RESULT
-     - bit 0 accepted, bit 1 rejected as stale, bit 2 busy
+     - bit 0 accepted, bit 1 rejected as stale, bit 2 busy (the post is still being taken).
+       Firmware reads CPL_RESULT until it reads accepted or rejected, and makes no other post
+       meanwhile.
    * - 0A0h to 0A8h
      - XFER_HANDLE, XFER_OFFSET, XFER_LEN
      - a transfer: the command, the byte offset (a multiple of 4 KiB) and length (4 to
@@ -1379,8 +1381,8 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 1 create SQ, 2 create CQ, 3 delete SQ, 4 delete CQ; the write starts it
    * - 0D8h
      - QCFG_STATUS
-     - 0 busy, 1 done, 2 error (queue ID 0 or out of range, a base that is not 4 KiB
-       aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
+     - bit 0 busy, bit 1 done, bit 2 error, set with done (queue ID 0 or out of range, a
+       base that is not 4 KiB aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
    * - 0E0h
      - EVT_STATUS
      - 15:0 events waiting, 30:16 events dropped since bit 31 was cleared (held at 7FFFh),
@@ -1471,6 +1473,12 @@ Events
 ``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11. Kind 12 is reserved for PRP list read errors,
 which are reported in the command's status (0/04h) and raise no event.
 
+``EVT_CC_ENABLE`` is raised when the controller starts running (CSTS.RDY rises),
+``EVT_CC_DISABLE`` when a running controller starts any reset's drain, so an FLR or NSSR of a
+running controller raises it before ``EVT_FLR`` or ``EVT_NSSR``, and ``EVT_SHUTDOWN`` when
+CC.SHN takes effect. An enable refused for bad CC or AQA values raises neither
+``EVT_CC_ENABLE`` nor, at the CC.EN 0 that follows, ``EVT_CC_DISABLE``.
+
 A function-level reset raises ``EVT_FLR`` and an NSSR raises ``EVT_NSSR`` when its clear
 begins, also when it restarts a clear in progress. A clear that both asked for raises
 ``EVT_NSSR``. CSTS.NSSRO left set by an earlier NSSR does not change the kind, and ``rst_n``
@@ -1478,7 +1486,8 @@ raises no event.
 
 The event FIFO holds 16 events. When it is full, a new event is dropped, EVT_STATUS bit 31
 is set and bits 30:16 count the dropped events, holding at 7FFFh. Firmware writes 1 to bit 31
-to clear the bit and the count. A source is never held back by a full FIFO. Host write
+to clear the bit and the count. The write that clears bit 31 also clears drops counted since
+the read. A source is never held back by a full FIFO. Host write
 errors are also counted in ERR_COUNT whether or not their event was kept.
 
 Features
@@ -1524,7 +1533,8 @@ Error log
 ^^^^^^^^^
 
 Every CQE with a non-zero status that the hardware completes itself is recorded in a
-16-entry error log, in the order the completions are released. Completions posted by
+16-entry error log, in the order the completions are released. An entry made before a reset
+stays, even when the reset drops the command's CQE. Completions posted by
 firmware are not recorded. An entry holds the SQ ID, CID, status field, parameter error
 location, the NSID of the command and an LBA (both zero for an Abort). The LBA is that of the
 block whose failure set the status for a PI check error (2/82h, 2/83h, 2/84h) and the first

@@ -178,6 +178,11 @@
 #define UNV_QOP_DELETE_SQ    3u
 #define UNV_QOP_DELETE_CQ    4u
 
+/* FW_QCFG_STATUS bits; error is set together with done */
+#define UNV_FW_QCFG_BUSY     (1u << 0)
+#define UNV_FW_QCFG_DONE     (1u << 1)
+#define UNV_FW_QCFG_ERROR    (1u << 2)
+
 /* Event kinds in the firmware event queue */
 #define UNV_EVT_DB_SQ_TAIL   1u  /* tail at or beyond the SQ size */
 #define UNV_EVT_DB_CQ_HEAD   2u  /* head beyond the entries posted */
