@@ -98,7 +98,9 @@ Ports
    * - ``ep_bus_master_en``
      - in
      - 1
-     - bus master enable; while low no host read or write is started
+     - bus master enable. An address decided before ``ep_bus_master_en`` falls may be
+       offered in its first low cycle, and is held until taken. None is offered from the
+       second low cycle.
    * - ``ep_msix_en``, ``ep_msix_fmask``
      - in
      - 1, 1
@@ -191,7 +193,9 @@ a level. The FTL ports follow.
 Reset and the first cycle
 -------------------------
 
-``rst_n`` low for at least one cycle clears every register of the block. In the first
+``rst_n`` low for at least one cycle clears every register of the block. ``rst_n`` is the
+reset of the BAR0, host and firmware AXI interfaces and of the FTL ports, so the endpoint's
+application side, the firmware bridge and the FTL must be reset with it. In the first
 cycle after ``rst_n`` rises, BAR0 and the firmware slave accept transfers and registers
 read their reset values. The block then clears its tables for ``NUM_CTX + 64`` cycles
 (1,088 at the default size). CC.EN may be written during that time; CSTS.RDY rises only
@@ -261,7 +265,8 @@ NUM_IOQ raises ``EVT_DB_NO_QUEUE``. A doorbell reads as zero, and a write to it 
 when both of its low byte strobes are set. A 64-bit write that covers two doorbells (DSTRD 0)
 writes both, the lower address first.
 
-BAR0 accepts transfers in every cycle, during a clear too. Doorbells written during a clear
+BAR0 is never closed, a clear included. It takes one read every third cycle and one write
+every fifth while RREADY and BREADY are held high. Doorbells written during a clear
 are dropped without an event. MSI-X table and PBA accesses made during a clear are answered
 after it. PBA writes are dropped.
 
@@ -330,9 +335,9 @@ Every reset but ``rst_n`` runs the same sequence of three phases:
   advances in the cycle before the clear's first, so firmware handles quoted from before
   the reset are rejected from then on.
 
-From the third cycle after the BAR0 write that clears CC.EN (or writes NSSR, or the cycle
-``ep_flr_req`` rises) until the clear ends, no host read or write address is offered that
-had not been offered before. While a unit is being cleared none of its ports accepts
+From the fourth cycle after the BAR0 data beat that clears CC.EN or writes NSSR, and from
+the third cycle after ``ep_flr_req`` rises, until the clear ends, no host read or write
+address is offered that had not been offered before. While a unit is being cleared none of its ports accepts
 a transfer: the FTL ports take nothing but the beats dropped during the abort, and BAR0
 follows the rules given under BAR0. A function-level reset clears CC, AQA, ASQ and ACQ in
 the first cycle of its clear, so the host may write them again while the tables are still
@@ -399,7 +404,10 @@ working as in normal operation.
 
 The FTL read stream and completion port take and drop every beat from the cycle after
 ``ftl_abort_req`` rises through A + 1. A doorbell counts in the cycle its data beat is taken,
-and one taken from A to A + N + 1 is dropped without an event. A BAR0 register read returns
+and one taken from A to A + N + 1 is dropped without an event. A doorbell taken from the
+reset write (or the rise of ``ep_flr_req``) until A is checked as in normal operation, so one
+to a queue that does not exist raises ``EVT_DB_NO_QUEUE`` with its value, which also sets
+AEN_PENDING bit 0, and the pointer that a valid one writes is lost in the clear. A BAR0 register read returns
 the value the register holds in the cycle after its address is taken, so a CSTS read taken
 in A + N + 1 reads RDY 0. A firmware post counts in the cycle the later of its address and
 data beats is taken. In A + 1 the firmware unit drops a
@@ -510,9 +518,11 @@ their CQE, fused pairs among them (see Fused Compare and Write). When every
 command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
 own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
-a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
+a slot in a full CQ, because the host may have stopped serving that CQ. A command has
+finished once its completion has been released to the CQE path, so SHST can read 10b before
+the host has accepted the write of the last CQE. CC.EN written 0
 during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
-then reads 10b again if CC.SHN is still set.
+then reads 10b again if CC.SHN is still set. CC.SHN written 00b leaves SHST unchanged.
 
 After an SQE read error (CSTS.CFS set) the SQEs of the failed read are never delivered, and
 the shutdown does not wait for them. A first half waiting for its second half is completed
@@ -549,9 +559,9 @@ A doorbell is ignored, and raised to firmware as an event, in these cases:
 
 An SQ is fetched only up to the tail the host wrote. Every fetch reads at most one
 arbitration burst of SQEs and never crosses the queue's end or a 4 KiB boundary. SQEs of one
-SQ are executed and reported in SQ order, and the SQ head in a CQE is the index of the
-next SQE the controller has not yet taken from its landing buffer: it is at least one past
-the completed command's slot and never beyond the tail.
+SQ are taken in SQ order, and their CQEs follow the order in which the commands complete.
+The SQ head in a CQE is the index of the next SQE the controller has not yet taken from its
+landing buffer: it is at least one past the completed command's slot and never beyond the tail.
 
 A fetch is granted to an SQ only while the commands already fetched for its CQ, counting
 grants still inside the arbiter, leave a free slot in that CQ. A fetched command therefore
@@ -559,9 +569,14 @@ rarely waits for a CQ slot. When one does (the CQ was shrunk by a head doorbell 
 firmware completion came without a fetch), it joins that CQ's wait list, which resumes
 whenever the CQ has a free slot, not only on the cycle of a head doorbell.
 
-Deleting an SQ stops its fetches at once. Firmware completes the delete only when the
-SQ has no command in flight (``FW_QCFG_STATUS`` done), so no command of a deleted SQ touches
-host memory or posts a CQE after the delete completes.
+A fetch granted to an SQ before its delete takes effect still reads its SQEs. Its read
+address is offered by the 9th cycle after the QCFG_CMD write is taken while ARREADY stays
+high, and later by one cycle for every cycle ARREADY is low. Its commands run to their CQE
+before the delete completes. No other SQE read of the SQ is offered after the write.
+QCFG_STATUS reads done once every command of the SQ has its CQE queued behind its data on
+the one write ID. The Delete's completion, posted after that, is written after them, so no
+command of a deleted SQ writes host memory or posts a CQE after the host sees the delete
+complete.
 
 Arbitration
 -----------
@@ -606,12 +621,11 @@ SQs into classes by the priority set at Create I/O SQ (QCFG_ATTR bits 9:8):
 High, medium and low each hold a credit of HPW + 1, MPW + 1 and LPW + 1 grants (FEAT_ARB
 bits 31:24, 23:16 and 15:8, 0's based). A grant goes to the first of high, medium and low,
 in that order, that has an SQ to grant and credit left, and takes one credit from that class.
-A class with credit left whose SQs hold SQEs and have CQ slots, but all still have a grant in
-flight, is waited for (about ten cycles), so its weight holds even with one SQ in the class.
 When no class with SQEs to fetch and a free CQ slot has credit left, all three credits are
-reloaded. With every
-class backlogged, a round is therefore HPW + 1 high grants, MPW + 1 medium and LPW + 1 low.
-A weight written while credits are partly used applies from the next reload.
+reloaded. A class whose SQs all have a grant in flight is passed over and keeps its credit,
+so with every class backlogged each round still holds HPW + 1 high, MPW + 1 medium and
+LPW + 1 low grants. The order of grants inside a round is free. A weight written while
+credits are partly used applies from the next reload.
 
 Each class keeps its own round-robin position and its credit. An SQ that empties, is
 deleted, or waits for room in its CQ is passed over without moving either, and a class with
@@ -687,6 +701,11 @@ without an FTL command:
      - passed through (for example 2/81h, 2/85h)
      - FTL completion
 
+PSDT is checked on Read, Write and Compare. Write Zeroes and Flush ignore it. MDTS limits the
+data bytes alone, not metadata interleaved with them (the base specification counts it), and
+does not apply to Write Zeroes and Flush. A command that ends with 0/13h may have read its
+list page before the fault was found.
+
 The first error of a command sets its status. Every error the controller finds itself
 carries DNR set and M and CRD clear. FTL and firmware status fields pass through unchanged. A read whose data fails is still completed
 by the FTL. Its host buffer is undefined: blocks that landed before the error was found may
@@ -727,7 +746,7 @@ BUILD register, and firmware then returns SGLS 000F0001h in Identify Controller:
 byte alignment and granularity, Bit Bucket descriptors, a byte-aligned contiguous metadata
 buffer, SGLs longer than the data, and MPTR holding an SGL. Where ``SGL_EN`` is clear, BUILD
 bit 0 reads 0, SGLS is 0 and PSDT 01b and 10b end with Invalid Field in Command. PSDT 11b
-always ends that way. Admin commands use PRP.
+ends that way in either build. Admin commands use PRP.
 
 A descriptor is 16 bytes: the address in bytes 7:0, the length in bytes 11:8 and the
 identifier in byte 15 (type in bits 7:4, subtype in bits 3:0). These descriptors are
@@ -1059,7 +1078,8 @@ CQE's data beat behind them. Nothing waits for a write response. A read error re
 fetch sets CSTS.CFS and raises ``EVT_FETCH_ERR``.
 
 A write error response (SLVERR or DECERR) is counted in ERR_COUNT bits 31:16, its address
-is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with that address as the event's data.
+is kept in ERR_ADDR, and it raises ``EVT_HWRITE_ERR`` with the low 32 bits of that address as
+the event's data.
 unv_dma holds up to four such events for the event FIFO. While four are waiting it holds
 BREADY low, so no error response is lost before it reaches the event FIFO. BREADY is low
 only briefly, because the event FIFO takes events from its sources in turn whether or not it
@@ -1081,11 +1101,19 @@ aggregation threshold (``FW_FEAT_COAL`` bits 7:0, 0's based) is reached or the a
 time (bits 15:8, 100 us units) has passed since the vector's first uncounted CQE. One 100 us
 tick (60,000 cycles) serves every vector, so a vector fires between (TIME - 1) and TIME ticks
 after its first uncounted CQE, and TIME 0 fires the cycle after the CQE is counted. A masked
-vector, or every vector under the function mask, sets its pending bit instead, and fires
-when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
-MSI-X off and MSI on, MSI is used (vector folded to the enabled vectors, masked by INTMS).
+vector, or every vector under the function mask, sets its pending bit when it would fire
+(threshold or time reached), not on every CQE, and its count runs on across the mask. It
+fires when unmasked. The MSI-X write is 4 bytes of message data at the entry's address. With
+MSI-X off and MSI on, MSI is used. The vector modulo 2^MME (MME taken as at most 5) replaces
+the low MME bits of ``ep_msi_data``, INTMS bit (vector modulo 2^MME) masks it, and a message
+held by the mask is sent when INTMC clears the bit.
 With both off, ``ep_intx`` is high while a CQ with interrupts enabled holds entries not yet
-consumed and vector 0 is not masked by INTMS.
+consumed and vector 0 is not masked by INTMS. It rises in the third cycle after a completion
+takes its CQ slot, which is one cycle before the CQE's write address is offered when no write
+waits ahead of it. It follows an INTMS or INTMC write in the third cycle after the BAR0 data
+beat, and a CQ head doorbell in the eighth (the ninth for the upper doorbell of a 64-bit
+write), and later only while events of earlier invalid doorbells wait to reach the event
+FIFO.
 
 FTL ports
 ---------
@@ -1105,7 +1133,8 @@ Data streams
 
 Both streams carry one packet for every unit: 4 KiB of block data, eight 512 B blocks or
 one 4 KiB block, or fewer blocks for the last unit of a command. ``tlast`` ends the packet,
-and the beats of a packet are contiguous. Packets of different tags may alternate. Packets
+and no beat of another packet comes between its beats, while TVALID may be low between
+them. Packets of different tags may alternate. Packets
 of one tag go in LBA order.
 
 On the write stream the packets of different tags need not follow the order of their FTL
@@ -1326,7 +1355,9 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 14:0 status field; the write posts the completion
    * - 090h
      - CPL_RESULT
-     - bit 0 accepted, bit 1 rejected as stale, bit 2 busy
+     - bit 0 accepted, bit 1 rejected as stale, bit 2 busy (the post is still being taken).
+       Firmware reads CPL_RESULT until it reads accepted or rejected, and makes no other post
+       meanwhile.
    * - 0A0h to 0A8h
      - XFER_HANDLE, XFER_OFFSET, XFER_LEN
      - a transfer: the command, the byte offset (a multiple of 4 KiB) and length (4 to
@@ -1350,8 +1381,8 @@ The firmware slave is 32-bit. Registers not listed read as zero. Every response 
      - 1 create SQ, 2 create CQ, 3 delete SQ, 4 delete CQ; the write starts it
    * - 0D8h
      - QCFG_STATUS
-     - 0 busy, 1 done, 2 error (queue ID 0 or out of range, a base that is not 4 KiB
-       aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
+     - bit 0 busy, bit 1 done, bit 2 error, set with done (queue ID 0 or out of range, a
+       base that is not 4 KiB aligned, or CC.IOSQES not 6 or CC.IOCQES not 4 at a create)
    * - 0E0h
      - EVT_STATUS
      - 15:0 events waiting, 30:16 events dropped since bit 31 was cleared (held at 7FFFh),
@@ -1442,6 +1473,12 @@ Events
 ``EVT_SHUTDOWN`` 9, ``EVT_NSSR`` 10, ``EVT_FLR`` 11. Kind 12 is reserved for PRP list read errors,
 which are reported in the command's status (0/04h) and raise no event.
 
+``EVT_CC_ENABLE`` is raised when the controller starts running (CSTS.RDY rises),
+``EVT_CC_DISABLE`` when a running controller starts any reset's drain, so an FLR or NSSR of a
+running controller raises it before ``EVT_FLR`` or ``EVT_NSSR``, and ``EVT_SHUTDOWN`` when
+CC.SHN takes effect. An enable refused for bad CC or AQA values raises neither
+``EVT_CC_ENABLE`` nor, at the CC.EN 0 that follows, ``EVT_CC_DISABLE``.
+
 A function-level reset raises ``EVT_FLR`` and an NSSR raises ``EVT_NSSR`` when its clear
 begins, also when it restarts a clear in progress. A clear that both asked for raises
 ``EVT_NSSR``. CSTS.NSSRO left set by an earlier NSSR does not change the kind, and ``rst_n``
@@ -1449,7 +1486,8 @@ raises no event.
 
 The event FIFO holds 16 events. When it is full, a new event is dropped, EVT_STATUS bit 31
 is set and bits 30:16 count the dropped events, holding at 7FFFh. Firmware writes 1 to bit 31
-to clear the bit and the count. A source is never held back by a full FIFO. Host write
+to clear the bit and the count. The write that clears bit 31 also clears drops counted since
+the read. A source is never held back by a full FIFO. Host write
 errors are also counted in ERR_COUNT whether or not their event was kept.
 
 Features
@@ -1495,7 +1533,8 @@ Error log
 ^^^^^^^^^
 
 Every CQE with a non-zero status that the hardware completes itself is recorded in a
-16-entry error log, in the order the completions are released. Completions posted by
+16-entry error log, in the order the completions are released. An entry made before a reset
+stays, even when the reset drops the command's CQE. Completions posted by
 firmware are not recorded. An entry holds the SQ ID, CID, status field, parameter error
 location, the NSID of the command and an LBA (both zero for an Abort). The LBA is that of the
 block whose failure set the status for a PI check error (2/82h, 2/83h, 2/84h) and the first
