@@ -195,6 +195,6 @@
 #define UNV_EVT_SHUTDOWN     9u
 #define UNV_EVT_NSSR         10u
 #define UNV_EVT_FLR          11u
-#define UNV_EVT_LIST_ERR     12u /* host read error on a PRP list */
+#define UNV_EVT_LIST_ERR     12u /* reserved, never raised: a list read error ends the command with 0/04h */
 
 #endif
