@@ -128,11 +128,16 @@ Top level
        4 KiB formats, PI off and on). Each fails when a figure misses its target.
    * - throughput target
      - ``throughput_nopi``, ``throughput_pi_separate``, ``throughput_pi_extended``: 128 KiB
-       sequential reads and writes mixed evenly on four SQs, 512 B payloads and read
-       requests, 600 cycles of host latency with data out of order between IDs, the FTL at
-       full rate, PI type 1 on 512 B + 8 B (or none). Data bytes each way are counted over
-       40,000 cycles after 6,000 of warm-up, PI not counted, and each figure must reach
-       13.5 GB/s. Over the same window each test counts the read and write requests into the
+       sequential reads and writes on four SQs, each SQ on its own CQ, with 16 Reads and 16
+       Writes kept in flight (a command is replaced on its SQ as soon as its CQE is seen).
+       Payloads and read requests are 512 B. The host answers a read 600 cycles after its
+       address and a write 600 cycles after its last beat, and it interleaves the beats of
+       all ready reads between IDs at random every beat. The FTL is always ready, with 10 to
+       50 cycles of media latency. PI type 1 with every check on 512 B + 8 B, in extended LBA
+       or separate metadata, or no PI. Data bytes each way are counted over 40,000 cycles
+       after 6,000 of warm-up, PI not counted, and each figure must reach 13.5 GB/s. The
+       load must average at least 15.5 commands of each direction in flight over the
+       window. Over the same window each test counts the read and write requests into the
        commands' buffers and divides each by the 512 B blocks moved that way. Each ratio must
        stay at or below 1.25. With 512 B payloads and read requests, a 4 KiB unit of eight
        blocks carries 4,160 B in extended LBA (4,096 B and a 64 B metadata piece with
@@ -140,13 +145,15 @@ Top level
        more where a cut misses a 512 B boundary. A PI piece moved as a request of its own
        brings the ratio near two.
    * - throughput with walker load
-     - ``throughput_sgl_pi_separate``, ``throughput_sgl_pi_extended``: the load above on PI
-       type 1, each command described by an SGL of 4 KiB Data Block descriptors on
-       page-aligned buffers, eight to a segment (32 descriptors in four segments with
-       separate metadata at a contiguous MPTR, and a fifth segment for the last 2 KiB in
-       extended LBA). ``throughput_prp_many``: the load without PI on PRP lists, one read and
-       one write on each of 16 SQs, each replaced on its SQ as it completes, so 32 commands
-       are in flight against four PRP walkers. Same window, targets and request ratio as
+     - ``throughput_sgl_pi_separate``, ``throughput_sgl_pi_extended``: 12 Reads and 12 Writes
+       of 128 KiB submitted together on four SQs, with the host above but write responses
+       after 2 cycles, and the FTL answering after one cycle. PI type 1, each command
+       described by an SGL of 4 KiB Data Block descriptors on page-aligned buffers, eight to
+       a segment (32 descriptors in four segments with separate metadata at a contiguous
+       MPTR, and a fifth segment for the last 2 KiB in extended LBA). ``throughput_prp_many``:
+       the same host and FTL without PI on PRP lists, one read and one write on each of 16
+       SQs, each replaced on its SQ as it completes, so 32 commands are in flight against
+       four PRP walkers. Same window, targets and request ratio as
        above, and each fails when a direction has run out of commands by the end of the
        window. They sit in ``dv/tests/unv_tb_xlat_tests.svh``.
    * - held segment reads

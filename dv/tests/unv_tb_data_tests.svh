@@ -1037,11 +1037,13 @@ always @(posedge clk) begin
 end
 
 // 128 KiB sequential reads and writes, evenly mixed on four SQs, 512 B payloads and read
-// requests, 600 cycles of host latency with data out of order between IDs, the FTL at full
-// rate. layout: 0 no PI, 1 type 1 separate metadata, 2 type 1 extended LBA.
+// requests, 600 cycles of host latency on reads and write responses, read data interleaved
+// between IDs every beat, the FTL always ready with 10 to 50 cycles of media latency.
+// layout: 0 no PI, 1 type 1 separate metadata, 2 type 1 extended LBA.
 localparam longint unsigned TPUT_WARMUP = 6000;
 localparam longint unsigned TPUT_WINDOW = 40000;
 localparam real TPUT_TARGET_GBPS = 13.5;
+localparam int unsigned TPUT_IN_FLIGHT = 16;  // commands of each direction
 
 // Host requests for the buffers, per 512 B block moved each way. With 512 B payloads and read
 // requests, a 4 KiB unit of eight 512 B blocks carries 4,160 B in extended LBA (4,096 B and a
@@ -1050,75 +1052,119 @@ localparam real TPUT_TARGET_GBPS = 13.5;
 // or fetched on its own costs one more request a block and ends near two.
 localparam real TPUT_MAX_REQUESTS_PER_BLOCK = 1.25;
 
+// One command of the load, on LBAs of its own
+function automatic unv_tb_cmd tput_command(input int unsigned layout, input int unsigned nsid,
+                                           input int unsigned index, input bit write,
+                                           input int unsigned sqid);
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  bit [63:0] lba;
+  lba = 64'd256 * (index % 256);
+  xfer = new_xfer(write ? OPC_WRITE : OPC_READ, nsid, lba, 256);
+  if (layout != 0) protect(xfer, 1'b0);
+  if (layout != 0 && !write) data_model.preload_pi(nsid, lba, 256, xfer.lbat, xfer.ilbrt);
+  cmd = data_build(xfer, sqid);
+  tput_register(xfer, cmd);
+  data_model.predict(xfer, cmd);
+  return cmd;
+endfunction
+
 task automatic test_throughput(input int unsigned layout);
   unv_tb_cmd cmds[$];
   unv_tb_cmd cmd;
-  unv_tb_xfer xfer;
   int unsigned nsid;
-  int unsigned blocks;
+  int unsigned next_index;
+  longint unsigned reads_out_sum;
+  longint unsigned writes_out_sum;
+  real reads_out_mean;
+  real writes_out_mean;
   longint unsigned start;
-  longint unsigned reads_done_before;
-  longint unsigned writes_done_before;
+  longint unsigned sampled;
+  bit [4:0] ring;  // SQs whose tail moved
   real read_gbps;
   real write_gbps;
   real ar_per_block;
   real aw_per_block;
+  string name;
+  name = choose(layout == 0, "nopi", choose(layout == 1, "pi_separate", "pi_extended"));
   data_bring_up(4, 32);
   ep_max_payload <= 3'd2;
   ep_max_read_req <= 3'd2;
   host.read_latency_min = 600;
   host.read_latency_max = 600;
+  host.write_latency = 600;
   host.reorder = 1'b1;
   host.interleave = 1'b1;
+  ftl.read_latency_min = 10;
+  ftl.read_latency_max = 50;
+  ftl.cpl_latency_min = 10;
+  ftl.cpl_latency_max = 50;
   nsid = (layout == 0) ? 1 : pi_nsid(1, 1'b0, layout == 2);
-  blocks = 256;
   wait_cycles(100);
 
-  // four SQs, each alternating reads and writes on its own LBAs
-  for (int i = 0; i < 24; i++) begin
-    int unsigned sqid;
-    bit [63:0] lba;
-    sqid = 1 + i % 4;
-    lba = 64'd512 * i;
-    xfer = new_xfer((i / 4) % 2 ? OPC_WRITE : OPC_READ, nsid, lba, blocks);
-    if (layout != 0) protect(xfer, 1'b0);
-    if (layout != 0 && xfer.opcode == OPC_READ)
-      data_model.preload_pi(nsid, lba, blocks, xfer.lbat, xfer.ilbrt);
-    cmd = data_build(xfer, sqid);
-    tput_register(xfer, cmd);
-    data_model.predict(xfer, cmd);
-    cmds.push_back(cmd);
+  // four reads and four writes on each SQ, alternating
+  next_index = 0;
+  for (int unsigned i = 0; i < 2 * TPUT_IN_FLIGHT; i++) begin
+    cmds.push_back(tput_command(layout, nsid, next_index, (i / 4) % 2 != 0, 1 + i % 4));
+    next_index++;
   end
   start = cycle;
   foreach (cmds[i]) submit(cmds[i], 1'b0);
   for (int sqid = 1; sqid <= 4; sqid++) ring_sq(sqid);
 
-  while (cycle < start + TPUT_WARMUP) @(posedge clk);
-  tput_counting = 1'b1;
-  while (cycle < start + TPUT_WARMUP + TPUT_WINDOW) @(posedge clk);
+  // Each completed command is replaced at once on its SQ by one of the same direction, with
+  // one doorbell write a queue, until the window closes
+  reads_out_sum = 0;
+  writes_out_sum = 0;
+  sampled = start + TPUT_WARMUP;
+  while (cycle < start + TPUT_WARMUP + TPUT_WINDOW) begin
+    int unsigned reads_out;
+    int unsigned writes_out;
+    @(posedge clk);
+    tput_counting = (cycle >= start + TPUT_WARMUP);
+    reads_out = 0;
+    writes_out = 0;
+    foreach (cmds[i]) begin
+      if (!cmds[i].done && cmds[i].to_host) reads_out++;
+      if (!cmds[i].done && !cmds[i].to_host) writes_out++;
+    end
+    // doorbell writes take cycles, and the count stands for all of them
+    if (tput_counting) begin
+      reads_out_sum += reads_out * (cycle - sampled);
+      writes_out_sum += writes_out * (cycle - sampled);
+      sampled = cycle;
+    end
+
+    ring = '0;
+    foreach (cmds[i]) begin
+      if (cmds[i].done) begin
+        cmd = tput_command(layout, nsid, next_index, !cmds[i].to_host, cmds[i].sqid);
+        next_index++;
+        ring[cmds[i].sqid] = 1'b1;
+        cmds[i] = cmd;
+        submit(cmd, 1'b0);
+      end
+    end
+    for (int sqid = 1; sqid <= 4; sqid++) if (ring[sqid]) ring_sq(sqid);
+  end
   tput_counting = 1'b0;
 
-  // the window only means something while both directions still had work
-  reads_done_before = 0;
-  writes_done_before = 0;
-  foreach (cmds[i]) begin
-    if (cmds[i].done && cmds[i].to_host) reads_done_before++;
-    if (cmds[i].done && !cmds[i].to_host) writes_done_before++;
-  end
   read_gbps = 0.6 * real'(tput_write_bytes) / real'(TPUT_WINDOW);
   write_gbps = 0.6 * real'(tput_read_bytes) / real'(TPUT_WINDOW);
   $display("MEASURE throughput_%s controller_to_host %.2f GB/s host_to_controller %.2f GB/s target %.1f",
-           choose(layout == 0, "nopi", choose(layout == 1, "pi_separate", "pi_extended")), read_gbps,
-           write_gbps, TPUT_TARGET_GBPS);
+           name, read_gbps, write_gbps, TPUT_TARGET_GBPS);
   // the FTL side carries the same data bytes, PI in TUSER, as a cross-check of the host side
   $display("FTL streams in the window: %.2f GB/s read stream, %.2f GB/s write stream",
            0.6 * 32.0 * real'(tput_ftl_read_beats) / real'(TPUT_WINDOW),
            0.6 * 32.0 * real'(tput_ftl_write_beats) / real'(TPUT_WINDOW));
+  reads_out_mean = real'(reads_out_sum) / real'(TPUT_WINDOW);
+  writes_out_mean = real'(writes_out_sum) / real'(TPUT_WINDOW);
+  $display("throughput_%s: %0d commands submitted, %.2f reads and %.2f writes in flight on average in the window",
+           name, next_index, reads_out_mean, writes_out_mean);
   ar_per_block = real'(tput_data_ars) / (real'(tput_read_bytes) / 512.0);
   aw_per_block = real'(tput_data_aws) / (real'(tput_write_bytes) / 512.0);
   $display("MEASURE throughput_%s requests per 512 B block: %.3f AR (%0d), %.3f AW (%0d), limit %.2f",
-           choose(layout == 0, "nopi", choose(layout == 1, "pi_separate", "pi_extended")),
-           ar_per_block, tput_data_ars, aw_per_block, tput_data_aws,
+           name, ar_per_block, tput_data_ars, aw_per_block, tput_data_aws,
            TPUT_MAX_REQUESTS_PER_BLOCK);
   if (tput_read_bytes == 0 || tput_write_bytes == 0)
     tb_fail("throughput: no data moved in one direction inside the window");
@@ -1128,8 +1174,10 @@ task automatic test_throughput(input int unsigned layout);
   if (aw_per_block > TPUT_MAX_REQUESTS_PER_BLOCK)
     tb_fail($sformatf("throughput: %.3f write requests a block, above %.2f", aw_per_block,
                       TPUT_MAX_REQUESTS_PER_BLOCK));
-  if (reads_done_before == 12 || writes_done_before == 12)
-    tb_fail("throughput: one direction ran out of commands inside the window");
+  // the load counts a command from its submission to its CQE
+  if (reads_out_mean < real'(TPUT_IN_FLIGHT) - 0.5 || writes_out_mean < real'(TPUT_IN_FLIGHT) - 0.5)
+    tb_fail($sformatf("throughput: %.2f reads and %.2f writes in flight on average, below %0d",
+                      reads_out_mean, writes_out_mean, TPUT_IN_FLIGHT));
   if (read_gbps < TPUT_TARGET_GBPS)
     tb_fail($sformatf("throughput: %.2f GB/s controller to host, below %.1f", read_gbps,
                       TPUT_TARGET_GBPS));

@@ -3,9 +3,11 @@
 // run_xlat_test picks one by +test=NAME.
 
 // THROUGHPUT WITH WALKER LOAD
-// The mixed 128 KiB sequential load of test_throughput, with the walkers made to work:
-// - sgl: PI type 1 on 512 B blocks, every command described by an SGL of 4 KiB Data Block
-//   descriptors on page-aligned buffers, eight descriptors a segment. The separate layout has
+// Mixed 128 KiB sequential reads and writes with the host of test_throughput, write responses
+// after 2 cycles and the FTL answering after one cycle, with the walkers made to work:
+// - sgl: 12 Reads and 12 Writes submitted together on four SQs, PI type 1 on 512 B blocks,
+//   every command described by an SGL of 4 KiB Data Block descriptors on page-aligned
+//   buffers, eight descriptors a segment. The separate layout has
 //   32 descriptors in four segments and MPTR as a contiguous buffer (PSDT 01b). In extended
 //   LBA the stream is 133,120 bytes, so a fifth segment holds the last 2 KiB descriptor.
 // - prp_many: no PI, PRP lists, 16 SQs with one read and one write each, refilled as they
@@ -96,7 +98,7 @@ task automatic test_xlat_throughput(input xlat_tput_e kind);
   nsid = refill ? 1 : pi_nsid(1, 1'b0, kind == XT_SGL_EXTENDED);
   wait_cycles(100);
 
-  // the load of test_throughput, or one read and one write on each of the 16 SQs
+  // 12 reads and 12 writes on four SQs, or one read and one write on each of the 16 SQs
   next_index = 0;
   for (int unsigned i = 0; i < (refill ? 2 * sqs : 24); i++) begin
     int unsigned sqid;
