@@ -99,7 +99,7 @@ First review
      - high
      - Per-tag leftover bytes in 1R1W register files, and split points on buffer words.
      - ``dma/dma_seed1``, ``dma/dma_seed2``, ``dma/dma_seed3`` (interleaved misaligned
-       tags); ``tests/throughput_pi_extended``, which reaches 15.83 GB/s host to
+       tags); ``tests/throughput_pi_extended``, which reaches 16.13 GB/s host to
        controller against 13.5.
    * - DR-11
      - WRR reads fill the fetch landing buffer, and an urgent doorbell waits about 600
