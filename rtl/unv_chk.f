@@ -9,6 +9,7 @@ rtl/chk/unv_cmd_issue_chk.sv
 rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cmd_order_chk.sv
+rtl/chk/unv_cmd_xreq_chk.sv
 rtl/chk/unv_cpl_chk.sv
 rtl/chk/unv_cpl_wait_chk.sv
 rtl/chk/unv_cpl_write_chk.sv

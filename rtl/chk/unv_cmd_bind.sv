@@ -101,3 +101,17 @@ bind unv_cmd_order unv_cmd_order_chk order_chk (
     .pick_chunk(pick_chunk),
     .pick_take (pick_take)
 );
+
+bind unv_cmd_data unv_cmd_xreq_chk #(
+    .NUM_CTX(NUM_CTX)
+) xreq_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .alloc_valid(alloc_valid),
+    .alloc_ctx  (alloc_ctx),
+    .xreq_valid (xreq_valid),
+    .xreq_ready (xreq_ready),
+    .xreq_ctx   (xreq_out.ctx),
+    .xreq_first (xreq_out.first)
+);

@@ -412,6 +412,8 @@ module unv_cmd_data
       .rst_n             (rst_n),
       .clear             (clear),
       .clear_next        (clear_next),
+      .alloc_valid       (alloc_valid),
+      .alloc_ctx         (alloc_ctx),
       .fwxfer_valid      (fwxfer_valid),
       .fwxfer_ready      (fwxfer_ready),
       .fwxfer_ctx        (fwxfer_ctx),

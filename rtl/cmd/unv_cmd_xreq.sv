@@ -8,6 +8,10 @@ module unv_cmd_xreq
     input logic clear,
     input logic clear_next,
 
+    // A new command on a context
+    input logic             alloc_valid,
+    input logic [CTX_W-1:0] alloc_ctx,
+
     // Firmware transfers, one at a time
     input  logic                      fwxfer_valid,
     output logic                      fwxfer_ready,
@@ -99,6 +103,45 @@ module unv_cmd_xreq
     end
   end
 
+  // WALK CONTINUATION
+  // A transfer goes on from the walk of the one before only when that was of the same command,
+  // ended with status 0 and started at most 4 KiB before it. Every other transfer is a new walk
+  // from DPTR. The limit keeps list entries read ahead past the last transfer from failing a
+  // later one that a new walk would not reach.
+  logic last_valid;
+  logic [CTX_W-1:0] last_ctx;
+  logic [19:0] last_page;  // XFER_OFFSET bits 31:12
+  logic [19:0] page_step;
+  logic go_on;
+
+  assign page_step = fx_offset[31:12] - last_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_valid <= 1'b0;
+    end else begin
+      if (fx_state == FX_DATA) begin
+        last_valid <= 1'b1;
+      end
+      if (fx_done && (xdone_status != STATUS_OK)) begin
+        last_valid <= 1'b0;
+      end
+      if (alloc_valid && (alloc_ctx == last_ctx)) begin
+        last_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fx_state == FX_READ) begin
+      go_on <= last_valid && (last_ctx == table_ctx) && (page_step <= 20'd1);
+    end
+    if (fx_state == FX_DATA) begin
+      last_ctx  <= table_ctx;
+      last_page <= fx_offset[31:12];
+    end
+  end
+
   // Loaded high in the last clear cycle, so the port opens in the first cycle after it
   always_ff @(posedge clk) begin
     if (!rst_n || clear_next) begin
@@ -127,7 +170,7 @@ module unv_cmd_xreq
     if (fx_state == FX_DATA) begin
       fpend.ctx <= table_ctx;
       fpend.dir <= fx_dir;
-      fpend.first <= (fx_offset == '0);
+      fpend.first <= !go_on;
       fpend.chunk <= FW_CHUNK;
       fpend.byte_off <= fx_offset;
       fpend.nbytes <= fx_len;

@@ -49,6 +49,7 @@ rtl/chk/unv_cmd_issue_chk.sv
 rtl/chk/unv_cmd_wait_chk.sv
 rtl/chk/unv_cmd_pair_chk.sv
 rtl/chk/unv_cmd_order_chk.sv
+rtl/chk/unv_cmd_xreq_chk.sv
 rtl/chk/unv_cmd_bind.sv
 rtl/chk/unv_cmd_fused_bind.sv
 
