@@ -29,6 +29,7 @@ rtl/chk/unv_top_props_chk.sv
 rtl/chk/unv_top_pause_chk.sv
 rtl/chk/unv_xlat_chk.sv
 rtl/chk/unv_xlat_desc_chk.sv
+rtl/chk/unv_xlat_walk_chk.sv
 rtl/chk/unv_arb_bind.sv
 rtl/chk/unv_buf_bind.sv
 rtl/chk/unv_cmd_bind.sv

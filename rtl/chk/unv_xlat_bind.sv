@@ -1,8 +1,9 @@
 bind unv_xlat unv_xlat_chk #(
-    .TAG_W (unv_pkg::LTAG_W),
+    .TAG_W(unv_pkg::LTAG_W),
     .PARKED(NUM_PARKED),
     .PICK_W($clog2(NUM_PARKED + 1)),
-    .HELD  (NUM_HELD)
+    .HELD(NUM_HELD),
+    .NUM_CTX(NUM_CTX)
 ) xlat_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -43,5 +44,30 @@ bind unv_xlat unv_xlat_chk #(
     .tag_pass      ((1 << unv_pkg::LTAG_W)'(rsp_hit)),
     .gen_owns      (gen_owns),
     .gen_engine_0  (4'(gen_engine[0])),
-    .gen_engine_1  (4'(gen_engine[1]))
+    .gen_engine_1  (4'(gen_engine[1])),
+    .disp_go       (disp_go),
+    .disp_first    (disp_req.first),
+    .disp_reload   (disp_reload),
+    .disp_evict    (disp_evict),
+    .disp_sgl      (disp_req.layout.sgl),
+    .disp_ctx      (disp_req.ctx),
+    .evict_ctx     (disp_req.layout.sgl ? u_dispatch.sgl_waddr : u_dispatch.prp_waddr)
+);
+
+bind unv_xlat_walk unv_xlat_walk_chk #(
+    .PAGE_W(PAGE_W)
+) walk_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .waiting   (state == ST_WAIT),
+    .sized     (cmd_sized),
+    .need_list (need_list),
+    .head_page (head_page),
+    .list_first(list_first),
+    .fetch_page(fetch_page),
+    .fetch_qoff(fetch_slot[8:0]),
+    .skip_busy (skip_busy),
+    .list_grant(list_grant),
+    .read_size (read_size)
 );

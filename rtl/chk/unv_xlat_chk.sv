@@ -2,10 +2,12 @@
 module unv_xlat_chk
   import unv_pkg::*;
 #(
-    parameter int unsigned TAG_W  = LTAG_W,
+    parameter int unsigned TAG_W = LTAG_W,
     parameter int unsigned PARKED = 4,
     parameter int unsigned PICK_W = 2,
-    parameter int unsigned HELD   = 32
+    parameter int unsigned HELD = 32,
+    parameter int unsigned NUM_CTX = 1024,
+    localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +48,14 @@ module unv_xlat_chk
     input logic [(1<<TAG_W)-1:0] tag_pass,  // a beat handed to the walker
     input logic [1:0] gen_owns,  // each generator runs an SGL job
     input logic [3:0] gen_engine_0,
-    input logic [3:0] gen_engine_1
+    input logic [3:0] gen_engine_1,
+    input logic disp_go,  // the dispatch register starts an engine
+    input logic disp_first,
+    input logic disp_reload,
+    input logic disp_evict,
+    input logic disp_sgl,
+    input logic [CTX_W-1:0] disp_ctx,
+    input logic [CtxIdxW-1:0] evict_ctx  // the evicted engine's context, as written
 );
 
   logic active;
@@ -82,6 +91,31 @@ module unv_xlat_chk
   a_clear_rd :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !rd_req_valid)
   else $error("list read offered during clear");
+
+  // SAVED POSITIONS
+  // A position RAM word is the walk of the context's present command only once the engine of
+  // that walk has been evicted. A reload of any other word would start from a walk of an
+  // earlier command or from a word never written.
+  logic [NUM_CTX-1:0] saved[2];
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      saved[0] <= '0;
+      saved[1] <= '0;
+    end else if (disp_go) begin
+      if (disp_evict) begin
+        saved[disp_sgl][evict_ctx] <= 1'b1;
+      end
+      if (disp_first) begin
+        saved[disp_sgl][CtxIdxW'(disp_ctx)] <= 1'b0;
+      end
+    end
+  end
+
+  a_reload_saved :
+  assert property (@(posedge clk) disable iff (!active)
+      disp_go && disp_reload |-> saved[disp_sgl][CtxIdxW'(disp_ctx)])
+  else $error("context %0d reloads a walker position not saved for its command", disp_ctx);
 
   // LIST READS
   a_list_shape :

@@ -383,6 +383,60 @@ module unv_xlat_walk
     end
   end
 
+  // SKIP TO THE REQUEST'S ENTRY
+  // A new walk whose request starts past the list's first entries moves there by list pages.
+  // Only the chain entry of each page before the request's is read, so no entry before the
+  // request is read or checked. A jump is planned from registers in one cycle and made in
+  // the next, and reads wait a further cycle for pages_left to follow the new position.
+  typedef enum logic [1:0] {
+    SKIP_IDLE,
+    SKIP_PLAN,
+    SKIP_JUMP,
+    SKIP_SETTLE
+  } skip_e;
+
+  skip_e skip_state;
+  logic past_fetch;  // the request starts past the fetch position, from the last cycle
+  logic at_chain;  // the fetch position is a chain entry, read as usual
+  logic skip_want;
+  logic skip_busy;
+  logic skip_chained;
+  logic [PAGE_W-1:0] skip_page_end;  // first page of the next list page
+  logic [8:0] skip_entry_qoff;
+  logic skip_beyond;
+
+  assign at_chain = (fetch_slot[8:0] == 9'h1FF) && (pages_left > (PAGE_W + 1)'(1));
+  assign skip_want = (state == ST_WAIT) && cmd_sized && past_fetch && !at_chain;
+  assign skip_busy = (skip_state != SKIP_IDLE);
+  assign skip_beyond = skip_chained && (list_first >= skip_page_end);
+
+  always_ff @(posedge clk) begin
+    past_fetch <= list_mode && (list_first > fetch_page);
+    if (skip_state == SKIP_PLAN) begin
+      skip_chained <= (PAGE_W + 1)'(slots_to_end) < pages_left;
+      skip_page_end <= fetch_page + PAGE_W'(slots_to_end) - PAGE_W'(1);
+      skip_entry_qoff <= fetch_slot[8:0] + 9'(list_first - fetch_page);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      skip_state <= SKIP_IDLE;
+    end else begin
+      case (skip_state)
+        SKIP_IDLE: begin
+          if (skip_want && (count == '0) && !outstanding && !read_ready && !err_valid &&
+              !sticky_err) begin
+            skip_state <= SKIP_PLAN;
+          end
+        end
+        SKIP_PLAN: skip_state <= SKIP_JUMP;
+        SKIP_JUMP: skip_state <= SKIP_SETTLE;
+        default:   skip_state <= SKIP_IDLE;
+      endcase
+    end
+  end
+
   // The read is sized a cycle ahead. A start, a grant or a list beat clears it for that
   // cycle, and pops only add room.
   logic [9:0] read_size;
@@ -395,7 +449,7 @@ module unv_xlat_walk
     end else begin
       read_ready <= cmd_valid && cmd_sized && list_mode && !outstanding && !err_valid &&
           !start && !list_grant && !list_rsp_valid && (pages_left != '0) &&
-          (read_slots != '0) && (state != ST_PREP1);
+          (read_slots != '0) && (state != ST_PREP1) && !skip_want && !skip_busy;
     end
     read_size <= read_slots;
     read_size_data <= read_data;
@@ -563,6 +617,19 @@ module unv_xlat_walk
       if (pop) begin
         rd_ptr <= rd_ptr + 1'b1;
         head_page <= head_page + 1'b1;
+      end
+
+      // Skip jumps, made with nothing held or read
+      if (skip_state == SKIP_JUMP) begin
+        if (skip_beyond) begin
+          fetch_slot[8:0] <= 9'h1FF;
+          fetch_page <= skip_page_end;
+          head_page <= skip_page_end;
+        end else begin
+          fetch_slot[8:0] <= skip_entry_qoff;
+          fetch_page <= list_first;
+          head_page <= list_first;
+        end
       end
       count <= count + (list_rsp_valid ? pushes : '0) - ((EntryIdxW + 1)'(pop));
     end

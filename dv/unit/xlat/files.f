@@ -22,6 +22,7 @@ rtl/xlat/unv_xlat.sv
 rtl/chk/unv_fifo_chk.sv
 rtl/chk/unv_xlat_chk.sv
 rtl/chk/unv_xlat_desc_chk.sv
+rtl/chk/unv_xlat_walk_chk.sv
 rtl/chk/unv_xlat_bind.sv
 
 // TESTBENCH

@@ -59,6 +59,7 @@ module tb_unv_xlat;
     longint unsigned prp1;
     longint unsigned prp2;
     longint unsigned frames[$];  // frame of every host page, page 0 from PRP1
+    longint unsigned entry_slot[$];  // list slot of every page's entry, from page 1
     unv_layout_t layout;
     int unsigned total;
     int unsigned unit;
@@ -105,6 +106,7 @@ module tb_unv_xlat;
     longint unsigned slot;
     longint unsigned frame;
     cmd.frames.delete();
+    cmd.entry_slot.delete();
     cmd.bad_page = 32'hFFFF_FFFF;
     cmd.bad_status = STATUS_OK;
     cmd.prp1 = new_frame() + prp1_off;
@@ -154,6 +156,7 @@ module tb_unv_xlat;
           if (fault == 4 && error_list == list_index) bad_frame[slot>>12] = 1'b1;
         end
         mem[slot>>3] = cmd.frames[page];
+        cmd.entry_slot.push_back(slot);
         if (fault == 3 && page == fault_page) begin
           mem[slot>>3] = cmd.frames[page] + 64'h200;
           if (cmd.bad_page > page) begin
@@ -307,6 +310,7 @@ module tb_unv_xlat;
 
   read_t reads[$];
   bit tag_busy[LTAG_NUM];
+  int unsigned forbidden[longint unsigned];  // list slots a new walk must not read, and their page
 
   always @(posedge clk) begin
     rd.req_ready <= ($urandom % 4) != 0;
@@ -320,6 +324,13 @@ module tb_unv_xlat;
       if (tag_busy[rd.req_tag]) begin
         $error("list tag %0d reused while busy", rd.req_tag);
         errors++;
+      end
+      for (longint unsigned a = rd.req_addr; a < rd.req_addr + rd.req_len; a += 8) begin
+        if (forbidden.exists(a)) begin
+          $error("list read %h of %0d bytes holds the entry of page %0d, before its request",
+                 rd.req_addr, rd.req_len, forbidden[a]);
+          errors++;
+        end
       end
       tag_busy[rd.req_tag] = 1'b1;
       r.tag = rd.req_tag;
@@ -486,6 +497,84 @@ module tb_unv_xlat;
       build_command(cmd, (fault == 5) ? 12'hFC0 : 12'h100, 12'h000, fault);
       run_command(cmd);
     end
+
+    // Firmware transfers: lists that chain after 7 and 1 entries, a two-page command, a
+    // bad entry and a bad chain entry, and a list of four pages
+    firmware_order(12, 64 * 1024, 12'hFC0, 12'h000, 0, 16);
+    firmware_order(13, 48 * 1024, 12'hFF0, 12'h200, 0, 12);
+    firmware_order(14, 8 * 1024, 12'h000, 12'h000, 0, 2);
+    firmware_order(15, 64 * 1024, 12'hFC0, 12'h000, 3, 16);
+    firmware_order(12, 64 * 1024, 12'hFC0, 12'h000, 5, 16);
+    firmware_order(13, 1100 * 4096, 12'hFF8 - 8 * rnd(0, 3), 12'h000, 0, 12);
+  endtask
+
+  // FIRMWARE TRANSFER ORDER
+  // Requests at 4 KiB offsets in a random order, one at a time, as unv_cmd makes them for
+  // firmware transfers. Each is a new walk unless it goes on from a successful one before it
+  // by at most 4 KiB. A new walk reads the chain entries of the list pages before its
+  // request's entry and no entry of a page before it. A request fails only for a bad entry
+  // under its own pages or a bad chain entry before its last page.
+  task automatic firmware_order(int unsigned ctx, int unsigned total, int unsigned list_off,
+                                int unsigned prp1_off, int unsigned fault, int unsigned count);
+    command_t cmd;
+    int unsigned order[$];
+    int unsigned last_off;
+    bit last_ok;
+    cmd = random_command(ctx);
+    cmd.layout = '0;
+    cmd.total = total;
+    cmd.unit = 4096;
+    // a chain entry's fault lands on a random page, which must be a chain's
+    do build_command(cmd, list_off, prp1_off, fault); while (fault != 0 && cmd.bad_page == '1);
+    for (int unsigned offset = 0; offset < total; offset += 4096) order.push_back(offset);
+    order.shuffle();
+    while (order.size() > count) void'(order.pop_back());
+    repeat (4) order.push_back(4096 * rnd(0, (total - 1) / 4096));
+    last_ok = 1'b0;
+    last_off = 0;
+    foreach (order[k]) begin
+      command_t request;
+      int unsigned nbytes;
+      int unsigned first_page;
+      int unsigned last_page;
+      int unsigned quiet;
+      bit fresh;
+      bit fail;
+      request = cmd;
+      request.dir = unv_dir_e'(rnd(0, 1));
+      nbytes = (total - order[k] < 4096) ? total - order[k] : 4096;
+      if (rnd(0, 1)) nbytes = 512 * rnd(1, nbytes / 512);
+      fresh = !(last_ok && order[k] >= last_off && order[k] <= last_off + 4096);
+      first_page = (order[k] + (cmd.prp1 & PageMask)) >> 12;
+      last_page = (order[k] + nbytes - 1 + (cmd.prp1 & PageMask)) >> 12;
+      if (fault == 3) begin
+        fail = cmd.bad_page >= first_page && cmd.bad_page <= last_page;
+      end else begin
+        fail = cmd.bad_page <= last_page;
+      end
+
+      // The list port is quiet, so every read from here on belongs to this request's walk
+      quiet = 0;
+      while (quiet < 100) begin
+        @(posedge clk);
+        quiet = (rd.req_valid || reads.size() != 0) ? 0 : quiet + 1;
+      end
+      forbidden.delete();
+      if (fresh) begin
+        for (int unsigned page = 1; page < first_page; page++) begin
+          forbidden[cmd.entry_slot[page-1]] = page;
+        end
+      end
+      ctx_failed[ctx] = fail;
+      ctx_status[ctx] = cmd.bad_status;
+      request.bad_page = 32'hFFFF_FFFF;
+      send_request(request, fresh, order[k], nbytes);
+      while (requests_checked != requests_sent) @(posedge clk);
+      last_ok  = !fail;
+      last_off = order[k];
+    end
+    forbidden.delete();
+    ctx_failed[ctx] = 1'b0;
   endtask
 
   // Controller clear as the sequencer announces it, a cycle ahead. Every handshake output is
