@@ -319,7 +319,9 @@ Top level
    * - firmware transfers
      - ``fw_sgl_transfer`` (Dataset Management ranges moved into the firmware chunk under
        PSDT 01b and 10b, from one descriptor in the SQE up to three segments, and compared
-       with the host buffer)
+       with the host buffer), ``fw_transfer_offsets`` (transfers of both directions at every
+       4 KiB offset in a random order, the first not at offset 0, under PRP lists that chain,
+       a PRP2 data pointer, an entry with an offset and SGL segments)
    * - firmware registers
      - ``error_log`` (one error of each kind in the error log, the Error Information log page
        through the firmware model, and the overflow), ``aen_sources`` (each hardware event
@@ -349,6 +351,12 @@ The ``cmd`` testbench lands write units in random order, and the checker's
 order. Its runs give the write direction a quota of 10 chunks, so each command may hold 5,
 and ``cmd/cmd_quota1`` gives a quota of one chunk, at which each of the two generator slots
 still holds one.
+
+The PRP testbench of ``xlat`` also sends requests at 4 KiB offsets in a random order, one at
+a time, each a new walk unless it goes on from the one before as unv_cmd marks firmware
+transfers. A list read that holds the entry of a page before a new walk's request fails the
+run, as do the checker's ``a_walk_not_behind``, ``a_skip_chain_only`` and
+``a_reload_saved``.
 
 ``pi`` offers read chunks in one phase only while unv_pi asks for one, so a chunk taken
 without the offer is caught. It also sends read packets cut short or run long at random, in the middle of a block

@@ -624,6 +624,230 @@ task automatic test_fw_sgl_transfer();
   drain();
 endtask
 
+// 8B. FIRMWARE TRANSFERS AT OFFSETS IN ANY ORDER
+// The test takes firmware's place for a vendor admin command under PRP and a vendor I/O
+// command under an SGL of segments. Each gets transfers of both directions at its 4 KiB
+// offsets in a random order, the first not at offset 0, and each transfer is checked against
+// the host bytes at its offset. gap_xfer_addr holds the host address of every data byte.
+bit [63:0] gap_xfer_addr[$];
+
+task automatic gap_fw_take(input bit [7:0] opcode, output bit [31:0] handle);
+  bit [31:0] count;
+  bit [31:0] value;
+  longint unsigned start;
+  start = cycle;
+  handle = '0;
+  do begin
+    fw.read(FW_MBOX_STATUS, count);
+    if (cycle - start > 50000) begin
+      tb_fail($sformatf("command %02h never reached the mailbox", opcode));
+      return;
+    end
+  end while (count[15:0] == 0);
+  fw.write(FW_MBOX_POP, 32'd1);
+  for (int poll = 0; poll < 64; poll++) begin
+    fw.read(FW_MBOX_HANDLE, handle);
+    if (handle[31]) break;
+  end
+  fw.read(FW_MBOX_SQE, value);
+  if (value[7:0] != opcode) tb_fail($sformatf("mailbox opcode %02h, expected %02h", value[7:0], opcode));
+endtask
+
+// One transfer, its status against the expected one and, when that is 0, its bytes
+task automatic gap_fw_move(input string name, input bit [31:0] handle, input int unsigned total,
+                           input int unsigned offset, input int unsigned length, input bit to_chunk,
+                           input bit [14:0] expected_status, output bit ok);
+  bit [31:0] status;
+  bit [31:0] value;
+  bit [7:0] sent[$];
+  int unsigned wrong;
+  longint unsigned start;
+  ok = 1'b0;
+  if (!to_chunk) begin
+    for (int unsigned word = 0; word < length / 4; word++) begin
+      value = $urandom;
+      fw.write(FW_WINDOW + 4 * word, value);
+      for (int i = 0; i < 4; i++) sent.push_back(value[8*i+:8]);
+    end
+  end
+  fw.write(FW_XFER_HANDLE, handle);
+  fw.write(FW_XFER_TOTAL, total);
+  fw.write(FW_XFER_OFFSET, offset);
+  fw.write(FW_XFER_LEN, length);
+  fw.write(FW_XFER_CTRL, {31'd0, to_chunk});
+  start = cycle;
+  do begin
+    fw.read(FW_XFER_STATUS, status);
+    if (cycle - start > 30000) begin
+      tb_fail($sformatf("%s: transfer at %0d of %0d bytes stayed busy", name, offset, length));
+      return;
+    end
+  end while (status[0] || !status[1]);
+  if (status[2] || status[15:3] != 0 || status[31] || status[30:16] != expected_status) begin
+    tb_fail($sformatf("%s: transfer at %0d of %0d bytes %s, XFER_STATUS %h, expected status %h",
+                      name, offset, length, to_chunk ? "to the chunk" : "to the host", status,
+                      expected_status));
+    return;
+  end
+  ok = 1'b1;
+  if (expected_status != 0) return;
+  wrong = 0;
+  if (to_chunk) begin
+    for (int unsigned word = 0; word < length / 4; word++) begin
+      fw.read(FW_WINDOW + 4 * word, value);
+      for (int i = 0; i < 4; i++)
+        if (value[8*i+:8] != model.host.read8(gap_xfer_addr[offset + 4 * word + i])) wrong++;
+    end
+  end else begin
+    wait_cycles(400);
+    foreach (sent[i]) if (model.host.read8(gap_xfer_addr[offset + i]) != sent[i]) wrong++;
+  end
+  if (wrong != 0)
+    tb_fail($sformatf("%s: transfer at %0d of %0d bytes %s: %0d bytes wrong", name, offset, length,
+                      to_chunk ? "to the chunk" : "to the host", wrong));
+endtask
+
+// Every 4 KiB offset of the command once, in a random order that does not start at 0, then a
+// few more at random. bad_first and bad_last give the data bytes that fail with bad_status. A
+// transfer that stays busy or ends with the wrong status ends the list.
+task automatic gap_fw_offsets(input string name, input bit [31:0] handle, input int unsigned total,
+                              input int unsigned bad_first, input int unsigned bad_last,
+                              input bit [14:0] bad_status);
+  int unsigned order[$];
+  for (int unsigned offset = 0; offset < total; offset += 4096) order.push_back(offset);
+  order.shuffle();
+  if (order[0] == 0) begin
+    order.delete(0);
+    order.push_back(0);
+  end
+  repeat (4) order.push_back(4096 * $urandom_range(0, (total - 1) / 4096));
+  foreach (order[k]) begin
+    int unsigned length;
+    int unsigned room;
+    bit [14:0] expected;
+    bit ok;
+    room = total - order[k] > 4096 ? 4096 : total - order[k];
+    length = $urandom_range(0, 3) == 0 ? room : 4 * $urandom_range(1, room / 16);
+    expected = (order[k] <= bad_last && order[k] + length > bad_first) ? bad_status : '0;
+    gap_fw_move(name, handle, total, order[k], length, $urandom_range(0, 1), expected, ok);
+    if (!ok) break;
+  end
+endtask
+
+function automatic bit [63:0] gap_read64(input bit [63:0] addr);
+  bit [63:0] value;
+  for (int i = 0; i < 8; i++) value[8*i+:8] = model.host.read8(addr + i);
+  return value;
+endfunction
+
+// A vendor admin command whose PRP list chains after its first entries, with a bad entry
+// offset under one page when bad_page is not 0
+task automatic gap_fw_prp(input int unsigned total, input int unsigned first_offset,
+                          input int unsigned list_offset, input int unsigned bad_page);
+  unv_tb_cmd cmd;
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  bit [31:0] handle;
+  int unsigned bad_first;
+  int unsigned bad_last;
+  cmd = new_cmd(0);
+  model.build_prp(cmd, total, first_offset, list_offset, prp1, prp2);
+  gap_xfer_addr.delete();
+  foreach (cmd.ranges[k])
+    for (int unsigned i = 0; i < cmd.ranges[k].length; i++) begin
+      model.host.write8(cmd.ranges[k].addr + i, 8'($urandom));
+      gap_xfer_addr.push_back(cmd.ranges[k].addr + i);
+    end
+  // the entry of a page lies wherever build_prp put it, so it is found by its value
+  bad_first = '1;
+  bad_last = 0;
+  if (bad_page != 0) begin
+    bit [63:0] slot;
+    slot = prp2;
+    // a page's last slot that is not the entry chains to the next list page
+    while (gap_read64(slot) != cmd.ranges[bad_page].addr)
+      slot = (slot[11:0] == 12'hFF8) ? gap_read64(slot) : slot + 8;
+    model.host.write64(slot, cmd.ranges[bad_page].addr + 64'h80);
+    bad_first = 4096 * bad_page - first_offset;
+    bad_last = bad_first + 4095;
+  end
+  cmd.sqe = unv_tb_model::sqe_admin(8'hC7, cmd.cid, 0, prp1, prp2, total / 4, 0);
+  cmd.status = '0;
+  cmd.to_host = 1'b1;
+  cmd.check_data = 1'b0;
+  submit(cmd);
+  gap_fw_take(8'hC7, handle);
+  gap_fw_offsets($sformatf("PRP %0d bytes at %h, list at %h", total, first_offset, list_offset),
+                 handle, total, bad_first, bad_last, status_of(SCT_GENERIC, SC_PRP_OFFSET));
+  fw.complete(handle, 32'd0, 32'd0, '0);
+  wait_done(cmd);
+endtask
+
+// A vendor I/O command under an SGL of short Data Blocks in segments
+task automatic gap_fw_sgl(input int unsigned total, input int unsigned pieces,
+                          input int unsigned segments);
+  unv_tb_xfer xfer;
+  unv_tb_cmd cmd;
+  bit [127:0] sgl1;
+  bit [31:0] handle;
+  int unsigned cut;
+  xfer = new_xfer(OPC_DSM, 1, 0, 1);
+  xfer.use_sgl = 1'b1;
+  xfer.elems.delete();
+  xfer.segment_elems.delete();
+  cut = 0;
+  for (int unsigned k = 0; k < pieces; k++) begin
+    unv_tb_sgl_elem elem;
+    elem = new(SGL_DATA, k + 1 == pieces ? total - cut : total / pieces);
+    cut += elem.length;
+    xfer.elems.push_back(elem);
+  end
+  for (int unsigned k = 0; k < segments; k++)
+    xfer.segment_elems.push_back(k + 1 == segments ? pieces - (segments - 1) * (pieces / segments) :
+                                 pieces / segments);
+  sgl1 = data_model.build_sgl(xfer);
+  gap_xfer_addr.delete();
+  foreach (xfer.elems[k])
+    for (int unsigned i = 0; i < xfer.elems[k].length; i++) begin
+      model.host.write8(xfer.elems[k].addr + i, 8'($urandom));
+      gap_xfer_addr.push_back(xfer.elems[k].addr + i);
+    end
+  cmd = new_cmd(1);
+  foreach (xfer.elems[k]) begin
+    unv_tb_range range;
+    range = new(xfer.elems[k].addr, xfer.elems[k].length);
+    cmd.ranges.push_back(range);
+  end
+  cmd.to_host = 1'b1;
+  cmd.check_data = 1'b0;
+  cmd.sqe = unv_tb_model::sqe_io(8'h81, cmd.cid, 1, 0, 0, 0, 0);
+  cmd.sqe[15:14] = 2'b01;
+  cmd.sqe[319:192] = sgl1;
+  cmd.status = '0;
+  submit(cmd);
+  gap_fw_take(8'h81, handle);
+  gap_fw_offsets($sformatf("SGL %0d bytes in %0d descriptors and %0d segments", total, pieces,
+                           segments), handle, total, '1, 0, '0);
+  fw.complete(handle, 32'd0, 32'd0, '0);
+  wait_done(cmd);
+endtask
+
+task automatic test_fw_transfer_offsets();
+  data_bring_up(1);
+  fw.service_on = 1'b0;
+  // lists that chain after two entries and after one
+  gap_fw_prp(40960, 12'h300, 12'hFE8, 0);
+  gap_fw_prp(49152, 12'h000, 12'hFF0, 0);
+  gap_fw_prp(24576, 12'h000, 12'h100, 0);
+  gap_fw_prp(8192, 12'h000, 0, 0);
+  gap_fw_prp(12288, 12'h000, 0, 0);
+  gap_fw_prp(40960, 12'h000, 12'hFE8, 6);
+  gap_fw_sgl(20480, 9, 3);
+  gap_fw_sgl(40960, 40, 5);
+  fw.service_on = 1'b1;
+  drain();
+endtask
+
 // 9. A FAILED SGL WRITE WHOSE SEGMENT READ IS STILL OUT, AND ITS CONTEXT REUSED
 // The write has three segments. The first data read of its second segment fails while the
 // host holds the read of its third. SGL reads with one Data Block descriptor in the SQE
@@ -960,7 +1184,7 @@ endtask
 function automatic bit is_gap_test(input string name);
   return name inside {"park_rate", "fused_three_sq", "fused_wait_full", "abort_waiting",
                       "shutdown_fused_fetched", "shutdown_fused_read_error", "abort_unfetched",
-                      "fw_sgl_transfer", "sgl_stale_segment", "sgl_pieces", "sgl_loop",
+                      "fw_sgl_transfer", "fw_transfer_offsets", "sgl_stale_segment", "sgl_pieces", "sgl_loop",
                       "fused_write_wait_data", "fused_overlap_reorder", "fused_lock_shared"};
 endfunction
 
@@ -975,6 +1199,7 @@ task automatic run_gap_test(input string name);
     "shutdown_fused_read_error": test_shutdown_fused_read_error();
     "abort_unfetched": test_abort_unfetched();
     "fw_sgl_transfer": test_fw_sgl_transfer();
+    "fw_transfer_offsets": test_fw_transfer_offsets();
     "sgl_stale_segment": test_sgl_stale_segment();
     "sgl_pieces": test_sgl_pieces();
     "sgl_loop": test_sgl_loop();
