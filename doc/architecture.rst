@@ -515,7 +515,16 @@ unv_xlat
 
   Firmware transfers come through the same request port with the command's SGL flag (an
   I/O command with PSDT 01b or 10b), so they use the same engines and rules as hardware
-  commands.
+  commands. unv_cmd marks a transfer as the first request of a new walk from DPTR unless the
+  transfer before it was of the same command, ended with status 0 and started at most 4 KiB
+  before it. So no walk belongs to an earlier command on the context, and a PRP walk never
+  stands past its request (an SGL walk that does restarts itself, as below). The 4 KiB limit keeps a PRP entry that was read ahead past the last
+  transfer from failing a later transfer that a new walk would not reach.
+
+  A new PRP walk whose request starts past the list's first entries moves there by list
+  pages. At each page before the request's entry it reads only the chain entry, and then
+  jumps to the entry's slot, so no entry of an earlier page is read. Each jump is planned from
+  registers in one cycle and made in the next.
 
   A new command restarts its walker at once, even while a list or segment read of the old
   command is out. Every list tag keeps a one-bit generation of the walk that owns it and
