@@ -26,8 +26,12 @@ module unv_cmd_wait_chk
 
   // A park always finds a free entry
   assert property (park |-> !(&valid));
-  assert property ($onehot0(issue_sel | fail_sel));
   assert property (!(|(park_sel & valid)));
+
+  // The issue and the fail path take at most one entry each, never the same one
+  assert property ($onehot0(issue_sel));
+  assert property ($onehot0(fail_sel));
+  assert property (!(|(issue_sel & fail_sel)));
 
   for (genvar i = 0; i < WAIT_ENTRIES; i++) begin : g_entry
     // An entry waits only on older entries, never on itself

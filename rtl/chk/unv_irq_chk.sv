@@ -102,7 +102,8 @@ module unv_irq_chk
   assert property (mx_rsp_valid |-> read_open)
   else $error("MSI-X read response without a read");
 
-  // LATENCY: an admin CQE on an unmasked vector with the queue empty is sent two cycles later
+  // LATENCY: an admin CQE on an unmasked vector with the queue empty is sent two cycles later,
+  // unless a clear starting in one of those cycles drops it
   logic fast_case;
 
   assign fast_case = rst_n && ev_valid && ev_ready && ev_ien && ev_cqid == '0 &&
@@ -110,7 +111,7 @@ module unv_irq_chk
       out_count == '0 && !s1_valid;
 
   a_fast_message :
-  assert property (fast_case |-> ##2 wr_valid)
+  assert property (fast_case |-> ##2 (wr_valid || clear || $past(clear)))
   else $error("MSI-X message not issued two cycles after its event");
 
   // INTX only without MSI-X and MSI

@@ -5,6 +5,7 @@ bind unv_top unv_top_props_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .clear_next(ctrl.clear_next),
+    .clear_start_next(ctrl.clear_start_next),
     .cc(ctrl.cc),
     .csts(ctrl.csts),
     .sq_valid(qstate.sq_valid),

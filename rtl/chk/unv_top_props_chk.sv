@@ -7,7 +7,8 @@ module unv_top_props_chk
 ) (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              clear_next,     // the sequencer's announcement
+    input logic                              clear_next,        // the sequencer's announcement
+    input logic                              clear_start_next,
     input logic     [       31:0]            cc,
     input logic     [       31:0]            csts,
     // queue state
@@ -310,7 +311,8 @@ module unv_top_props_chk
   // address is offered, and CSTS.RDY falls within 16 + R + W + P + A + NUM_CTX + 64
   // cycles, with R, W, P and A the longest host read, host write, FTL packet and FTL abort
   // times seen so far, counted from the cycle of the CC write. R and W run from the cycle an
-  // address is first offered to the last read beat or the write response.
+  // address is first offered to the last read beat or the write response. Every FLR or NSSR
+  // that restarts the clear adds one more clear of NUM_CTX + 64 cycles.
   logic            en_q;
   logic            clear_q;
   logic            window;
@@ -333,9 +335,11 @@ module unv_top_props_chk
   longint unsigned abort_max;
   logic            abort_q;
   longint unsigned drain_bound;
+  int unsigned     restarts;
 
   assign rdy = csts[CSTS_RDY];
-  assign drain_bound = 16 + read_max + write_max + packet_max + abort_max + 64'(NUM_CTX) + 64;
+  assign drain_bound = 16 + read_max + write_max + packet_max + abort_max +
+      (64'(restarts) + 1) * (64'(NUM_CTX) + 64);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,6 +351,7 @@ module unv_top_props_chk
       ar_open_q <= 1'b0;
       rdy_q <= 1'b0;
       fall_cycle <= 0;
+      restarts <= 0;
     end else begin
       en_q <= cc[CC_EN];
       clear_q <= clear;
@@ -362,6 +367,13 @@ module unv_top_props_chk
         fall_cycle <= cycle;
       end else if (window) begin
         since_fall <= since_fall + 1;
+      end
+
+      // A clear announced while one runs is a restart
+      if (en_q && !cc[CC_EN]) begin
+        restarts <= 0;
+      end else if (window && clear && clear_start_next) begin
+        restarts <= restarts + 1;
       end
     end
   end
@@ -432,13 +444,14 @@ module unv_top_props_chk
   else $error("read address issued %0d cycles after CC.EN fell", since_fall + 1);
 
   // Promises of the units that the drain bound rests on, counted from quiesce rising. A busy
-  // flag is checked when it falls, once the responses it waited for have set R, W and P,
-  // and dma_busy may not stay high with nothing outstanding on the host bus.
+  // flag is checked when it falls, once the responses it waited for have set R, W and P.
+  // Once nothing is outstanding on the host bus R and W are final for this drain, so
+  // dma_busy may not then stay high past 8 + R + W. While a request is open its age already
+  // keeps the bound ahead of quiesce, because no address is new after quiesce's second cycle.
   logic            quiesce_q;
   longint unsigned quiesce_cycles;
   int unsigned     reads_open;
   int unsigned     writes_open;
-  int unsigned     dma_quiet;
   logic            host_quiet;
   logic            dma_settled;  // dma_busy has been low in quiesce since its third cycle
 
@@ -450,7 +463,6 @@ module unv_top_props_chk
       quiesce_cycles <= 0;
       reads_open <= 0;
       writes_open <= 0;
-      dma_quiet <= 0;
       dma_settled <= 1'b0;
     end else begin
       dma_settled <= quiesce && (dma_settled || (quiesce_cycles >= 2 && !dma_busy));
@@ -459,7 +471,6 @@ module unv_top_props_chk
       reads_open <= reads_open + ((arvalid && arready) ? 1 : 0)
           - ((rvalid && rready && rlast) ? 1 : 0);
       writes_open <= writes_open + ((awvalid && awready) ? 1 : 0) - ((bvalid && bready) ? 1 : 0);
-      dma_quiet <= (quiesce && !clear && dma_busy && host_quiet) ? dma_quiet + 1 : 0;
     end
   end
 
@@ -475,8 +486,14 @@ module unv_top_props_chk
     );
 
   a_drain_dma_not_stuck :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_quiet < 16)
-  else $error("dma_busy held high in quiesce with nothing outstanding on the host bus");
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce && dma_busy && host_quiet |->
+      quiesce_cycles < 8 + read_max + write_max)
+  else
+    $error(
+        "dma_busy high %0d cycles into quiesce with the host bus quiet, 8 + R + W = %0d",
+        quiesce_cycles,
+        8 + read_max + write_max
+    );
 
   a_drain_dma_stays_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dma_settled |-> !dma_busy)
