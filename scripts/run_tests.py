@@ -16,6 +16,8 @@ BUILD_TIMEOUT = 3600
 LOG_LIMIT = 64 << 20  # bytes kept of one run's output
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
+# Error lines of both simulators. Verilator goes on past $error under +verilator+error+limit,
+# so a run whose log holds one fails whatever its exit code and verdict line say.
 ERROR_LINE = re.compile(r"%Error|%Fatal|\bERROR\b|\bError:|Assertion failed")
 
 GROUP_LINE = re.compile(r"^`UNV_TB_GROUP\((\w+)\)$")
@@ -191,7 +193,7 @@ class Runner:
         # the run, which counts as a failure.
         verdicts = []
         size = 0
-        errors_seen = False
+        first_error = None
         cut = False
         expired = threading.Event()
         with open(log, "a") as handle:
@@ -223,8 +225,8 @@ class Runner:
                     stop()
                 if PASS_LINE.match(line) or FAIL_LINE.match(line):
                     verdicts.append(line)
-                elif not errors_seen and ERROR_LINE.search(line):
-                    errors_seen = True
+                elif first_error is None and ERROR_LINE.search(line):
+                    first_error = line.strip()
             code = process.wait()
             timer.cancel()
             if expired.is_set():
@@ -232,9 +234,7 @@ class Runner:
                 code = None
             elif size > LOG_LIMIT:
                 code = code or 1
-                if errors_seen:
-                    verdicts.append("TEST FAILED (errors reported before the output was cut)\n")
-        return code, "".join(verdicts), time.monotonic() - start
+        return code, "".join(verdicts), first_error, time.monotonic() - start
 
     # Verilator builds once per file list, top, parameters and group, and every test of that
     # build runs from it
@@ -258,7 +258,7 @@ class Runner:
                     command += [f"-G{name}={value}" for name, value in params]
                     if group:
                         command.append(f'-GTEST_GROUP="{group}"')
-                    code, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
+                    code, _, _, elapsed = self.run(command, log, self.root, BUILD_TIMEOUT)
                 binary = out / "obj" / f"V{top}"
                 if code == 0 and binary.exists():
                     self.built[key] = binary
@@ -344,17 +344,21 @@ class Runner:
                 (out / "coverage.dat").unlink(missing_ok=True)
                 command.append(f"+verilator+coverage+file+{out / 'coverage.dat'}")
             command += plusargs
-        code, output, elapsed = self.run(command, log, self.root)
+        code, output, first_error, elapsed = self.run(command, log, self.root)
         if code is None:
             reason = "wall-clock time-out"
         elif code != 0:
             reason = f"exit code {code}"
+        elif first_error is not None:
+            reason = "error reported"
         elif FAIL_LINE.search(output):
             reason = "printed TEST FAILED"
         elif not PASS_LINE.search(output):
             reason = "no TEST PASSED line"
         else:
             return True, "", log, elapsed
+        if first_error is not None:
+            reason += f", first error: {first_error}"
         return False, reason, log, elapsed
 
 
