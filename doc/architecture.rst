@@ -430,7 +430,8 @@ unv_cmd
   the state the FTL has taken. Only an open makes an entry. An issue or free only updates
   one, and an entry goes once both states say resumed and no message of it waits. The
   message register is loaded from the lowest entry whose two states differ, resumes first,
-  so every message leaves from flops. The pause is offered in the sixth cycle after the
+  so every message leaves from flops. In the cycle the FTL takes a message its entry already
+  counts as told, so a resume of that tag goes ahead of pauses that were queued behind it. The pause is offered in the sixth cycle after the
   first beat that reached the cap. With ``RD_PAUSE_UNITS`` 0 no entry is ever
   made and the outputs stay idle. No pause or resume is offered from the cycle after the
   abort acknowledge to the last cycle of the clear (asserted).

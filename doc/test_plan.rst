@@ -178,7 +178,9 @@ Top level
        it is taken outside an abort, or when one is offered past the abort's first cycle.
        Every top-level build sends pauses, with a cap of 8 units at the reset quota, and
        ``sgl_segment_hold_read_paused``, ``_read_few_paused`` and ``_read_first`` use a cap
-       of 2.
+       of 2. ``cmd/pause_order`` drives the pause unit alone with a cap of one unit and an FTL
+       that takes each message late, and checks that a resume goes out ahead of the pauses
+       queued behind its tag's pause.
    * - rules without a test of their own
      - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
        EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets

@@ -207,6 +207,10 @@ module unv_cmd_pause
   // MESSAGE OUT
   // Resumes go ahead of pauses. A message's on bit is the entry's want when it is loaded,
   // and a want that changes while the message waits is sent again after it.
+  // A new message loads only with the port empty or its message taken, so the pick sees the
+  // waiting entry as told already. Its resume then goes ahead of pauses queued behind it.
+  // Only the entry of the waiting message can be sending.
+  logic [ENTRIES-1:0] told_after;
   logic [ENTRIES-1:0] ready_to_send;
   logic [ENTRIES-1:0] resume_to_send;
   logic               any_send;
@@ -219,8 +223,13 @@ module unv_cmd_pause
   logic               taken;
   logic               load;
 
-  assign ready_to_send  = entry_busy & (entry_want ^ entry_told) & ~entry_sending;
-  assign resume_to_send = ready_to_send & entry_told;
+  always_comb begin
+    told_after = entry_told;
+    if (out_valid) told_after[out_entry] = ftl_rd_pause_on;
+  end
+
+  assign ready_to_send  = entry_busy & (entry_want ^ told_after);
+  assign resume_to_send = ready_to_send & told_after;
 
   always_comb begin
     any_send     = 1'b0;

@@ -59,3 +59,4 @@ dv/unit/cmd/tb_unv_cmd_abort.sv
 dv/unit/cmd/tb_unv_cmd_park.sv
 dv/unit/cmd/tb_unv_cmd_pair.sv
 dv/unit/cmd/tb_unv_cmd_range.sv
+dv/unit/cmd/tb_unv_cmd_pause.sv
