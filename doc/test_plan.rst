@@ -42,7 +42,10 @@ Top level
        ``event_overflow`` (four 16 KiB reads into host buffers that answer every write with
        SLVERR while firmware reads no events: ERR_COUNT counts every error, EVT_STATUS holds
        16 events and counts the rest as dropped, each kept event names a failing buffer, and
-       writing bit 31 clears the record), ``ftl_short_packet`` and ``ftl_long_packet`` (the
+       writing bit 31 clears the record), ``error_address`` (a read whose data write at
+       C15_497E_7000h or a few pages above answers SLVERR: ERR_ADDR_LO and ERR_ADDR_HI read
+       the whole address of the last error seen on the bus), ``ftl_short_packet`` and
+       ``ftl_long_packet`` (the
        FTL model sends the second of three read packets 37 beats short or 21 beats long: the
        read ends with Internal Error, its error log entry holds the packet's first LBA, and
        the read of another tag behind it and the traffic after it complete against the
@@ -357,7 +360,7 @@ without the offer is caught. It also sends read packets cut short or run long at
 or at a block end, and checks each block report's status and the failing block's position
 in the command on both streams. ``dma/dma_evt_slow`` takes a write-error event one cycle in
 64 with a write error one response in four, so BREADY is held low, and checks that every
-error is reported in order. ``dma/dma_pieces1`` and ``dma/dma_pieces2`` send about two in
+error is reported in order with its whole 64-bit address. ``dma/dma_pieces1`` and ``dma/dma_pieces2`` send about two in
 three requests in pieces, the rest of each going back behind the requests queued meanwhile,
 and check every landed byte, host byte and report as the other runs do. One host-to-controller
 request in eight fails a host read in its first page, so that an earlier piece's failure

@@ -9,6 +9,23 @@ always @(posedge clk) begin
   if (rst_n && host_bvalid && !host_bready) event_b_held++;
 end
 
+// Address of the last host write answered with an error, from the bus. One write ID, so every
+// B response answers the oldest write.
+bit [HADDR_W-1:0] event_write_addr[$];
+bit [HADDR_W-1:0] event_error_addr = '0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    event_write_addr.delete();
+  end else begin
+    if (host_awvalid && host_awready) event_write_addr.push_back(host_awaddr);
+    if (host_bvalid && host_bready && event_write_addr.size() != 0) begin
+      if (host_bresp[1]) event_error_addr = event_write_addr[0];
+      void'(event_write_addr.pop_front());
+    end
+  end
+end
+
 // Every host write error is counted, and an event that does not fit in the FIFO is counted
 // as dropped: more errors than unv_dma's four places and the FIFO's 16 entries
 task automatic test_event_overflow();
@@ -151,14 +168,55 @@ task automatic test_ftl_packet_length(input int beats);
   drain();
 endtask
 
+// A host write error far above 4 GiB: ERR_ADDR_LO and ERR_ADDR_HI hold the whole address of
+// the last one
+task automatic test_error_address();
+  unv_tb_cmd cmd;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] low;
+  bit [31:0] high;
+  bring_up(1, 64);
+  fw.read(FW_ERR_ADDR_LO, low);
+  fw.read(FW_ERR_ADDR_HI, high);
+  if ({high, low} != 0) tb_fail($sformatf("ERR_ADDR reads %h_%h before any error", high, low));
+  fw.read(FW_ERR_COUNT, count_before);
+
+  model.next_page = 64'h0000_0C15_497E_7000;
+  io(cmd, OPC_READ, 1, 1, 64'd7000, 8, 0, 0, 1'b0);
+  foreach (cmd.ranges[i]) begin
+    host.write_error_first.push_back(cmd.ranges[i].addr);
+    host.write_error_last.push_back(cmd.ranges[i].addr + cmd.ranges[i].length - 1);
+  end
+  ring_sq(1);
+  wait_done(cmd);
+  wait_cycles(200);
+
+  fw.read(FW_ERR_COUNT, count_after);
+  if (count_after[31:16] == count_before[31:16]) tb_fail("no host write error was counted");
+  fw.read(FW_ERR_ADDR_LO, low);
+  fw.read(FW_ERR_ADDR_HI, high);
+  $display("[%0d] ERR_ADDR %h_%h, last error on the bus at %h", cycle, high, low,
+           event_error_addr);
+  if ({high, low} != event_error_addr || high != 32'h0000_0C15)
+    tb_fail($sformatf("ERR_ADDR reads %h_%h, the last host write error was at %h", high, low,
+                      event_error_addr));
+
+  host.write_error_first.delete();
+  host.write_error_last.delete();
+  traffic(1, 8, 4, 64'd8000);
+  drain();
+endtask
+
 function automatic bit is_event_test(input string name);
-  return name inside {"event_overflow", "ftl_short_packet", "ftl_long_packet"};
+  return name inside {"event_overflow", "ftl_short_packet", "ftl_long_packet", "error_address"};
 endfunction
 
 task automatic run_event_test(input string name);
   $display("test %s, seed %0d", name, seed);
   case (name)
     "event_overflow": test_event_overflow();
+    "error_address": test_error_address();
     "ftl_short_packet": test_ftl_packet_length(-37);
     "ftl_long_packet": test_ftl_packet_length(21);
     default: tb_fail($sformatf("unknown event test %s", name));

@@ -10,7 +10,7 @@ module unv_dma_bresp
     input logic clear_next,
 
     input  logic                          aw_take,
-    input  logic            [       31:0] aw_addr,
+    input  logic            [HADDR_W-1:0] aw_addr,
     input  logic            [        1:0] bresp,
     input  logic                          bvalid,
     output logic                          bready,
@@ -20,13 +20,13 @@ module unv_dma_bresp
 
   // One write ID, so every B answers the oldest write
   logic b_take;
-  logic [31:0] b_addr;
+  logic [HADDR_W-1:0] b_addr;
   logic unused_b_empty;
   logic unused_b_full;
   logic unused_bresp;
   logic evt_empty;
   logic unused_evt_full;
-  logic [31:0] evt_head;
+  logic [HADDR_W-1:0] evt_head;
 
   // B waits while four error events are unread, so no error response is lost. The ready is a
   // flop and is low in the clear's cycles. The event FIFO takes one within a few cycles
@@ -53,7 +53,7 @@ module unv_dma_bresp
   end
 
   unv_fifo #(
-      .WIDTH(32),
+      .WIDTH(HADDR_W),
       .DEPTH(WRITES_MAX)
   ) u_b_addr (
       .clk(clk),
@@ -73,7 +73,7 @@ module unv_dma_bresp
   // ERROR EVENTS
   // Kept through a clear, so an error answered during the drain still reaches firmware
   unv_fifo #(
-      .WIDTH(32),
+      .WIDTH(HADDR_W),
       .DEPTH(4),
       .HEAD_REG(1'b1)
   ) u_evt (
@@ -92,8 +92,9 @@ module unv_dma_bresp
   );
 
   assign evt.valid = !evt_empty;
-  assign evt.kind  = EVT_HWRITE_ERR;
-  assign evt.qid   = '0;
-  assign evt.data  = evt_head;
+  assign evt.kind = EVT_HWRITE_ERR;
+  assign evt.qid = '0;
+  assign evt.data = evt_head[31:0];
+  assign evt.data_hi = evt_head[HADDR_W-1:32];
 
 endmodule

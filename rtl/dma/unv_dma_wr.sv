@@ -639,7 +639,7 @@ module unv_dma_wr
       .rst_n     (rst_n),
       .clear_next(clear_next),
       .aw_take   (aw_take),
-      .aw_addr   (awaddr[31:0]),
+      .aw_addr   (awaddr),
       .bresp     (bresp),
       .bvalid    (bvalid),
       .bready    (bready),

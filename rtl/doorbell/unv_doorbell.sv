@@ -520,8 +520,9 @@ module unv_doorbell
   end
 
   assign evt.valid = evt_valid_q;
-  assign evt.kind  = evt_head_q.kind;
-  assign evt.qid   = evt_head_q.qid;
-  assign evt.data  = evt_head_q.data;
+  assign evt.kind = evt_head_q.kind;
+  assign evt.qid = evt_head_q.qid;
+  assign evt.data = evt_head_q.data;
+  assign evt.data_hi = '0;
 
 endmodule

@@ -560,6 +560,7 @@ module unv_fetch
 
   // FETCH ERRORS
   assign evt_busy = evt.valid && !evt.ready;
+  assign evt.data_hi = '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin

@@ -123,7 +123,7 @@ module unv_fw
   logic [2:0] aen_pending;
   logic [15:0] stale_count;
   logic [15:0] hwrite_err_count;
-  logic [31:0] err_addr;
+  logic [HADDR_W-1:0] err_addr;
   logic [2:0] arb_burst;
   logic [7:0] arb_lpw;
   logic [7:0] arb_mpw;
@@ -277,8 +277,8 @@ module unv_fw
         FW_FEAT_COAL: reg_rdata = {16'd0, coal_time, coal_thr};
         FW_BUF_QUOTA: reg_rdata = {16'd0, 8'(rd_quota), 8'(wr_quota)};
         FW_ERR_COUNT: reg_rdata = {hwrite_err_count, stale_count};
-        FW_ERR_ADDR_LO: reg_rdata = err_addr;
-        FW_ERR_ADDR_HI: reg_rdata = '0;
+        FW_ERR_ADDR_LO: reg_rdata = err_addr[31:0];
+        FW_ERR_ADDR_HI: reg_rdata = err_addr[HADDR_W-1:32];
         FW_BUILD: begin
           reg_rdata = {16'(NUM_CTX), 8'(NUM_IOQ), 5'd0, WRR_EN, PI_EN, SGL_EN};
         end

@@ -4,33 +4,33 @@ module unv_fw_events
 #(
     parameter int unsigned DEPTH = 16
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       run,
-    input  logic                       shutdown,
-    input  logic           [     31:0] csts,
-    input  logic                       reset_start,       // first cycle of an FLR or NSSR clear
-    input  logic                       reset_nssr,
-    input  logic                       stale_valid,       // a stale handle was rejected
-    input  logic           [     31:0] stale_handle,
-           unv_event_if.fw             db_evt,
-           unv_event_if.fw             fetch_evt,
-           unv_event_if.fw             dma_evt,
-    input  logic                       pop,
-    input  logic                       overflow_clear,
-    input  logic           [      2:0] aen_clear,
-    output logic           [     15:0] count,
-    output logic                       overflow,
-    output logic           [     14:0] dropped,
-    output logic                       head_valid,
-    output unv_evt_e                   head_kind,
-    output logic           [QID_W-1:0] head_qid,
-    output logic           [     31:0] head_data,
-    output logic           [      2:0] aen_pending,
-    output logic           [     31:0] aen_dw0,
-    output logic           [     15:0] stale_count,
-    output logic           [     15:0] hwrite_err_count,
-    output logic           [     31:0] err_addr
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         run,
+    input  logic                         shutdown,
+    input  logic           [       31:0] csts,
+    input  logic                         reset_start,       // first cycle of an FLR or NSSR clear
+    input  logic                         reset_nssr,
+    input  logic                         stale_valid,       // a stale handle was rejected
+    input  logic           [       31:0] stale_handle,
+           unv_event_if.fw               db_evt,
+           unv_event_if.fw               fetch_evt,
+           unv_event_if.fw               dma_evt,
+    input  logic                         pop,
+    input  logic                         overflow_clear,
+    input  logic           [        2:0] aen_clear,
+    output logic           [       15:0] count,
+    output logic                         overflow,
+    output logic           [       14:0] dropped,
+    output logic                         head_valid,
+    output unv_evt_e                     head_kind,
+    output logic           [  QID_W-1:0] head_qid,
+    output logic           [       31:0] head_data,
+    output logic           [        2:0] aen_pending,
+    output logic           [       31:0] aen_dw0,
+    output logic           [       15:0] stale_count,
+    output logic           [       15:0] hwrite_err_count,
+    output logic           [HADDR_W-1:0] err_addr
 );
 
   logic stale_pending;
@@ -49,7 +49,7 @@ module unv_fw_events
   logic local_ready;
   logic hwrite_err;
   logic err_seen;
-  logic [31:0] err_addr_q;
+  logic [HADDR_W-1:0] err_addr_q;
 
   assign hwrite_err = dma_evt.valid && dma_evt.ready && (dma_evt.kind == EVT_HWRITE_ERR);
 
@@ -168,7 +168,7 @@ module unv_fw_events
   // until the first error.
   always_ff @(posedge clk) begin
     if (hwrite_err) begin
-      err_addr_q <= dma_evt.data;
+      err_addr_q <= {dma_evt.data_hi, dma_evt.data};
     end
   end
 

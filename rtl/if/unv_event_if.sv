@@ -7,7 +7,8 @@ interface unv_event_if;
   unv_evt_e             kind;
   logic     [QID_W-1:0] qid;
   logic     [     31:0] data;
+  logic     [     31:0] data_hi;  // upper word of a host write error's address
 
-  modport src(output valid, kind, qid, data, input ready);
-  modport fw(input valid, kind, qid, data, output ready);
+  modport src(output valid, kind, qid, data, data_hi, input ready);
+  modport fw(input valid, kind, qid, data, data_hi, output ready);
 endinterface

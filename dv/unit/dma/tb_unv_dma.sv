@@ -905,7 +905,7 @@ module tb_unv_dma;
   int unsigned b_owed = 0;
   longint unsigned b_addr[$];
   longint unsigned b_due[$];
-  logic [31:0] evt_expected[$];
+  logic [63:0] evt_expected[$];
 
   always @(posedge clk) begin
     awready <= perf || ($urandom % 3) != 0;
@@ -959,7 +959,7 @@ module tb_unv_dma;
   always @(posedge clk) begin
     if (rst_n && bvalid && bready) begin
       bvalid <= 1'b0;
-      if (bresp[1]) evt_expected.push_back(b_addr[0][31:0]);
+      if (bresp[1]) evt_expected.push_back(b_addr[0]);
       void'(b_addr.pop_front());
       void'(b_due.pop_front());
     end else if (rst_n && !bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
@@ -976,8 +976,9 @@ module tb_unv_dma;
       if (evt_expected.size() == 0) begin
         fail("event with no write error");
       end else begin
-        if (evt.kind != EVT_HWRITE_ERR || evt.data != evt_expected[0]) begin
-          fail($sformatf("event %0d data %h, expected %h", evt.kind, evt.data, evt_expected[0]));
+        if (evt.kind != EVT_HWRITE_ERR || {evt.data_hi, evt.data} != evt_expected[0]) begin
+          fail($sformatf("event %0d data %h_%h, expected %h", evt.kind, evt.data_hi, evt.data,
+                         evt_expected[0]));
         end
         void'(evt_expected.pop_front());
         events_seen++;
