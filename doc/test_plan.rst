@@ -52,7 +52,9 @@ Top level
        model)
    * - firmware
      - ``firmware_paths``, ``delete_busy_sq``, ``fw_stale_handle``, ``fw_irq_clears``,
-       ``fw_reset_values``
+       ``fw_reset_values`` and ``fw_reset_random_start`` (every firmware register reads its
+       reset value after ``rst_n``, the second from a random two-state start in the
+       simulator)
    * - resets and shutdown
      - ``reset_traffic``, ``flr_mid_traffic``, ``nssr_mid_traffic``, ``cc_disable_traffic``,
        ``cc_disable_one_write``, ``shutdown_with_aer``, ``shutdown_full_cq``,

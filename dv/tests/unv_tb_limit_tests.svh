@@ -698,11 +698,28 @@ endtask
 
 // FIRMWARE REGISTER RESET VALUES
 task automatic test_fw_reset_values();
-  logic [31:0] status;
+  bit [31:0] value;
+  bit [15:0] zero_regs[$];
 
-  // Every firmware register but the listed ones resets to zero, XFER_STATUS among them
-  fw.read(FW_XFER_STATUS, status);
-  if (status != '0) tb_fail($sformatf("XFER_STATUS %h after rst_n, expected 0", status));
+  // Every firmware register but the listed ones resets to zero. The feature registers are
+  // checked apart.
+  zero_regs = '{FW_IRQ_STATUS, FW_IRQ_ENABLE, FW_CTRL, FW_CC_MIRROR, FW_CSTS_MIRROR, FW_GEN,
+                FW_MBOX_STATUS, FW_MBOX_HANDLE, FW_MBOX_SQID, FW_CPL_HANDLE, FW_CPL_DW0,
+                FW_CPL_DW1, FW_CPL_RESULT, FW_XFER_HANDLE, FW_XFER_OFFSET, FW_XFER_LEN,
+                FW_XFER_CTRL, FW_XFER_STATUS, FW_XFER_TOTAL, FW_QCFG_QID, FW_QCFG_BASE_LO,
+                FW_QCFG_BASE_HI, FW_QCFG_SIZE, FW_QCFG_ATTR, FW_QCFG_CMD, FW_QCFG_STATUS,
+                FW_EVT_STATUS, FW_EVT_DATA0, FW_EVT_DATA1, FW_ERR_COUNT, FW_ERR_ADDR_LO,
+                FW_ERR_ADDR_HI, FW_ERRLOG_STATUS, FW_ERRLOG_ID, FW_ERRLOG_STATUS_LOC,
+                FW_ERRLOG_LBA_LO, FW_ERRLOG_LBA_HI, FW_ERRLOG_NSID, FW_ERRLOG_TOTAL,
+                FW_AEN_PENDING, FW_AEN_DW0};
+  for (int word = 0; word < 16; word++) zero_regs.push_back(FW_MBOX_SQE + 16'(4 * word));
+  for (int word = 0; word < 64; word++) zero_regs.push_back(FW_NS_TABLE + 16'(4 * word));
+  foreach (zero_regs[i]) begin
+    fw.read(zero_regs[i], value);
+    if (value != '0)
+      tb_fail($sformatf("firmware register %h reads %h after rst_n, expected 0", zero_regs[i],
+                        value));
+  end
   check_feature_resets("rst_n");
   bring_up(1, 16);
   traffic(1, 8, 4);

@@ -109,7 +109,11 @@ module unv_fw_mbox
 
   // HEAD REGISTERS
   always_ff @(posedge clk) begin
-    if (read_landed) begin
+    if (!rst_n) begin
+      head_handle <= '0;
+      head_sqid <= '0;
+      head_sqe <= '0;
+    end else if (read_landed) begin
       head_handle.gen <= rd_entry.gen;
       head_handle.ctx <= rd_entry.ctx;
       head_sqid <= rd_entry.sqid;
