@@ -42,14 +42,19 @@ Top level
        ``event_overflow`` (four 16 KiB reads into host buffers that answer every write with
        SLVERR while firmware reads no events: ERR_COUNT counts every error, EVT_STATUS holds
        16 events and counts the rest as dropped, each kept event names a failing buffer, and
-       writing bit 31 clears the record), ``ftl_short_packet`` and ``ftl_long_packet`` (the
+       writing bit 31 clears the record), ``error_address`` (a read whose data write at
+       C15_497E_7000h or a few pages above answers SLVERR: ERR_ADDR_LO and ERR_ADDR_HI read
+       the whole address of the last error seen on the bus), ``ftl_short_packet`` and
+       ``ftl_long_packet`` (the
        FTL model sends the second of three read packets 37 beats short or 21 beats long: the
        read ends with Internal Error, its error log entry holds the packet's first LBA, and
        the read of another tag behind it and the traffic after it complete against the
        model)
    * - firmware
      - ``firmware_paths``, ``delete_busy_sq``, ``fw_stale_handle``, ``fw_irq_clears``,
-       ``fw_reset_values``
+       ``fw_reset_values`` and ``fw_reset_random_start`` (every firmware register reads its
+       reset value after ``rst_n``, the second from a random two-state start in the
+       simulator)
    * - resets and shutdown
      - ``reset_traffic``, ``flr_mid_traffic``, ``nssr_mid_traffic``, ``cc_disable_traffic``,
        ``cc_disable_one_write``, ``shutdown_with_aer``, ``shutdown_full_cq``,
@@ -185,7 +190,9 @@ Top level
        it is taken outside an abort, or when one is offered past the abort's first cycle.
        Every top-level build sends pauses, with a cap of 8 units at the reset quota, and
        ``sgl_segment_hold_read_paused``, ``_read_few_paused`` and ``_read_first`` use a cap
-       of 2.
+       of 2. ``cmd/pause_order`` drives the pause unit alone with a cap of one unit and an FTL
+       that takes each message late, and checks that a resume goes out ahead of the pauses
+       queued behind its tag's pause.
    * - rules without a test of their own
      - ``fw_state_events`` (firmware sees EVT_CC_ENABLE, EVT_SHUTDOWN, EVT_CC_DISABLE,
        EVT_FETCH_ERR naming the SQ, EVT_NSSR and then EVT_FLR, and an SQE read error sets
@@ -370,7 +377,7 @@ without the offer is caught. It also sends read packets cut short or run long at
 or at a block end, and checks each block report's status and the failing block's position
 in the command on both streams. ``dma/dma_evt_slow`` takes a write-error event one cycle in
 64 with a write error one response in four, so BREADY is held low, and checks that every
-error is reported in order. ``dma/dma_pieces1`` and ``dma/dma_pieces2`` send about two in
+error is reported in order with its whole 64-bit address. ``dma/dma_pieces1`` and ``dma/dma_pieces2`` send about two in
 three requests in pieces, the rest of each going back behind the requests queued meanwhile,
 and check every landed byte, host byte and report as the other runs do. One host-to-controller
 request in eight fails a host read in its first page, so that an earlier piece's failure
