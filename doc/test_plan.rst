@@ -336,6 +336,15 @@ Top level
    * - force unit access
      - ``fua`` (reads and writes with FUA set and clear, each checked at the FTL command
        port)
+   * - port rules and bound checkers
+     - ``pause_resume_first`` (in a build with a read pause cap of 1, ``RD_PAUSE_UNITS`` 1, two
+       to six Reads of one to three units are kept in flight while the host takes write
+       addresses in 5 to 15 % of cycles and the FTL model takes each pause 300 to 2,500 cycles
+       after its offer. A resume is owed while the FTL holds a pause of a tag whose Read has
+       its CQE and no packet of that tag has started since the Read's FTL completion. The test
+       fails when a pause is offered while a resume is owed, when a tag is still paused 5,000
+       cycles after the last CQE, or when no message was offered while a resume was owed). They
+       sit in ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

@@ -65,6 +65,11 @@ module unv_tb_ftl
   bit [63:0] hold_first = '0;
   bit [63:0] hold_last = '0;
   int unsigned pause_ready_pct = 100;
+  // When pause_take_max is not 0, a pause is taken pause_take_min to pause_take_max cycles
+  // after its offer and a resume in the cycle after it, in place of pause_ready_pct
+  int unsigned pause_take_min = 0;
+  int unsigned pause_take_max = 0;
+  longint unsigned pause_due = 0;
   int unsigned resume_delay = 0;  // cycles from taking a resume to its effect
   int unsigned prefer_blocks = 0;  // when not 0, a read of at least this many blocks goes first
   bit hold_cpl = 1'b0;  // no completion is offered while set
@@ -317,6 +322,7 @@ module unv_tb_ftl
       cpl_tag <= '0;
       cpl_status <= '0;
       pause_ready <= 1'b0;
+      pause_due = 0;
       abort_ack <= 1'b0;
       aborting = 1'b0;
       clear_all();
@@ -353,7 +359,12 @@ module unv_tb_ftl
         void'(resume_tags.pop_front());
         void'(resume_cycles.pop_front());
       end
-      pause_ready <= chance(pause_ready_pct);
+      if (pause_take_max != 0) begin
+        if (!pause_valid || pause_ready) pause_due = 0;
+        else if (pause_due == 0)
+          pause_due = cycle + (pause_on ? $urandom_range(pause_take_min, pause_take_max) : 1);
+        pause_ready <= pause_due != 0 && cycle + 1 >= pause_due;
+      end else pause_ready <= chance(pause_ready_pct);
 
       // a read completes after its last beat is taken
       if (rd_tvalid && rd_tready) begin

@@ -1,0 +1,136 @@
+// CORNER CASES AT THE PORTS
+
+// READ PAUSE ORDER MONITOR
+// A resume is owed for tag T once the FTL holds a pause of T whose Read has its CQE and no
+// packet of T has started since that Read's FTL completion. Every message offered while a
+// resume is owed must be a resume.
+bit pause_watch = 1'b0;
+bit pause_offering = 1'b0;
+bit rd_packet_open = 1'b0;
+unv_tb_cmd pause_read_at_slba[bit [63:0]];
+unv_tb_cmd pause_read_of_tag[CTX_MAX];
+unv_tb_cmd pause_offer_read;
+unv_tb_cmd pause_owner[CTX_MAX];
+bit pause_held[CTX_MAX];
+bit pause_packet_since_cpl[CTX_MAX];
+longint unsigned pause_taken_cycle[CTX_MAX];
+int unsigned pause_offers = 0;
+int unsigned pause_owed_offers = 0;
+int unsigned pause_order_faults = 0;
+
+function automatic int pause_owed_tag();
+  for (int tag = 0; tag < CTX_MAX; tag++)
+    if (pause_held[tag] && pause_owner[tag] != null && pause_owner[tag].done &&
+        !pause_packet_since_cpl[tag])
+      return tag;
+  return -1;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !pause_watch) begin
+    pause_offering = 1'b0;
+    rd_packet_open = 1'b0;
+  end else begin
+    if (ftl_cmd_valid && ftl_cmd_ready && ftl_cmd_opc == FTL_READ)
+      pause_read_of_tag[ftl_cmd_tag] = pause_read_at_slba.exists(ftl_cmd_slba) ?
+          pause_read_at_slba[ftl_cmd_slba] : null;
+    if (ftl_cpl_valid && ftl_cpl_ready) pause_packet_since_cpl[ftl_cpl_tag] = 1'b0;
+    if (ftl_rd_tvalid && ftl_rd_tready) begin
+      if (!rd_packet_open) pause_packet_since_cpl[ftl_rd_tid] = 1'b1;
+      rd_packet_open = !ftl_rd_tlast;
+    end
+
+    if (ftl_rd_pause_valid && !pause_offering) begin
+      int owed;
+      pause_offers++;
+      pause_offer_read = pause_read_of_tag[ftl_rd_pause_tag];
+      owed = pause_owed_tag();
+      if (owed >= 0) begin
+        pause_owed_offers++;
+        if (ftl_rd_pause_on) begin
+          pause_order_faults++;
+          tb_fail($sformatf(
+              "pause of tag %0d offered while the resume of tag %0d is owed (pause taken in cycle %0d, its Read's CQE in cycle %0d)",
+              ftl_rd_pause_tag, owed, pause_taken_cycle[owed], pause_owner[owed].cqe_cycle));
+        end
+      end
+    end
+    if (ftl_rd_pause_valid && ftl_rd_pause_ready) begin
+      pause_held[ftl_rd_pause_tag] = ftl_rd_pause_on;
+      if (ftl_rd_pause_on) begin
+        pause_owner[ftl_rd_pause_tag] = pause_offer_read;
+        pause_taken_cycle[ftl_rd_pause_tag] = cycle;
+      end
+    end
+    pause_offering = ftl_rd_pause_valid && !ftl_rd_pause_ready;
+  end
+end
+
+// RESUMES AHEAD OF PAUSES
+// Two to six Reads of one to three units in flight, host write addresses taken 5 to 15 % of
+// cycles, so units wait for their writes, and an FTL that takes each pause 300 to 2,500
+// cycles after its offer, so a Read often completes while its pause still waits at the port
+task automatic test_pause_resume_first();
+  unv_tb_cmd reads[$];
+  unv_tb_cmd cmd;
+  bit [63:0] lba;
+  int unsigned in_flight;
+  int unsigned issued;
+  bring_up(1, 64);
+  ftl.pause_take_min = 300;
+  ftl.pause_take_max = 2500;
+  ftl.out_of_order = 1'b1;
+  pause_watch = 1'b1;
+
+  lba = 64'd1000;
+  issued = 0;
+  while (issued < 80) begin
+    in_flight = $urandom_range(2, 6);
+    host.aw_ready_pct = $urandom_range(5, 15);
+    for (int unsigned batch = 0; batch < 8; batch++) begin
+      while (reads.size() >= in_flight) begin
+        @(posedge clk);
+        foreach (reads[i])
+          if (reads[i].done) begin
+            reads.delete(i);
+            break;
+          end
+      end
+      io(cmd, OPC_READ, 1, 1, lba, 8 * $urandom_range(1, 3));
+      pause_read_at_slba[lba] = cmd;
+      reads.push_back(cmd);
+      lba += 64;
+      issued++;
+    end
+  end
+  drain();
+  // an owed resume may still wait behind a pause that the FTL takes up to 2,500 cycles late
+  begin
+    longint unsigned start;
+    start = cycle;
+    while (pause_owed_tag() >= 0 && cycle - start < 5000) @(posedge clk);
+  end
+  pause_watch = 1'b0;
+
+  for (int tag = 0; tag < CTX_MAX; tag++)
+    if (pause_held[tag])
+      tb_fail($sformatf("tag %0d is still paused at the FTL after every Read completed", tag));
+  $display("MEASURE pause_messages %0d offered, %0d pauses and %0d resumes taken, %0d offered while a resume was owed",
+           pause_offers, ftl.pauses, ftl.resumes, pause_owed_offers);
+  if (pause_owed_offers == 0)
+    tb_fail("no message was offered while a resume was owed, so the order was never tried");
+  host.aw_ready_pct = 100;
+  traffic(1, 8, 4, 64'd20000);
+  drain();
+endtask
+
+function automatic bit is_corner_test(input string name);
+  return name inside {"pause_resume_first"};
+endfunction
+
+task automatic run_corner_test(input string name);
+  case (name)
+    "pause_resume_first": test_pause_resume_first();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
