@@ -343,8 +343,10 @@ Top level
        after its offer. A resume is owed while the FTL holds a pause of a tag whose Read has
        its CQE and no packet of that tag has started since the Read's FTL completion. The test
        fails when a pause is offered while a resume is owed, when a tag is still paused 5,000
-       cycles after the last CQE, or when no message was offered while a resume was owed). They
-       sit in ``dv/tests/unv_tb_corner_tests.svh``.
+       cycles after the last CQE, or when no message was offered while a resume was owed),
+       ``err_addr_high`` (the first data write of a one-block Read at C15_497E_7000h answers
+       SLVERR: ERR_COUNT must count one host write error, and ERR_ADDR_LO and ERR_ADDR_HI must
+       read 497E7000h and C15h). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

@@ -124,13 +124,61 @@ task automatic test_pause_resume_first();
   drain();
 endtask
 
+// HOST WRITE ERROR ADDRESS
+// The first data write of a one-block Read at C15_497E_7000h answers SLVERR
+task automatic test_err_addr_high();
+  localparam bit [63:0] ERROR_ADDR = 64'h0000_0C15_497E_7000;
+  unv_tb_cmd cmd;
+  unv_tb_range range;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] address_low;
+  bit [31:0] address_high;
+  bring_up(1, 16);
+  traffic(1, 4, 4);
+  drain();
+  fw.read(FW_ERR_COUNT, count_before);
+
+  cmd = new_cmd(1);
+  range = new(ERROR_ADDR, 512);
+  cmd.ranges.push_back(range);
+  model.poison(cmd);
+  cmd.sqe = unv_tb_model::sqe_io(OPC_READ, cmd.cid, 1, ERROR_ADDR, 64'd0, 64'd300, 16'd0);
+  model.predict_io(cmd);
+  // 256 B payloads, so only the write at the buffer's start fails
+  host.write_error_first.push_back(ERROR_ADDR);
+  host.write_error_last.push_back(ERROR_ADDR + 255);
+  submit(cmd);
+  wait_done(cmd);
+  wait_cycles(200);
+
+  fw.read(FW_ERR_COUNT, count_after);
+  fw.read(FW_ERR_ADDR_LO, address_low);
+  fw.read(FW_ERR_ADDR_HI, address_high);
+  $display("ERR_COUNT %h to %h, ERR_ADDR_LO %h, ERR_ADDR_HI %h", count_before, count_after,
+           address_low, address_high);
+  if (16'(count_after[31:16] - count_before[31:16]) != 16'd1)
+    tb_fail($sformatf("ERR_COUNT counted %0d host write errors, one was answered",
+                      16'(count_after[31:16] - count_before[31:16])));
+  if (address_low != ERROR_ADDR[31:0])
+    tb_fail($sformatf("ERR_ADDR_LO reads %h, expected %h", address_low, ERROR_ADDR[31:0]));
+  if (address_high != ERROR_ADDR[63:32])
+    tb_fail($sformatf("ERR_ADDR_HI reads %h, expected %h", address_high, ERROR_ADDR[63:32]));
+
+  host.write_error_first.delete();
+  host.write_error_last.delete();
+  traffic(1, 8, 4, 64'd2000);
+  drain();
+endtask
+
 function automatic bit is_corner_test(input string name);
-  return name inside {"pause_resume_first"};
+  return name inside {"pause_resume_first", "err_addr_high"};
 endfunction
 
 task automatic run_corner_test(input string name);
   case (name)
     "pause_resume_first": test_pause_resume_first();
+    "err_addr_high": test_err_addr_high();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
