@@ -346,7 +346,10 @@ Top level
        cycles after the last CQE, or when no message was offered while a resume was owed),
        ``err_addr_high`` (the first data write of a one-block Read at C15_497E_7000h answers
        SLVERR: ERR_COUNT must count one host write error, and ERR_ADDR_LO and ERR_ADDR_HI must
-       read 497E7000h and C15h). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
+       read 497E7000h and C15h), ``fw_reset_all`` (from a random two-state start in the
+       simulator, every firmware register but the window is read right after ``rst_n`` and
+       again after the clear, and each must hold its reset value, the MBOX registers among
+       them). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

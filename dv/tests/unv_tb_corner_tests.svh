@@ -171,14 +171,80 @@ task automatic test_err_addr_high();
   drain();
 endtask
 
+// FIRMWARE REGISTER RESET VALUES
+// Every register of the firmware table but the window, which is the firmware chunk's RAM
+function automatic bit [31:0] corner_reset_value(input bit [15:0] offset);
+  int unsigned chunks;
+  chunks = TB_BUF_CHUNKS - 1;
+  case (offset)
+    FW_VERSION: return FW_VERSION_VALUE;
+    FW_BUILD: return {16'(TB_CONTEXTS), 8'(MAX_QUEUES - 1), 5'd0, WRR_EN, PI_EN, SGL_EN};
+    FW_BUF_QUOTA: return {16'd0, 8'(chunks - chunks / 2), 8'(chunks / 2)};
+    FW_FEAT_NQ: return {16'(MAX_QUEUES - 2), 16'(MAX_QUEUES - 2)};
+    FW_LBAF: return 32'h0009_0000;
+    FW_LBAF + 4: return 32'h0009_0008;
+    FW_LBAF + 8: return 32'h000C_0000;
+    FW_LBAF + 12: return 32'h000C_0008;
+    default: return 32'd0;
+  endcase
+endfunction
+
+task automatic corner_check_resets(input string when);
+  bit [15:0] offsets[$];
+  int unsigned wrong;
+  offsets = '{FW_VERSION, FW_IRQ_STATUS, FW_IRQ_ENABLE, FW_CTRL, FW_CC_MIRROR, FW_CSTS_MIRROR,
+              FW_GEN, FW_MBOX_STATUS, FW_MBOX_POP, FW_MBOX_HANDLE, FW_MBOX_SQID};
+  for (int word = 0; word < 16; word++) offsets.push_back(FW_MBOX_SQE + 4 * word);
+  for (bit [15:0] offset = FW_CPL_HANDLE; offset <= FW_CPL_RESULT; offset += 4)
+    offsets.push_back(offset);
+  for (bit [15:0] offset = FW_XFER_HANDLE; offset <= FW_XFER_TOTAL; offset += 4)
+    offsets.push_back(offset);
+  for (bit [15:0] offset = FW_QCFG_QID; offset <= FW_QCFG_STATUS; offset += 4)
+    offsets.push_back(offset);
+  for (bit [15:0] offset = FW_EVT_STATUS; offset <= FW_EVT_DATA1; offset += 4)
+    offsets.push_back(offset);
+  offsets.push_back(FW_FEAT_ARB);
+  offsets.push_back(FW_FEAT_MDTS);
+  offsets.push_back(FW_FEAT_COAL);
+  for (int word = 0; word < 5; word++) offsets.push_back(FW_FEAT_CD + 4 * word);
+  for (bit [15:0] offset = FW_BUF_QUOTA; offset <= FW_FEAT_AEC; offset += 4)
+    offsets.push_back(offset);
+  for (bit [15:0] offset = FW_ERRLOG_STATUS; offset <= FW_AEN_DW0; offset += 4)
+    offsets.push_back(offset);
+  for (int word = 0; word < 4; word++) offsets.push_back(FW_LBAF + 4 * word);
+  for (int word = 0; word < NS_MAX * 4; word++) offsets.push_back(FW_NS_TABLE + 4 * word);
+
+  wrong = 0;
+  foreach (offsets[i]) begin
+    bit [31:0] value;
+    fw.read(offsets[i], value);
+    if (fw.read_data !== corner_reset_value(offsets[i])) begin
+      wrong++;
+      tb_fail($sformatf("firmware register %03hh reads %h %s, expected %h", offsets[i],
+                        fw.read_data, when, corner_reset_value(offsets[i])));
+    end
+  end
+  $display("[%0d] %0d firmware registers read %s, %0d wrong", cycle, offsets.size(), when, wrong);
+endtask
+
+task automatic test_fw_reset_all();
+  corner_check_resets("right after rst_n");
+  while (cycle < reset_end_cycle + TB_CONTEXTS + 100) @(posedge clk);
+  corner_check_resets("after the clear that follows rst_n");
+  bring_up(1, 16);
+  traffic(1, 8, 4);
+  drain();
+endtask
+
 function automatic bit is_corner_test(input string name);
-  return name inside {"pause_resume_first", "err_addr_high"};
+  return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all"};
 endfunction
 
 task automatic run_corner_test(input string name);
   case (name)
     "pause_resume_first": test_pause_resume_first();
     "err_addr_high": test_err_addr_high();
+    "fw_reset_all": test_fw_reset_all();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
