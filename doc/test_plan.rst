@@ -349,7 +349,10 @@ Top level
        read 497E7000h and C15h), ``fw_reset_all`` (from a random two-state start in the
        simulator, every firmware register but the window is read right after ``rst_n`` and
        again after the clear, and each must hold its reset value, the MBOX registers among
-       them). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
+       them), ``drain_read_landing`` (three NSSR and three CC.EN drains, each started with at
+       least 12 host reads and some host writes out while the FTL read stream is busy. Each
+       drain is checked as in the reset tests, and the cycles from the last host response to
+       the abort request are printed). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

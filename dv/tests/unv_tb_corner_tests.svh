@@ -236,8 +236,91 @@ task automatic test_fw_reset_all();
   drain();
 endtask
 
+// DRAINS WITH HOST DATA LANDING
+// NSSR and CC.EN drains taken with host reads and writes out and the FTL read stream busy, so
+// read data still lands after the last host response. The gap from the last host response
+// to the abort request is printed for each drain.
+longint unsigned last_host_response = 0;
+
+always @(posedge clk)
+  if (rst_n && ((host_rvalid && host_rready) || (host_bvalid && host_bready)))
+    last_host_response = cycle;
+
+task automatic corner_load(input int unsigned pairs);
+  host.read_latency_min = 100;
+  host.read_latency_max = 600;
+  host.reorder = 1'b1;
+  host.interleave = 1'b1;
+  host.write_latency = 40;
+  ftl.read_latency_min = 1;
+  ftl.read_latency_max = 40;
+  ftl.cpl_latency_min = 1;
+  ftl.cpl_latency_max = 200;
+  ftl.out_of_order = 1'b1;
+  for (int unsigned qid = 1; qid <= pairs; qid++) begin
+    automatic int unsigned queue = qid;
+    fork
+      every_size_traffic(queue, 40, 64'd4096 * queue, 8);
+    join_none
+  end
+endtask
+
+task automatic test_drain_read_landing();
+  string kinds[$];
+  longint unsigned start;
+  longint unsigned finish;
+  longint unsigned worst_gap;
+  int unsigned aborts_before;
+  kinds = '{"nssr", "cc", "nssr", "cc", "cc", "nssr"};
+  worst_gap = 0;
+  bring_up(4, 64);
+
+  foreach (kinds[round]) begin
+    longint unsigned wait_start;
+    corner_load(4);
+    wait_start = cycle;
+    while (!(host.reads.size() >= 12 && host.responses.size() + host.writes.size() != 0) &&
+           cycle - wait_start < 50000)
+      @(posedge clk);
+    wait_cycles($urandom_range(0, 200));
+    $display("[%0d] %s drain with %0d host reads and %0d host writes out", cycle, kinds[round],
+             host.reads.size(), host.responses.size() + host.writes.size());
+    aborts_before = abort_requests;
+    if (kinds[round] == "nssr") bar0.write32(BAR0_NSSR, NSSR_MAGIC);
+    else bar0.write32(BAR0_CC, cc_value(1'b0));
+    start = bar0.last_write_cycle;
+    watch_drain(start);
+    poll_ready(1'b0, 200000, finish);
+    disable fork;
+    if (abort_req_cycle > start) begin
+      $display("MEASURE %s_abort_after_last_response %0d (drain started %0d cycles before the last response)",
+               kinds[round], abort_req_cycle - last_host_response, last_host_response - start);
+      if (abort_req_cycle - last_host_response > worst_gap)
+        worst_gap = abort_req_cycle - last_host_response;
+    end
+    check_drain($sformatf("%s_%0d", kinds[round], round), start, finish, aborts_before);
+    host_forgets();
+    host.write_latency = 2;
+    if (kinds[round] == "nssr") begin
+      ep_msix_en <= 1'b0;
+      check_feature_resets("NSSR");
+      bring_up(4, 64);
+    end else begin
+      enable_controller();
+      setup_msix(5);
+      for (int unsigned qid = 1; qid <= 4; qid++) begin
+        create_io_cq(qid, 64, qid);
+        create_io_sq(qid, 64, qid);
+      end
+    end
+  end
+  $display("MEASURE drain_abort_after_last_response_worst %0d", worst_gap);
+  traffic(1, 12, 8, 64'd90000);
+  drain();
+endtask
+
 function automatic bit is_corner_test(input string name);
-  return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all"};
+  return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all", "drain_read_landing"};
 endfunction
 
 task automatic run_corner_test(input string name);
@@ -245,6 +328,7 @@ task automatic run_corner_test(input string name);
     "pause_resume_first": test_pause_resume_first();
     "err_addr_high": test_err_addr_high();
     "fw_reset_all": test_fw_reset_all();
+    "drain_read_landing": test_drain_read_landing();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
