@@ -352,7 +352,12 @@ Top level
        them), ``drain_read_landing`` (three NSSR and three CC.EN drains, each started with at
        least 12 host reads and some host writes out while the FTL read stream is busy. Each
        drain is checked as in the reset tests, and the cycles from the last host response to
-       the abort request are printed). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
+       the abort request are printed), ``reset_flr_in_cc_clear`` (a function-level reset 500 to
+       1,000 cycles into the clear of a CC.EN reset under a light load: CSTS.RDY must fall
+       within the drain bound and one more clear, ``ep_flr_done`` must pulse once within the
+       drain bound of its request, GEN must advance by two, and CC, the admin queue registers
+       and the features must read their function-level reset values). They sit in
+       ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

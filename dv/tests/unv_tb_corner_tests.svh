@@ -319,8 +319,88 @@ task automatic test_drain_read_landing();
   drain();
 endtask
 
+// FUNCTION-LEVEL RESET IN A CC.EN CLEAR
+// The clear restarts, so CSTS.RDY falls within the drain bound and one more clear
+task automatic test_reset_flr_in_cc_clear();
+  bit [31:0] generation;
+  bit [31:0] value;
+  bit [31:0] aqa;
+  bit [63:0] asq;
+  bit [63:0] acq;
+  longint unsigned start;
+  longint unsigned flr_start;
+  longint unsigned finish;
+  int unsigned aborts_before;
+  int unsigned pulses;
+  int unsigned delay;
+
+  bring_up(4, 64);
+  bar0.read32(BAR0_AQA, aqa);
+  bar0.read64(BAR0_ASQ, asq);
+  bar0.read64(BAR0_ACQ, acq);
+  // a light load, so that the drain itself is short and the restarted clear decides the time
+  host.read_latency_min = 20;
+  host.read_latency_max = 60;
+  ftl.out_of_order = 1'b1;
+  for (int unsigned qid = 1; qid <= 4; qid++) begin
+    automatic int unsigned queue = qid;
+    fork
+      traffic(queue, 8, 8, 64'd4096 * queue);
+    join_none
+  end
+  start = cycle;
+  while (host.reads.size() < 2 && cycle - start < 20000) @(posedge clk);
+  fw.read(FW_GEN, generation);
+  aborts_before = abort_requests;
+  pulses = flr_done_pulses;
+  delay = $urandom_range(500, 1000);
+
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  start = bar0.last_write_cycle;
+  watch_drain(start);
+  while (!abort_ack_seen && cycle - start < 200000) @(posedge clk);
+  if (!abort_ack_seen) tb_fail("the CC.EN drain never reached the abort acknowledge");
+  wait_cycles(delay);
+  ep_flr_req <= 1'b1;
+  @(posedge clk);
+  flr_start = cycle;
+  $display("[%0d] FLR %0d cycles into the clear, %0d cycles after the CC.EN write", cycle,
+           cycle - abort_ack_cycle, cycle - start);
+  poll_ready(1'b0, 200000, finish);
+  while (flr_done_pulses == pulses && cycle - flr_start < 200000) @(posedge clk);
+  ep_flr_req <= 1'b0;
+  disable fork;
+  if (flr_done_pulses != pulses + 1)
+    tb_fail($sformatf("ep_flr_done pulsed %0d times, expected once", flr_done_pulses - pulses));
+  $display("MEASURE flr_in_cc_clear_rdy %0d bound %0d, flr_done %0d after ep_flr_req bound %0d",
+           finish - start, drain_bound() + CTRL_CLEAR_CYCLES, flr_done_cycle - flr_start,
+           drain_bound());
+  if (flr_done_cycle - flr_start > drain_bound())
+    tb_fail($sformatf("ep_flr_done came %0d cycles after ep_flr_req, past the drain bound %0d",
+                      flr_done_cycle - flr_start, drain_bound()));
+  check_drain("flr_in_cc_clear", start, finish, aborts_before, 1);
+  if (abort_requests != aborts_before + 1)
+    tb_fail($sformatf("%0d FTL abort handshakes, expected one", abort_requests - aborts_before));
+
+  // the clear restarted, so the generation advanced twice, and the reset ended as an FLR
+  fw.read(FW_GEN, value);
+  if (value[GEN_W-1:0] != GEN_W'(generation[GEN_W-1:0] + 2))
+    tb_fail($sformatf("GEN reads %0d after the restarted clear, expected %0d", value[GEN_W-1:0],
+                      GEN_W'(generation[GEN_W-1:0] + 2)));
+  bar0.read32(BAR0_CC, value);
+  if (value != 0) tb_fail($sformatf("CC reads %h after the FLR, expected 0", value));
+  bar0.read32(BAR0_CSTS, value);
+  if (value[CSTS_RDY]) tb_fail($sformatf("CSTS reads %h after the FLR", value));
+  check_admin_registers("flr_in_cc_clear", 1'b0, aqa, asq, acq);
+  host_forgets();
+  ep_msix_en <= 1'b0;
+  check_feature_resets("an FLR in a CC.EN clear");
+  traffic_after_reset(1'b1);
+endtask
+
 function automatic bit is_corner_test(input string name);
-  return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all", "drain_read_landing"};
+  return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all", "drain_read_landing",
+                      "reset_flr_in_cc_clear"};
 endfunction
 
 task automatic run_corner_test(input string name);
@@ -329,6 +409,7 @@ task automatic run_corner_test(input string name);
     "err_addr_high": test_err_addr_high();
     "fw_reset_all": test_fw_reset_all();
     "drain_read_landing": test_drain_read_landing();
+    "reset_flr_in_cc_clear": test_reset_flr_in_cc_clear();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
