@@ -356,8 +356,14 @@ Top level
        1,000 cycles into the clear of a CC.EN reset under a light load: CSTS.RDY must fall
        within the drain bound and one more clear, ``ep_flr_done`` must pulse once within the
        drain bound of its request, GEN must advance by two, and CC, the admin queue registers
-       and the features must read their function-level reset values). They sit in
-       ``dv/tests/unv_tb_corner_tests.svh``.
+       and the features must read their function-level reset values), ``wait_fail_and_issue``
+       (8 SQs on one CQ send Writes, Write Zeroes and fused pairs on LBA 0 or 8 with 1 to 10
+       blocks, and half the Compares carry data that never matches. The FTL model holds each
+       completion 50 to 400 cycles and sends them in groups of four. Each pair must end as the
+       fused outcomes table gives it, no Compare may reach the FTL while an earlier overlapping
+       write is open, and no overlapping command between a Compare and the FTL completion of
+       its pair's Write. The media are not checked, because the order in which the SQs are
+       served decides them). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

@@ -195,6 +195,7 @@ package unv_tb_pkg;
 
     bit done;
     bit [15:0] sqhd;  // SQ head its CQE reported
+    bit [14:0] cqe_status;  // status its CQE reported
     longint unsigned submit_cycle;
     longint unsigned cqe_cycle;
 
@@ -770,6 +771,7 @@ package unv_tb_pkg;
       outstanding.delete(key(sqid, cid));
       cmd.done = 1'b1;
       cmd.sqhd = sqhd;
+      cmd.cqe_status = status;
       cmd.cqe_cycle = cycle;
       completed++;
       squeue = sq[sqid];

@@ -398,9 +398,236 @@ task automatic test_reset_flr_in_cc_clear();
   traffic_after_reset(1'b1);
 endtask
 
+// WAIT-LIST LEAVES
+// Eight SQs on one CQ send Writes, Write Zeroes and fused pairs on two overlapping ranges,
+// and half the Compares carry data that never matches, so a pair's Write often leaves the
+// list with 0/09h in the cycle another parked command is issued. The outcomes depend on the
+// order the SQs are served in, so each pair's statuses and the lock rules are checked at the
+// ports instead of against a predicted media image.
+function automatic bit [7:0] corner_pattern(input bit [63:0] lba, input int unsigned offset);
+  return 8'(lba * 29 + offset * 7 + 3);
+endfunction
+
+unv_tb_cmd corner_compares[$];
+unv_tb_cmd corner_pair_writes[$];
+bit corner_matching[$];
+
+task automatic corner_wait_command(output unv_tb_cmd cmd, input int unsigned sqid,
+                                   input bit [7:0] opcode, input bit [1:0] fuse,
+                                   input bit [63:0] slba, input int unsigned blocks,
+                                   input bit matching);
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  int unsigned index;
+  cmd = new_cmd(sqid);
+  prp1 = '0;
+  prp2 = '0;
+  if (opcode != OPC_WRITE_ZEROES) begin
+    model.build_prp(cmd, blocks * 512, 0, 0, prp1, prp2);
+    index = 0;
+    foreach (cmd.ranges[i])
+      for (int unsigned offset = 0; offset < cmd.ranges[i].length; offset++) begin
+        bit [7:0] value;
+        value = corner_pattern(slba + index / 512, index % 512);
+        model.host.write8(cmd.ranges[i].addr + offset, matching ? value : ~value);
+        index++;
+      end
+  end
+  cmd.sqe = unv_tb_model::sqe_io(opcode, cmd.cid, 1, prp1, prp2, slba, 16'(blocks - 1));
+  cmd.sqe[9:8] = fuse;
+  model.predict_io(cmd);
+  if (fuse != 2'b00) cmd.status_mask = '0;
+  submit(cmd, 1'b0);
+endtask
+
+task automatic corner_wait_stream(input int unsigned sqid, input int unsigned count);
+  unv_tb_cmd cmd;
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned kind;
+    bit [63:0] slba;
+    int unsigned blocks;
+    kind = $urandom_range(0, 9);
+    slba = $urandom_range(0, 1) ? 64'd8 : 64'd0;
+    blocks = $urandom_range(1, 10);
+    if (kind < 4) corner_wait_command(cmd, sqid, OPC_WRITE, 2'b00, slba, blocks, 1'b1);
+    else if (kind < 6) corner_wait_command(cmd, sqid, OPC_WRITE_ZEROES, 2'b00, slba, blocks, 1'b1);
+    else begin
+      bit matching;
+      // both halves go into the SQ before its doorbell
+      while (model.sq[sqid].used() + 2 >= model.sq[sqid].entries) @(posedge clk);
+      matching = $urandom_range(0, 1);
+      corner_wait_command(cmd, sqid, OPC_COMPARE, 2'b01, slba, blocks, matching);
+      corner_compares.push_back(cmd);
+      corner_matching.push_back(matching);
+      corner_wait_command(cmd, sqid, OPC_WRITE, 2'b10, slba, blocks, 1'b1);
+      corner_pair_writes.push_back(cmd);
+    end
+    ring_sq(sqid);
+    wait_cycles($urandom_range(0, 40));
+  end
+endtask
+
+// FTL completions with their cycles, to pair them with the commands of the FTL log
+int unsigned corner_cpl_tag[$];
+longint unsigned corner_cpl_cycle[$];
+bit [14:0] corner_cpl_status[$];
+
+always @(posedge clk)
+  if (rst_n && ftl_cpl_valid && ftl_cpl_ready) begin
+    corner_cpl_tag.push_back(ftl_cpl_tag);
+    corner_cpl_cycle.push_back(cycle);
+    corner_cpl_status.push_back(ftl_cpl_status);
+  end
+
+function automatic int corner_completion_index(input int unsigned index);
+  foreach (corner_cpl_tag[i])
+    if (corner_cpl_tag[i] == ftl_log_tag[index] && corner_cpl_cycle[i] > ftl_log_cycle[index])
+      return i;
+  return -1;
+endfunction
+
+function automatic longint unsigned corner_completion(input int unsigned index);
+  int found;
+  found = corner_completion_index(index);
+  return found < 0 ? 64'hFFFF_FFFF_FFFF_FFFF : corner_cpl_cycle[found];
+endfunction
+
+function automatic bit corner_overlap(input int unsigned first, input int unsigned second);
+  return ftl_log_nsid[first] == ftl_log_nsid[second] &&
+      ftl_log_slba[first] <= ftl_log_slba[second] + ftl_log_nlb[second] &&
+      ftl_log_slba[second] <= ftl_log_slba[first] + ftl_log_nlb[first];
+endfunction
+
+// Each Compare is issued with no earlier overlapping write open at the FTL, and nothing else
+// that overlaps it is issued until its pair's Write has completed at the FTL (or, when the
+// Compare fails, until the Compare's own completion)
+task automatic corner_check_locks(input int unsigned from);
+  int unsigned faults;
+  faults = 0;
+  for (int unsigned index = from; index < ftl_log_tag.size(); index++) begin
+    longint unsigned issue;
+    longint unsigned held_until;
+    int pair_write;
+    if (ftl_log_opc[index] != FTL_COMPARE) continue;
+    issue = ftl_log_cycle[index];
+    for (int unsigned earlier = from; earlier < index; earlier++)
+      if (ftl_log_opc[earlier] inside {FTL_WRITE, FTL_WZEROES} && corner_overlap(earlier, index) &&
+          corner_completion(earlier) > issue && ++faults <= 4)
+        tb_fail($sformatf("Compare at LBA %0d issued in cycle %0d while an overlapping write issued in cycle %0d is open",
+                          ftl_log_slba[index], issue, ftl_log_cycle[earlier]));
+    held_until = corner_completion(index);
+    pair_write = -1;
+    for (int unsigned later = index + 1; later < ftl_log_tag.size(); later++) begin
+      if (ftl_log_cycle[later] > held_until) break;
+      if (ftl_log_opc[later] inside {FTL_WRITE, FTL_WZEROES, FTL_COMPARE} &&
+          corner_overlap(later, index) && ++faults <= 4)
+        tb_fail($sformatf("command at LBA %0d issued in cycle %0d while the Compare issued in cycle %0d waits for its completion",
+                          ftl_log_slba[later], ftl_log_cycle[later], issue));
+    end
+    // after a successful Compare the first overlapping command issued is the pair's Write
+    if (corner_completion_index(index) >= 0 && corner_cpl_status[corner_completion_index(index)] == 0)
+      for (int unsigned later = index + 1; later < ftl_log_tag.size(); later++)
+        if (ftl_log_cycle[later] > held_until && corner_overlap(later, index) &&
+            ftl_log_opc[later] inside {FTL_WRITE, FTL_WZEROES, FTL_COMPARE}) begin
+          if (ftl_log_opc[later] == FTL_WRITE && ftl_log_slba[later] == ftl_log_slba[index] &&
+              ftl_log_nlb[later] == ftl_log_nlb[index])
+            pair_write = later;
+          else if (++faults <= 4)
+            tb_fail($sformatf("command at LBA %0d issued in cycle %0d ahead of the Write of the pair whose Compare was issued in cycle %0d",
+                              ftl_log_slba[later], ftl_log_cycle[later], issue));
+          break;
+        end
+    if (pair_write >= 0) begin
+      longint unsigned write_done;
+      write_done = corner_completion(pair_write);
+      for (int unsigned later = pair_write + 1; later < ftl_log_tag.size(); later++) begin
+        if (ftl_log_cycle[later] > write_done) break;
+        if (ftl_log_opc[later] inside {FTL_WRITE, FTL_WZEROES, FTL_COMPARE} &&
+            corner_overlap(later, index) && ++faults <= 4)
+          tb_fail($sformatf("command at LBA %0d issued in cycle %0d before the Write issued in cycle %0d of a held pair completed",
+                            ftl_log_slba[later], ftl_log_cycle[later], ftl_log_cycle[pair_write]));
+      end
+    end
+  end
+  if (faults > 4) tb_fail($sformatf("%0d lock order faults in all", faults));
+endtask
+
+task automatic test_wait_fail_and_issue();
+  unv_tb_cmd cmd;
+  int unsigned log_from;
+  int unsigned failed_pairs;
+  int unsigned lone_pairs;
+  bit [14:0] compare_fail;
+  bit [14:0] write_missed;
+  bit [14:0] pair_missed;
+  setup_firmware();
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 256, 1);
+  for (int unsigned qid = 1; qid <= 8; qid++) create_io_sq(qid, 32, 1);
+
+  // blocks 0 to 17 start with the pattern that matching Compares carry
+  corner_wait_command(cmd, 1, OPC_WRITE, 2'b00, 64'd0, 18, 1'b1);
+  ring_sq(1);
+  drain();
+  check_media = 1'b0;
+
+  // Completions are ready 50 to 400 cycles late and leave in groups of four, so outcomes
+  // reach the wait list in neighbouring cycles
+  ftl.cpl_latency_min = 50;
+  ftl.cpl_latency_max = 400;
+  ftl.cpl_batch = 4;
+  ftl.out_of_order = 1'b1;
+  log_from = ftl_log_tag.size();
+  for (int unsigned qid = 1; qid <= 8; qid++) begin
+    automatic int unsigned queue = qid;
+    fork
+      corner_wait_stream(queue, 60);
+    join_none
+  end
+  wait fork;
+  drain();
+
+  compare_fail = status_of(SCT_MEDIA, SC_COMPARE_FAIL);
+  write_missed = status_of(SCT_GENERIC, SC_FUSED_FAILED);
+  pair_missed = status_of(SCT_GENERIC, SC_FUSED_MISSING);
+  failed_pairs = 0;
+  lone_pairs = 0;
+  foreach (corner_compares[i]) begin
+    unv_tb_cmd compare;
+    unv_tb_cmd write;
+    compare = corner_compares[i];
+    write = corner_pair_writes[i];
+    if (compare.cqe_status == 0) begin
+      if (!corner_matching[i])
+        tb_fail($sformatf("%s: Compare with data that never matches completed with success",
+                          compare.name()));
+      if (write.cqe_status != 0)
+        tb_fail($sformatf("%s: Write of a matching pair completed with %s", write.name(),
+                          status_text(write.cqe_status)));
+    end else if (compare.cqe_status == compare_fail) begin
+      failed_pairs++;
+      if (write.cqe_status != write_missed)
+        tb_fail($sformatf("%s: Write of a failed pair completed with %s, expected %s",
+                          write.name(), status_text(write.cqe_status), status_text(write_missed)));
+    end else if (compare.cqe_status == pair_missed) begin
+      // every pairing entry was busy, so both halves end alone
+      lone_pairs++;
+      if (write.cqe_status != pair_missed)
+        tb_fail($sformatf("%s: Write of a pair refused for want of a pairing entry completed with %s",
+                          write.name(), status_text(write.cqe_status)));
+    end else
+      tb_fail($sformatf("%s: Compare completed with %s", compare.name(),
+                        status_text(compare.cqe_status)));
+  end
+  $display("MEASURE wait_pairs %0d, %0d failed their Compare, %0d found no pairing entry",
+           corner_compares.size(), failed_pairs, lone_pairs);
+  corner_check_locks(log_from);
+endtask
+
 function automatic bit is_corner_test(input string name);
   return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all", "drain_read_landing",
-                      "reset_flr_in_cc_clear"};
+                      "reset_flr_in_cc_clear", "wait_fail_and_issue"};
 endfunction
 
 task automatic run_corner_test(input string name);
@@ -410,6 +637,7 @@ task automatic run_corner_test(input string name);
     "fw_reset_all": test_fw_reset_all();
     "drain_read_landing": test_drain_read_landing();
     "reset_flr_in_cc_clear": test_reset_flr_in_cc_clear();
+    "wait_fail_and_issue": test_wait_fail_and_issue();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
