@@ -363,7 +363,11 @@ Top level
        fused outcomes table gives it, no Compare may reach the FTL while an earlier overlapping
        write is open, and no overlapping command between a Compare and the FTL completion of
        its pair's Write. The media are not checked, because the order in which the SQs are
-       served decides them). They sit in ``dv/tests/unv_tb_corner_tests.svh``.
+       served decides them), ``fw_post_in_quiesce`` (firmware posts the completion of a Get Log
+       Page it holds 1 to 8 cycles after the BAR0 data beat that clears CC.EN, one reset for
+       each distance. No CQE and no MSI-X message may follow, CPL_RESULT must read 0 after the
+       reset, and the drain is checked as in the reset tests). They sit in
+       ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----

@@ -625,9 +625,110 @@ task automatic test_wait_fail_and_issue();
   corner_check_locks(log_from);
 endtask
 
+// FIRMWARE COMPLETION IN A RESET'S QUIESCE
+// An admin command held by firmware is completed 1 to 8 cycles after the BAR0 data beat that
+// clears CC.EN, one round for each distance. The completion is dropped with its context, so
+// no CQE and no MSI-X message follow, and CPL_RESULT reads its reset value after the reset.
+task automatic corner_post_round(input int unsigned distance);
+  unv_tb_cmd cmd;
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  bit [31:0] handle;
+  bit [31:0] value;
+  bit [31:0] aqa;
+  bit [63:0] asq;
+  bit [63:0] acq;
+  longint unsigned start;
+  longint unsigned finish;
+  longint unsigned posted;
+  longint unsigned cc_aw;
+  longint unsigned cc_w;
+  longint unsigned post_aw;
+  longint unsigned post_w;
+  int unsigned messages_before;
+  int unsigned aborts_before;
+  string name;
+  name = $sformatf("fw_post_in_quiesce_%0d", distance);
+
+  traffic(1, 4, 4, 64'd4000 + 64 * distance);
+  drain();
+  bar0.read32(BAR0_AQA, aqa);
+  bar0.read64(BAR0_ASQ, asq);
+  bar0.read64(BAR0_ACQ, acq);
+
+  // a Get Log Page that firmware keeps
+  fw.hold_get_log = 1'b1;
+  cmd = new_cmd(0);
+  model.build_prp(cmd, 4096, 0, 0, prp1, prp2);
+  cmd.sqe = unv_tb_model::sqe_admin(ADM_GET_LOG, cmd.cid, 0, prp1, prp2, {16'd1023, 16'h0002}, 0);
+  submit(cmd);
+  start = cycle;
+  while (fw.held_handles.size() == 0 && cycle - start < 20000) @(posedge clk);
+  if (fw.held_handles.size() == 0) begin
+    tb_fail($sformatf("%s: firmware never received the Get Log Page", name));
+    return;
+  end
+  handle = fw.held_handles[0];
+  fw.service_on = 1'b0;
+  while (fw.busy) @(posedge clk);
+  fw.write(FW_CPL_HANDLE, handle);
+  fw.write(FW_CPL_DW0, 32'd0);
+  fw.write(FW_CPL_DW1, 32'd0);
+  wait_cycles(20);
+
+  messages_before = msix_aw_cycles.size();
+  aborts_before = abort_requests;
+  fork
+    bar0.offer_write(BAR0_CC, cc_value(1'b0), cc_aw, cc_w);
+    begin
+      do @(bar0.sampled); while (!bar0.w_taken);
+      clear_wait_edge(bar0.sample_cycle + distance, "CPL_STATUS");
+      fw.offer_write(FW_CPL_STATUS, 32'd0, post_aw, post_w);
+    end
+  join
+  start = bar0.last_write_cycle;
+  posted = post_aw > post_w ? post_aw : post_w;
+  watch_drain(start);
+  poll_ready(1'b0, 200000, finish);
+  $display("%s: CC.EN data beat in cycle %0d, CPL_STATUS post %0d, abort acknowledge %0d", name,
+           start, posted, abort_ack_cycle);
+  if (posted != start + distance)
+    tb_fail($sformatf("%s: CPL_STATUS post counted in cycle %0d, not %0d", name, posted,
+                      start + distance));
+  if (abort_ack_cycle == 0 || posted + 2 >= abort_ack_cycle)
+    tb_fail($sformatf("%s: the post in cycle %0d was not inside the quiesce (abort acknowledge %0d)",
+                      name, posted, abort_ack_cycle));
+  check_drain(name, start, finish, aborts_before);
+  if (cmd.done) tb_fail($sformatf("%s: CQE written for a completion posted in the quiesce", name));
+  if (msix_aw_cycles.size() != messages_before)
+    tb_fail($sformatf("%s: %0d MSI-X messages after the CC.EN write, the first in cycle %0d", name,
+                      msix_aw_cycles.size() - messages_before, msix_aw_cycles[messages_before]));
+  fw.read(FW_CPL_RESULT, value);
+  if (value != 0) tb_fail($sformatf("%s: CPL_RESULT reads %h after the reset, expected 0", name, value));
+  check_admin_registers(name, 1'b1, aqa, asq, acq);
+
+  retire(cmd);
+  host_forgets();
+  fw.hold_get_log = 1'b0;
+  fw.service_on = 1'b1;
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 16, 1);
+  create_io_sq(1, 16, 1);
+endtask
+
+task automatic test_fw_post_in_quiesce();
+  int unsigned distances[$];
+  distances = '{6, 1, 2, 3, 4, 5, 7, 8};
+  bring_up(1, 16);
+  foreach (distances[i]) corner_post_round(distances[i]);
+  traffic(1, 8, 4, 64'd3000);
+  drain();
+endtask
+
 function automatic bit is_corner_test(input string name);
   return name inside {"pause_resume_first", "err_addr_high", "fw_reset_all", "drain_read_landing",
-                      "reset_flr_in_cc_clear", "wait_fail_and_issue"};
+                      "reset_flr_in_cc_clear", "wait_fail_and_issue", "fw_post_in_quiesce"};
 endfunction
 
 task automatic run_corner_test(input string name);
@@ -638,6 +739,7 @@ task automatic run_corner_test(input string name);
     "drain_read_landing": test_drain_read_landing();
     "reset_flr_in_cc_clear": test_reset_flr_in_cc_clear();
     "wait_fail_and_issue": test_wait_fail_and_issue();
+    "fw_post_in_quiesce": test_fw_post_in_quiesce();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
