@@ -352,6 +352,38 @@ Top level
    * - force unit access
      - ``fua`` (reads and writes with FUA set and clear, each checked at the FTL command
        port)
+   * - port rules and bound checkers
+     - ``pause_resume_first`` (in a build with a read pause cap of 1, ``RD_PAUSE_UNITS`` 1, two
+       to six Reads of one to three units are kept in flight while the host takes write
+       addresses in 5 to 15 % of cycles and the FTL model takes each pause 300 to 2,500 cycles
+       after its offer. A resume is owed while the FTL holds a pause of a tag whose Read has
+       its CQE and no packet of that tag has started since the Read's FTL completion. The test
+       fails when a pause is offered while a resume is owed, when a tag is still paused 5,000
+       cycles after the last CQE, or when no message was offered while a resume was owed),
+       ``err_addr_high`` (the first data write of a one-block Read at C15_497E_7000h answers
+       SLVERR: ERR_COUNT must count one host write error, and ERR_ADDR_LO and ERR_ADDR_HI must
+       read 497E7000h and C15h), ``fw_reset_all`` (from a random two-state start in the
+       simulator, every firmware register but the window is read right after ``rst_n`` and
+       again after the clear, and each must hold its reset value, the MBOX registers among
+       them), ``drain_read_landing`` (three NSSR and three CC.EN drains, each started with at
+       least 12 host reads and some host writes out while the FTL read stream is busy. Each
+       drain is checked as in the reset tests, and the cycles from the last host response to
+       the abort request are printed), ``reset_flr_in_cc_clear`` (a function-level reset 500 to
+       1,000 cycles into the clear of a CC.EN reset under a light load: CSTS.RDY must fall
+       within the drain bound and one more clear, ``ep_flr_done`` must pulse once within the
+       drain bound of its request, GEN must advance by two, and CC, the admin queue registers
+       and the features must read their function-level reset values), ``wait_fail_and_issue``
+       (8 SQs on one CQ send Writes, Write Zeroes and fused pairs on LBA 0 or 8 with 1 to 10
+       blocks, and half the Compares carry data that never matches. The FTL model holds each
+       completion 50 to 400 cycles and sends them in groups of four. Each pair must end as the
+       fused outcomes table gives it, no Compare may reach the FTL while an earlier overlapping
+       write is open, and no overlapping command between a Compare and the FTL completion of
+       its pair's Write. The media are not checked, because the order in which the SQs are
+       served decides them), ``fw_post_in_quiesce`` (firmware posts the completion of a Get Log
+       Page it holds 1 to 8 cycles after the BAR0 data beat that clears CC.EN, one reset for
+       each distance. No CQE and no MSI-X message may follow, CPL_RESULT must read 0 after the
+       reset, and the drain is checked as in the reset tests). They sit in
+       ``dv/tests/unv_tb_corner_tests.svh``.
 
 Units
 -----
