@@ -2,7 +2,9 @@ bind unv_xlat unv_xlat_chk #(
     .TAG_W (unv_pkg::LTAG_W),
     .PARKED(NUM_PARKED),
     .PICK_W($clog2(NUM_PARKED + 1)),
-    .HELD  (NUM_HELD)
+    .HELD  (NUM_HELD),
+    .PRP   (NUM_ENGINES),
+    .ALL   (NumAll)
 ) xlat_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -43,5 +45,12 @@ bind unv_xlat unv_xlat_chk #(
     .tag_pass      ((1 << unv_pkg::LTAG_W)'(rsp_hit)),
     .gen_owns      (gen_owns),
     .gen_engine_0  (4'(gen_engine[0])),
-    .gen_engine_1  (4'(gen_engine[1]))
+    .gen_engine_1  (4'(gen_engine[1])),
+    .end_valid     (xreq.end_valid),
+    .end_ctx       (xreq.end_ctx),
+    .list_wait     (xreq.list_wait),
+    .engine_start  (engine_start),
+    .engine_busy   (engine_busy),
+    .engine_bound  (engine_bound),
+    .engine_ctx    (engine_ctx)
 );

@@ -5,7 +5,9 @@ module unv_xlat_chk
     parameter int unsigned TAG_W  = LTAG_W,
     parameter int unsigned PARKED = 4,
     parameter int unsigned PICK_W = 2,
-    parameter int unsigned HELD   = 32
+    parameter int unsigned HELD   = 32,
+    parameter int unsigned PRP    = 4,   // PRP walkers, one tag each
+    parameter int unsigned ALL    = 8    // PRP and SGL walkers, each SGL walker with two tags
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +48,14 @@ module unv_xlat_chk
     input logic [(1<<TAG_W)-1:0] tag_pass,  // a beat handed to the walker
     input logic [1:0] gen_owns,  // each generator runs an SGL job
     input logic [3:0] gen_engine_0,
-    input logic [3:0] gen_engine_1
+    input logic [3:0] gen_engine_1,
+    input logic end_valid,  // the context's completion is released
+    input logic [CTX_W-1:0] end_ctx,
+    input logic list_wait,
+    input logic [ALL-1:0] engine_start,
+    input logic [ALL-1:0] engine_busy,
+    input logic [ALL-1:0] engine_bound,
+    input logic [CTX_W-1:0] engine_ctx[ALL]
 );
 
   logic active;
@@ -345,5 +354,58 @@ module unv_xlat_chk
   a_listed_room :
   assert property (@(posedge clk) disable iff (!active) !listed_valid[Listed-1])
   else $error("more requests inside than the order check lists");
+
+  // WALK END
+  // Nothing of a context is left inside when its completion is released, and from then on no
+  // walker bound to it is granted a read until the walker takes another request.
+  logic [ALL-1:0] end_hit;
+  logic [ALL-1:0] walk_ended;
+  logic end_listed;
+
+  always_comb begin
+    for (int e = 0; e < ALL; e++) begin
+      end_hit[e] = end_valid && engine_bound[e] && engine_ctx[e] == end_ctx;
+    end
+    end_listed = 1'b0;
+    for (int j = 0; j <= Listed; j++) begin
+      if (all_valid[j] && all_ctx[j] == end_ctx) begin
+        end_listed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      walk_ended <= '0;
+    end else begin
+      for (int e = 0; e < ALL; e++) begin
+        if (engine_start[e]) begin
+          walk_ended[e] <= 1'b0;
+        end else if (end_hit[e]) begin
+          walk_ended[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_end_idle :
+  assert property (@(posedge clk) disable iff (!active)
+      end_valid |-> !end_listed && !(dispatch && dispatch_ctx == end_ctx) &&
+      (end_hit & engine_busy) == '0)
+  else $error("ctx %0d ended with a request still inside", end_ctx);
+
+  for (genvar r = 0; r < (1 << TAG_W); r++) begin : g_end
+    localparam int unsigned E = (r < PRP) ? r : PRP + (r - PRP) / 2;
+    if (E < ALL) begin : g_tag
+      a_no_read_after_end :
+      assert property (@(posedge clk) disable iff (!active)
+          tag_grant[r] |-> !walk_ended[E] && !end_hit[E])
+      else $error("list tag %0d granted after the end of ctx %0d", r, engine_ctx[E]);
+    end
+  end
+
+  a_list_wait :
+  assert property (@(posedge clk) disable iff (!active) !list_wait |-> !rd_req_valid)
+  else $error("list read waits while the wait flag is low");
 
 endmodule

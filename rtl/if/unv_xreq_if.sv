@@ -14,13 +14,18 @@ interface unv_xreq_if;
   logic        [HADDR_W-1:0] prp1;
   logic        [HADDR_W-1:0] prp2;
   unv_layout_t               layout;
+  logic                      end_valid;  // pulse, the context's completion is released
+  logic        [  CTX_W-1:0] end_ctx;
+  logic                      list_wait;  // a list or segment read is not yet on AR
 
   modport cmd(
       output valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2, layout,
-      input ready
+      output end_valid, end_ctx,
+      input ready, list_wait
   );
   modport xlat(
       input valid, ctx, dir, first, chunk, byte_off, nbytes, total_bytes, prp1, prp2, layout,
-      output ready
+      input end_valid, end_ctx,
+      output ready, list_wait
   );
 endinterface

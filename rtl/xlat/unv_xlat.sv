@@ -125,6 +125,16 @@ module unv_xlat
     end
   end
 
+  // WALK END
+  // The walks of a context stop once its completion is released
+  logic [NumAll-1:0] engine_stop;
+
+  always_comb begin
+    for (int e = 0; e < NumAll; e++) begin
+      engine_stop[e] = xreq.end_valid && engine_bound[e] && (engine_ctx[e] == xreq.end_ctx);
+    end
+  end
+
   // CONTEXT POSITION RAMS
   logic [SaveW-1:0] prp_rdata;
   logic [SaveW-1:0] prp_save[NUM_ENGINES];
@@ -194,6 +204,7 @@ module unv_xlat
       .list_len    (list_len),
       .rsp_hit     (rsp_hit),
       .engine_stale(engine_stale),
+      .list_wait   (xreq.list_wait),
       .rd          (rd)
   );
 
@@ -246,6 +257,7 @@ module unv_xlat
         .req_prp2      (disp_req.prp2),
         .req_layout    (disp_req.layout),
         .reload_state  (prp_rdata),
+        .stop          (engine_stop[e]),
         .busy          (engine_busy[e]),
         .bound         (engine_bound[e]),
         .bound_ctx     (engine_ctx[e]),
@@ -346,6 +358,7 @@ module unv_xlat
         .req_layout    (disp_req.layout),
         .reload_state  (sgl_rdata),
         .fail          (seg.fail_valid && engine_bound[E] && (engine_ctx[E] == seg.fail_ctx)),
+        .stop          (engine_stop[E]),
         .busy          (engine_busy[E]),
         .bound         (engine_bound[E]),
         .bound_ctx     (engine_ctx[E]),

@@ -14,6 +14,7 @@ module unv_xlat_desc
 
     // START
     input logic                     hold,              // no read may start now
+    input logic                     halt,              // no read starts until the next start
     input logic                     start,
     input logic       [        1:0] start_mode,
     input unv_dir_e                 start_dir,
@@ -181,12 +182,12 @@ module unv_xlat_desc
       read_ready <= 1'b0;
     end else begin
       read_ready <= !stopped && !outstanding && !s1_valid && !list_rsp_valid && !start &&
-          !list_grant && (fetch_qwords != '0) && (read_qwords != '0);
+          !list_grant && !halt && (fetch_qwords != '0) && (read_qwords != '0);
     end
     read_size <= read_qwords;
   end
 
-  assign list_req  = read_ready && !outstanding && !s1_valid && !start && !hold;
+  assign list_req  = read_ready && !outstanding && !s1_valid && !start && !hold && !halt;
   assign list_addr = {fetch_page, fetch_qoff, 3'b000};
   assign list_len  = XLEN_W'({read_size, 3'b000});
 

@@ -25,6 +25,7 @@ module unv_xlat_list
     input  logic [ XLEN_W-1:0] list_len    [NUM_REQ],
     output logic [NUM_REQ-1:0] rsp_hit,                // a beat of the tag's current read
     output logic [NUM_ALL-1:0] engine_stale,           // a walker's tag waits on an old read
+    output logic               list_wait,              // a granted read is not yet on AR
 
     unv_rd_if.client rd
 );
@@ -134,6 +135,18 @@ module unv_xlat_list
           rd_pointer <= (r + 1 == NUM_REQ) ? '0 : ReqW'(r + 1);
         end
       end
+    end
+  end
+
+  // READS NOT YET ON AR
+  // unv_dma's ready stays low while it holds a read that it has taken and not yet placed on
+  // AR, so every read granted before is on AR once the port is idle and ready. The flag is
+  // made a cycle ahead from this cycle's grant.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_wait <= 1'b0;
+    end else begin
+      list_wait <= (|list_grant) || rd.req_valid || !rd.req_ready;
     end
   end
 

@@ -30,6 +30,7 @@ module unv_xlat_sgl
     input  unv_layout_t               req_layout,
     input  logic        [  SaveW-1:0] reload_state,   // context RAM word, the cycle after start
     input  logic                      fail,           // a data read of the bound context failed
+    input  logic                      stop,           // the bound context's walk ends
     output logic                      busy,
     output logic                      bound,
     output logic        [  CTX_W-1:0] bound_ctx,
@@ -246,6 +247,21 @@ module unv_xlat_sgl
 
   assign read_pending = |pending;
 
+  // WALK END
+  // No segment read starts once the command has failed or its completion is released
+  logic halted;
+  logic walk_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      halted <= 1'b0;
+    end else if (stop) begin
+      halted <= 1'b1;
+    end
+  end
+
+  assign walk_over = stop || halted || sticky_err;
+
   unv_xlat_desc #(
       .ENTRIES(ENTRIES),
       .META   (1'b0)
@@ -254,6 +270,7 @@ module unv_xlat_sgl
       .rst_n           (rst_n),
       .clear           (clear),
       .hold            (state == ST_PREP1 || state == ST_PREP2),
+      .halt            (walk_over),
       .start           (walk_start[0]),
       .start_mode      (walk_mode[0]),
       .start_dir       (dir),
@@ -322,6 +339,7 @@ module unv_xlat_sgl
       .rst_n           (rst_n),
       .clear           (clear),
       .hold            (state == ST_PREP1 || state == ST_PREP2),
+      .halt            (walk_over),
       .start           (walk_start[1]),
       .start_mode      (walk_mode[1]),
       .start_dir       (dir),

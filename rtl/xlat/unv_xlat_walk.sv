@@ -29,6 +29,7 @@ module unv_xlat_walk
     input  logic        [HADDR_W-1:0] req_prp2,
     input  unv_layout_t               req_layout,
     input  logic        [  SaveW-1:0] reload_state,    // context RAM word, the cycle after start
+    input  logic                      stop,            // the bound context's walk ends
     output logic                      busy,
     output logic                      bound,
     output logic        [  CTX_W-1:0] bound_ctx,
@@ -337,6 +338,21 @@ module unv_xlat_walk
     end
   end
 
+  // WALK END
+  // No read starts once the command has failed here or its completion is released
+  logic halted;
+  logic walk_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      halted <= 1'b0;
+    end else if (stop) begin
+      halted <= 1'b1;
+    end
+  end
+
+  assign walk_over = stop || halted || sticky_err || (prp1[1:0] != 2'b00);
+
   // LIST READ ISSUE
   logic [9:0] slots_to_end;
   logic [PAGE_W:0] pages_left;
@@ -395,16 +411,17 @@ module unv_xlat_walk
     end else begin
       read_ready <= cmd_valid && cmd_sized && list_mode && !outstanding && !err_valid &&
           !start && !list_grant && !list_rsp_valid && (pages_left != '0) &&
-          (read_slots != '0) && (state != ST_PREP1);
+          (read_slots != '0) && (state != ST_PREP1) && !walk_over;
     end
     read_size <= read_slots;
     read_size_data <= read_data;
     read_chain <= chain_read;
   end
 
-  assign list_req  = read_ready && !outstanding && !err_valid && (state != ST_PREP1);
+  assign list_req  = read_ready && !outstanding && !err_valid && (state != ST_PREP1) &&
+      !stop && !sticky_err;
   assign list_addr = {fetch_slot, 3'b000};
-  assign list_len  = XLEN_W'({read_size, 3'b000});
+  assign list_len = XLEN_W'({read_size, 3'b000});
 
   // LIST RESPONSES
   logic [2:0] lane_first;

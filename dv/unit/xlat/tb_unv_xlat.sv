@@ -433,6 +433,17 @@ module tb_unv_xlat;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // A command whose PRP1 is not dword aligned fails in every request, so its list page is
+  // never read
+  longint unsigned unread_page = ~64'h0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd.req_valid && rd.req_ready && (rd.req_addr >> 12) == unread_page) begin
+      $error("list read %h of a command that fails at PRP1", rd.req_addr);
+      errors++;
+    end
+  end
+
   // SCENARIOS
   task automatic directed();
     command_t cmd;
@@ -486,6 +497,21 @@ module tb_unv_xlat;
       build_command(cmd, (fault == 5) ? 12'hFC0 : 12'h100, 12'h000, fault);
       run_command(cmd);
     end
+
+    // PRP1 not dword aligned with a list, in both directions
+    for (int dir = 0; dir < 2; dir++) begin
+      cmd = random_command(12 + dir);
+      cmd.dir = unv_dir_e'(dir);
+      cmd.layout = '0;
+      cmd.total = 64 * 1024;
+      cmd.unit = 4096;
+      build_command(cmd, 12'h100, 12'h000, 1);
+      unread_page = cmd.prp2 >> 12;
+      run_command(cmd);
+      while (requests_checked != requests_sent) @(posedge clk);
+      repeat (200) @(posedge clk);
+      unread_page = ~64'h0;
+    end
   endtask
 
   // Controller clear as the sequencer announces it, a cycle ahead. Every handshake output is
@@ -529,6 +555,8 @@ module tb_unv_xlat;
     ctrl.ams = '0;
     ctrl.shutdown = 1'b0;
     xreq.valid = 1'b0;
+    xreq.end_valid = 1'b0;
+    xreq.end_ctx = '0;
     rd.rsp_valid = 1'b0;
 
     repeat (5) @(posedge clk);

@@ -569,6 +569,105 @@
     slow_block.delete(seg_b >> 5);
   endtask
 
+  // WALK END
+  // A chain of two-descriptor segments, each a 512-byte Data Block and the pointer to the
+  // next, which runs far past a 4 KiB request. Once the walk is ended, by its completion or
+  // by a failed data read told to it, no segment read of it may start. A read already on the
+  // port then is let through.
+  longint unsigned watch_seg[$];
+  bit watch_arm = 1'b0;
+  bit watching = 1'b0;
+  longint unsigned watch_allow;
+  int unsigned late_reads = 0;
+
+  function automatic bit watched(longint unsigned addr);
+    foreach (watch_seg[i]) begin
+      if (addr >= watch_seg[i] && addr < watch_seg[i] + 32) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (watch_arm) begin
+      watch_arm = 1'b0;
+      watching = 1'b1;
+      watch_allow = rd.req_valid ? rd.req_addr : ~64'h0;
+    end
+    if (watching && rd.req_valid && rd.req_ready && watched(rd.req_addr) &&
+        rd.req_addr != watch_allow) begin
+      $error("segment read %h of an ended walk", rd.req_addr);
+      late_reads++;
+      errors++;
+    end
+  end
+
+  task automatic chain_command(inout command_t cmd, input int unsigned segments);
+    longint unsigned base[$];
+    watch_seg.delete();
+    for (int k = 0; k < int'(segments); k++) begin
+      base.push_back(alloc(32, 16));
+      watch_seg.push_back(base[k]);
+    end
+    for (int k = 0; k < int'(segments); k++) begin
+      put_desc(base[k], alloc(512, 1), 512, 0);
+      if (k + 1 < int'(segments)) begin
+        put_desc(base[k] + 16, base[k+1], 32, (k + 2 == int'(segments)) ? 3 : 2);
+      end else begin
+        put_desc(base[k] + 16, alloc(512, 1), 512, 0);
+      end
+    end
+    cmd.layout = '0;
+    cmd.layout.sgl = 1'b1;
+    cmd.dir = DIR_C2H;
+    cmd.total = 4096;
+    cmd.unit = 4096;
+    cmd.meta.ext.delete();
+    cmd.meta.fail_pos = ~64'h0;
+    cmd.prp1 = base[0];
+    cmd.prp2 = {4'h2, 4'h0, 24'h0, 32'd32};
+    cmd.data = walk_sgl(cmd.prp1, cmd.prp2, 1'b1, 0, cmd.dir, 1'b0);
+  endtask
+
+  task automatic walk_end();
+    command_t cmd;
+
+    // Completed command, then its completion released
+    cmd.ctx = 5;
+    chain_command(cmd, 40);
+    ctx_failed[5] = 1'b0;
+    send_request(cmd, 1'b1, 0, 4096);
+    while (expected[5].size() != 0) @(posedge clk);
+    @(negedge clk);
+    xreq.end_valid = 1'b1;
+    xreq.end_ctx = CTX_W'(5);
+    watch_arm = 1'b1;
+    @(negedge clk);
+    xreq.end_valid = 1'b0;
+    repeat (1500) @(posedge clk);
+    watching = 1'b0;
+
+    // Failed data read told while the request waits for descriptors
+    cmd.ctx = 6;
+    chain_command(cmd, 40);
+    ctx_failed[6] = 1'b0;
+    send_request(cmd, 1'b1, 0, 4096);
+    repeat (20) @(posedge clk);
+    if (expected[6].size() != 0) begin
+      expected[6][0].told = 1'b1;
+    end
+    ctx_failed[6] = 1'b1;
+    ctx_status[6] = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+    @(negedge clk);
+    fail_ctx_tb = 6;
+    fail_pulse = 1;
+    repeat (3) @(negedge clk);
+    watch_arm = 1'b1;
+    drain();
+    repeat (1500) @(posedge clk);
+    watching = 1'b0;
+    watch_seg.delete();
+  endtask
+
   task automatic directed();
     command_t cmd;
     command_t mix[$];
@@ -582,6 +681,7 @@
     no_stall();
     held_context();
     told_failed();
+    walk_end();
 
     // Descriptors of 1 to 64 bytes, so that requests are cut in pieces in every layout, inside
     // a block's data, inside its PI and in a metadata SGL's walk
@@ -687,6 +787,8 @@
     ctrl.ams = '0;
     ctrl.shutdown = 1'b0;
     xreq.valid = 1'b0;
+    xreq.end_valid = 1'b0;
+    xreq.end_ctx = '0;
     rd.rsp_valid = 1'b0;
 
     repeat (5) @(posedge clk);
