@@ -157,6 +157,7 @@ module unv_cmd_request_props
   assign fwxfer.offset = '0;
   assign fwxfer.len = '0;
   assign xreq.ready = 1'b0;
+  assign xreq.list_wait = 1'b0;
   assign xdone.valid = 1'b0;
   assign xdone.ctx = '0;
   assign xdone.dir = DIR_C2H;

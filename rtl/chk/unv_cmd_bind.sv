@@ -80,7 +80,10 @@ bind unv_cmd unv_cmd_chk #(
     .gate_pending(u_gate.sent_pending),
     .gate_pending_ctx(u_gate.sent_pending_addr),
     .fwxfer_busy(u_data.fwxfer_busy),
-    .fw_release(u_gate.fw_in_take)
+    .fw_release(u_gate.fw_in_take),
+    .walk_end_valid(xreq.end_valid),
+    .walk_end_ctx(xreq.end_ctx),
+    .list_wait(xreq.list_wait)
 );
 
 bind unv_cmd_order unv_cmd_order_chk order_chk (

@@ -89,7 +89,10 @@ module unv_cmd_chk
     input logic                       gate_pending,
     input logic [$clog2(NUM_CTX)-1:0] gate_pending_ctx,
     input logic                       fwxfer_busy,
-    input logic                       fw_release
+    input logic                       fw_release,
+    input logic                       walk_end_valid,
+    input logic [          CTX_W-1:0] walk_end_ctx,
+    input logic                       list_wait
 );
 
   logic active;
@@ -320,5 +323,39 @@ module unv_cmd_chk
 
   c_sqe :
   cover property (@(posedge clk) disable iff (!active) sqe_valid && sqe_ready);
+
+  // WALK END
+  // Translation is told the end of every context before its completion request, and no
+  // completion request is released while a list or segment read waits for the AR channel.
+  logic [NUM_CTX-1:0] walk_ended;
+  logic cplreq_open;  // the port was free or taken in the last cycle
+  logic list_wait_q;
+
+  always_ff @(posedge clk) begin
+    cplreq_open <= !cplreq_valid || cplreq_ready;
+    list_wait_q <= list_wait;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      walk_ended <= '0;
+    end else begin
+      if (cplreq_valid && cplreq_ready) begin
+        walk_ended[CtxAddrW'(cplreq_ctx)] <= 1'b0;
+      end
+      if (walk_end_valid) begin
+        walk_ended[CtxAddrW'(walk_end_ctx)] <= 1'b1;
+      end
+    end
+  end
+
+  a_end_before_cpl :
+  assert property (@(posedge clk) disable iff (!active) cplreq_valid |-> walk_ended[CtxAddrW'(cplreq_ctx)])
+  else $error("completion request of ctx %0d before its walk end", cplreq_ctx);
+
+  a_cpl_behind_lists :
+  assert property (@(posedge clk) disable iff (!active)
+      cplreq_valid && cplreq_open |-> !list_wait_q)
+  else $error("completion request released while a list read waits for AR");
 
 endmodule

@@ -36,6 +36,11 @@ module unv_cmd_gate
     output logic cplreq_pre_valid,
     output logic [QID_W-1:0] cplreq_pre_sqid,
 
+    // Walk end to translation
+    output logic             walk_end_valid,
+    output logic [CTX_W-1:0] walk_end_ctx,
+    input  logic             list_wait,
+
     // Context allocation
     input logic               alloc_valid,
     input logic [  CTX_W-1:0] alloc_ctx,
@@ -469,7 +474,10 @@ module unv_cmd_gate
   logic [31:0] req_dw0;
   logic [31:0] req_dw1;
 
-  assign p1_move   = p1_valid && (!cplreq_valid || cplreq_ready);
+  // A list or segment read granted before the walk end must be on AR ahead of the CQE. The
+  // wait flag covers every read granted up to the release's own cycle, and translation grants
+  // none of the context's after it.
+  assign p1_move   = p1_valid && (!cplreq_valid || cplreq_ready) && !list_wait;
   assign pipe_free = !p1_valid || p1_move;
 
   always_ff @(posedge clk) begin
@@ -514,6 +522,22 @@ module unv_cmd_gate
           dw1: req_dw1
       };
   assign cplreq_pos = pos_rdata;
+
+  // WALK END
+  // The context's walks stop reading from the cycle after its completion is released
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      walk_end_valid <= 1'b0;
+    end else begin
+      walk_end_valid <= read_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_enable) begin
+      walk_end_ctx <= ev_ctx;
+    end
+  end
 
   // The hint leaves straight from its table's read register
   always_ff @(posedge clk) begin

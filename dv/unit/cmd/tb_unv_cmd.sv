@@ -154,6 +154,9 @@ module tb_unv_cmd #(
   // FTL completion to completion request, in cycles; the unit's share of the budget is three
   int ftl_cpl_cycle[int];
   int latency_min = 1 << 30;
+  bit walk_ended[int];  // the walk end of the context was sent
+  bit list_wait_q = 1'b0;
+  bit cplreq_open_q = 1'b0;  // the completion port can take a new request
   int latency_max = 0;
   bit cplreq_seen[int];
   int cqe_seen[int];  // by command id
@@ -519,6 +522,7 @@ module tb_unv_cmd #(
     fwxfer.len = '0;
     fwxfer.total = '0;
     xreq.ready = 1'b0;
+    xreq.list_wait = 1'b0;
     xdone.valid = 1'b0;
     xdone.ctx = '0;
     xdone.dir = DIR_H2C;
@@ -636,6 +640,7 @@ module tb_unv_cmd #(
     ftl_cmd_ready = chance(70);
     mbox.ready = chance(50);
     xreq.ready = chance(70);
+    xreq.list_wait = chance(20);
     egr.ready = chance(60);
     cplreq.ready = chance(60);
 
@@ -940,6 +945,16 @@ module tb_unv_cmd #(
       if (latency > latency_max) latency_max = latency;
     end
 
+    // A completion is released only after its walk end, and never while a list read waits
+    if (xreq.end_valid) begin
+      walk_ended[int'(xreq.end_ctx)] = 1'b1;
+    end
+    if (cplreq.valid && cplreq_open_q && list_wait_q) begin
+      fail("completion request released while a list read waits for AR");
+    end
+    list_wait_q = xreq.list_wait;
+    cplreq_open_q = !cplreq.valid || cplreq.ready;
+
     if (ctrl.flush_done) begin
       if (!shutdown_phase || !flush_seen) fail("flush done without a shutdown flush");
       flush_done_seen = 1'b1;
@@ -1237,6 +1252,8 @@ module tb_unv_cmd #(
     int id;
     done_t d;
     tag = int'(cplreq.req.ctx);
+    if (!walk_ended.exists(tag) || !walk_ended[tag]) fail("completion request without its walk end");
+    walk_ended[tag] = 1'b0;
     if (!cid_cmd.exists(int'(cplreq.req.cid))) begin
       fail("completion for an unknown CID");
       return;
