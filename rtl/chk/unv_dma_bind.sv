@@ -66,6 +66,7 @@ bind unv_dma unv_dma_chk #(
     .issued_valid   (xdone.issued_valid),
     .fetch_held     (u_rd.u_ar.fetch_held),
     .fetch_open     (u_rd.u_ar.fetch_open),
+    .list_held      (u_rd.u_ar.list_held),
     .ring_head      (u_rd.ring_head),
     .head_mask      (u_rd.head_mask),
     .rd_active      (u_rd.cur_active),

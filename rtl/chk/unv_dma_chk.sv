@@ -75,6 +75,7 @@ module unv_dma_chk
     input logic                   issued_valid,
     input logic                   fetch_held,
     input logic                   fetch_open,
+    input logic                   list_held,      // a list read taken and not yet on AR
     input logic [      SlotW-1:0] ring_head,
     input logic [  NUM_SLOTS-1:0] head_mask,
     input logic                   rd_active,
@@ -326,6 +327,11 @@ module unv_dma_chk
   else $error("read unit's last segment taken without its issue report, or a piece with one");
 
   // REGISTER COPIES
+  // unv_xlat counts a list read as on AR once the port is ready again
+  a_list_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |-> list_ready == !list_held)
+  else $error("list port ready while a taken read is not on AR");
+
   a_fetch_open_copy :
   assert property (@(posedge clk) disable iff (!rst_n) !clear |-> fetch_open == !fetch_held)
   else $error("fetch ready copy differs from the held flag");
