@@ -115,6 +115,7 @@ partners:
      - Host reads of up to 4 KiB that never cross a 4 KiB boundary, one tag each. The data
        comes back as bus beats (32-byte aligned windows) in address order per tag, with
        ``rsp_last`` on the request's last beat and ``rsp_err`` on any beat of a failed read.
+       The list port's ``req_ready`` is low from a taken read until that read is on AR.
    * - ``unv_sqe_if``
      - fetch to cmd
      - SQEs in SQ order. ``ctx_free`` pulses once for every context returned to the free
@@ -134,6 +135,9 @@ partners:
        ``ready`` is low only during a clear, in the cycle a held request goes back to the
        parking places, while the parking places open to the request's direction are full, or
        while xlat's held store is full, which the chunk count rules out in the full design.
+       ``end_valid`` names a context whose completion the gate has just released, and its
+       walks then make no more list or segment reads. ``list_wait`` (xlat to cmd, a flop) is
+       high while a granted list or segment read may not yet be on AR.
    * - ``unv_seg_if``
      - xlat to dma
      - The request's segments, ``last`` on the final one. A request comes whole or in
@@ -360,6 +364,14 @@ unv_cmd
   chunk event waits. A completion leaves three cycles after
   the event that opens the gate.
 
+  The gate tells unv_xlat the end of every context it releases, a cycle after the release,
+  and its first stage does not move while xlat's ``list_wait`` is high. The flag covers every
+  read granted up to the release's cycle, and xlat grants none of the context's after it, so
+  every list or segment read of the command is on AR before its CQE is requested. A
+  completion waits only while some list or segment read is held before AR, three cycles a
+  read when AR takes it at once, and with none in flight it still leaves three cycles after
+  the event.
+
   The status table holds the status that each context's completion will carry. An event
   whose own status would win writes it when it is taken. A context whose first data error
   is stored, or whose FTL completion failed, keeps that word, and a later data error
@@ -505,6 +517,13 @@ unv_xlat
   queue or with all the descriptors the rest needs. Later requests of the same direction go
   ahead meanwhile. The cut comes on the step that pops the descriptor, from the queue's
   count, so a descriptor that is decoded in that same cycle does not prevent it.
+
+  A walker makes no list or segment read once it holds a sticky error (a failed request, or
+  a failed data read told to an SGL engine), while its PRP1 is not dword aligned, or from the
+  cycle in which the gate's end of its context arrives, until it takes another request. At
+  that end every request of the command has left xlat, because the gate waits for them, and
+  a stopped walker stays free to evict. A read already out still returns, and its beats are
+  used or dropped as before.
 
   When unv_dma reports a failed data read of a context, the SGL engine bound to that
   context takes a sticky error (0/04h). A request of it that waits for descriptors, parked

@@ -716,7 +716,9 @@ stale. When it returns, its beats are dropped and none of its entries or descrip
 for the new command or any other. The new command's own list and segment reads are made as
 usual. They use the same ARID as the stale read and therefore return after it. An SGL command
 whose data read fails does not wait for its own outstanding segment reads before it
-completes.
+completes. No PRP list read or SGL segment read of a command is offered after its CQE
+address, whether the command succeeds or fails, so the host may free its lists and segments
+once it sees the CQE (a read offered before the CQE may still return after it).
 
 Scatter gather lists
 ^^^^^^^^^^^^^^^^^^^^

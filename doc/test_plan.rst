@@ -384,7 +384,14 @@ The five later requests are more than the parking places hold, so the scenario f
 they can stop the request port. The scenario
 ``told_failed`` tells the translation unit of a failed data read of such a request while its
 walk waits for the held segment, and fails unless the rest of the request ends within 50
-cycles with 0/04h. Eight mixes of a read and a write on 512 B blocks with PI, in extended
+cycles with 0/04h. The scenario ``walk_end`` gives a 4 KiB read a chain of 40 segments of
+two descriptors (a 512 B Data Block and the pointer to the next) and fails on any segment
+read of the chain, other than one already offered on the port, after the gate's end of its
+context, or after a failed data read of a second such read was told. ``xlat/xlat_seed1`` to
+``_seed3`` fail on any list read of a command whose PRP1 is not dword aligned, in either
+direction. The ``cmd`` testbench holds ``list_wait`` high in a fifth of cycles and fails
+when a new completion request follows a cycle with it high, or comes before its context's
+end was sent to translation. Eight mixes of a read and a write on 512 B blocks with PI, in extended
 LBA and with separate metadata, from MPTR or through a metadata SGL, use descriptors of 1
 to 64 bytes, so that requests are cut inside a block's data, inside its PI and in the
 metadata walk. They fail below 20 cuts (each seed makes about 60), and every byte is checked
