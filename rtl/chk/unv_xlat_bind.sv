@@ -3,7 +3,9 @@ bind unv_xlat unv_xlat_chk #(
     .PARKED(NUM_PARKED),
     .PICK_W($clog2(NUM_PARKED + 1)),
     .HELD(NUM_HELD),
-    .NUM_CTX(NUM_CTX)
+    .NUM_CTX(NUM_CTX),
+    .PRP(NUM_ENGINES),
+    .ALL(NumAll)
 ) xlat_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -51,7 +53,14 @@ bind unv_xlat unv_xlat_chk #(
     .disp_evict    (disp_evict),
     .disp_sgl      (disp_req.layout.sgl),
     .disp_ctx      (disp_req.ctx),
-    .evict_ctx     (disp_req.layout.sgl ? u_dispatch.sgl_waddr : u_dispatch.prp_waddr)
+    .evict_ctx     (disp_req.layout.sgl ? u_dispatch.sgl_waddr : u_dispatch.prp_waddr),
+    .end_valid     (xreq.end_valid),
+    .end_ctx       (xreq.end_ctx),
+    .list_wait     (xreq.list_wait),
+    .engine_start  (engine_start),
+    .engine_busy   (engine_busy),
+    .engine_bound  (engine_bound),
+    .engine_ctx    (engine_ctx)
 );
 
 bind unv_xlat_walk unv_xlat_walk_chk #(
