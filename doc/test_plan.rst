@@ -56,7 +56,13 @@ Top level
        ``shutdown_fused_read_error`` (a first half waits and the read of its second half
        fails, then CC.SHN is written: SHST must read 10b within 1,000 cycles of the CC.SHN
        beat with CSTS.CFS set, the first half must complete with 0/0Ah no earlier than the
-       64th cycle, and after a reset CFS must read 0 and commands run again)
+       64th cycle, and after a reset CFS must read 0 and commands run again),
+       ``shutdown_sqe_read_out`` and ``_seed2`` (16 trials, each with one to four Writes
+       published on SQ 1, the host answering SQ 1's SQE read 300 cycles after its address and
+       CC.SHN written 01b or 10b 0 to 250 cycles after that address, then CC.EN 0 and 1: every
+       fetched Write must reach the FTL and get its CQE before the one FTL flush of NSID
+       FFFFFFFFh, no FTL write data may follow the flush, and SHST must read 10b only after the
+       flush's FTL completion and every CQE)
    * - buffer quotas
      - ``write_quota_16``
    * - random

@@ -7,3 +7,4 @@
 `UNV_TB_GROUP(feat)
 `UNV_TB_GROUP(rules)
 `UNV_TB_GROUP(clear)
+`UNV_TB_GROUP(order)
