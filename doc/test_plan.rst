@@ -325,7 +325,13 @@ Top level
    * - firmware transfers
      - ``fw_sgl_transfer`` (Dataset Management ranges moved into the firmware chunk under
        PSDT 01b and 10b, from one descriptor in the SQE up to three segments, and compared
-       with the host buffer)
+       with the host buffer), ``fw_xfer_offsets`` (transfers of 4 to 128 bytes at 4 KiB
+       offsets in any order: an admin command of 12 KiB under a PRP list whose first transfer
+       is at 8,192, one of 20 KiB at 0, 12,288 and 4,096, the same to the host, I/O commands
+       under an SGL of three segments in both directions, and a command on a context that an
+       earlier command left at offset 8,256. Each transfer must end within 20,000 cycles with
+       status 0, the window must hold the host bytes at its offset, and the host buffer must
+       hold the window's bytes at the CQE)
    * - firmware registers
      - ``error_log`` (one error of each kind in the error log, the Error Information log page
        through the firmware model, and the overflow), ``aen_sources`` (each hardware event

@@ -190,14 +190,235 @@ task automatic test_shutdown_sqe_read_out();
   drain();
 endtask
 
+// FIRMWARE TRANSFERS AT ANY OFFSET
+// The test takes firmware's place for these commands: it pops them from the mailbox, moves
+// pieces of their data through the window and posts their completions.
+localparam int unsigned ORDER_XFER_BOUND = 20000;  // cycles from XFER_CTRL to done
+localparam bit [7:0] ORDER_ADMIN_VENDOR = 8'hC7;
+localparam bit [7:0] ORDER_IO_VENDOR_IN = 8'h81;  // host to controller
+localparam bit [7:0] ORDER_IO_VENDOR_OUT = 8'h82;  // controller to host
+
+bit order_xfer_hung = 1'b0;
+
+task automatic order_fw_pop(output bit [31:0] handle);
+  bit [31:0] count;
+  longint unsigned start;
+  handle = '0;
+  start = cycle;
+  do begin
+    fw.read(FW_MBOX_STATUS, count);
+    if (cycle - start > 50000) begin
+      tb_fail("no command reached the firmware mailbox");
+      return;
+    end
+  end while (count[15:0] == 0);
+  fw.write(FW_MBOX_POP, 32'd1);
+  for (int poll = 0; poll < 64; poll++) begin
+    fw.read(FW_MBOX_HANDLE, handle);
+    if (handle[31]) break;
+  end
+  if (!handle[31]) tb_fail("mailbox entry popped with its valid bit clear");
+endtask
+
+// Host address of a byte of the command's data
+function automatic bit [63:0] order_data_addr(input unv_tb_cmd cmd, input int unsigned offset);
+  foreach (cmd.ranges[i]) begin
+    if (offset < cmd.ranges[i].length) return cmd.ranges[i].addr + offset;
+    offset -= cmd.ranges[i].length;
+  end
+  return '1;
+endfunction
+
+// One transfer as firmware makes it. Host to chunk compares the window with host memory at
+// the offset; chunk to host fills the window first and records what the host must hold.
+task automatic order_xfer(input string what, input unv_tb_cmd cmd, input bit [31:0] handle,
+                          input int unsigned total, input int unsigned offset,
+                          input int unsigned length, input bit to_chunk);
+  bit [31:0] status;
+  bit [31:0] value;
+  longint unsigned start;
+  int unsigned wrong;
+  if (order_xfer_hung) return;
+  if (!to_chunk)
+    for (int unsigned word = 0; word < length / 4; word++) begin
+      value = $urandom;
+      fw.write(FW_WINDOW + 4 * word, value);
+      for (int i = 0; i < 4; i++) cmd.data[offset + 4 * word + i] = value[8*i+:8];
+    end
+  fw.write(FW_XFER_HANDLE, handle);
+  fw.write(FW_XFER_TOTAL, total);
+  fw.write(FW_XFER_OFFSET, offset);
+  fw.write(FW_XFER_LEN, length);
+  fw.write(FW_XFER_CTRL, {31'd0, to_chunk});
+  start = cycle;
+  do begin
+    fw.read(FW_XFER_STATUS, status);
+    if (cycle - start > ORDER_XFER_BOUND) begin
+      tb_fail($sformatf("%s: transfer of %0d bytes at offset %0d still busy %0d cycles after XFER_CTRL (XFER_STATUS %h)",
+                        what, length, offset, ORDER_XFER_BOUND, status));
+      order_xfer_hung = 1'b1;
+      return;
+    end
+  end while (status[0] || !status[1]);
+  $display("[%0d] %s: %0d bytes at offset %0d %s done in %0d cycles, XFER_STATUS %h", cycle, what,
+           length, offset, to_chunk ? "host to chunk" : "chunk to host", cycle - start, status);
+  if (status[2] || status[30:16] != 0)
+    tb_fail($sformatf("%s: transfer of %0d bytes at offset %0d ended with XFER_STATUS %h, expected done with status 0",
+                      what, length, offset, status));
+  if (!to_chunk) return;
+  wrong = 0;
+  for (int unsigned word = 0; word < length / 4; word++) begin
+    fw.read(FW_WINDOW + 4 * word, value);
+    for (int i = 0; i < 4; i++)
+      if (value[8*i+:8] != model.host.read8(order_data_addr(cmd, offset + 4 * word + i))) wrong++;
+  end
+  if (wrong != 0)
+    tb_fail($sformatf("%s: %0d of %0d window bytes differ from the host data at offset %0d", what,
+                      wrong, length, offset));
+endtask
+
+// Builds a firmware command of total bytes under PRP (admin) or an SGL (SQ 1) and submits it.
+// Host data is random; a command that moves data to the host starts from the poison fill.
+task automatic order_fw_command(output unv_tb_cmd cmd, input bit sgl, input int unsigned total,
+                                input bit to_chunk);
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  if (!sgl) begin
+    cmd = new_cmd(0);
+    model.build_prp(cmd, total, 0, 0, prp1, prp2);
+    cmd.sqe = unv_tb_model::sqe_admin(ORDER_ADMIN_VENDOR, cmd.cid, 0, prp1, prp2, total / 4 - 1, 0);
+  end else begin
+    unv_tb_xfer xfer;
+    xfer = new_xfer(to_chunk ? ORDER_IO_VENDOR_IN : ORDER_IO_VENDOR_OUT, 1, 0, total / 512);
+    sgl_layout(xfer, 9, 3);
+    cmd = new_cmd(1);
+    cmd.sqe = unv_tb_model::sqe_io(xfer.opcode, cmd.cid, 1, 0, 0, 0, 0);
+    cmd.sqe[15:14] = 2'b01;
+    cmd.sqe[319:192] = data_model.build_sgl(xfer);
+    cmd.sqe[351:320] = total / 4 - 1;
+    data_model.stream_ranges(xfer, cmd);
+  end
+  cmd.status = '0;
+  cmd.check_dw0 = 1'b1;
+  cmd.to_host = !to_chunk;
+  if (to_chunk)
+    foreach (cmd.ranges[i])
+      for (int unsigned offset = 0; offset < cmd.ranges[i].length; offset++)
+        model.host.write8(cmd.ranges[i].addr + offset, 8'($urandom));
+  else begin
+    model.poison(cmd);
+    for (int unsigned offset = 0; offset < total; offset++) cmd.data.push_back(8'hDB);
+  end
+  submit(cmd);
+endtask
+
+// A hung transfer holds the engine, so the controller is reset before the next case
+task automatic order_fw_recover();
+  if (!order_xfer_hung) return;
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  wait_ready(1'b0, 100000);
+  host_forgets();
+  order_xfer_hung = 1'b0;
+  fw.service_on = 1'b1;
+  enable_controller();
+  setup_msix(2);
+  create_io_cq(1, 64, 1);
+  create_io_sq(1, 64, 1);
+  fw.service_on = 1'b0;
+endtask
+
+// One command with transfers at the offsets and lengths given, in that order
+task automatic order_fw_case(input string what, input bit sgl, input int unsigned total,
+                             input int unsigned offsets[$], input int unsigned lengths[$],
+                             input bit to_chunk);
+  unv_tb_cmd cmd;
+  bit [31:0] handle;
+  order_fw_command(cmd, sgl, total, to_chunk);
+  order_fw_pop(handle);
+  foreach (offsets[i]) order_xfer(what, cmd, handle, total, offsets[i], lengths[i], to_chunk);
+  if (order_xfer_hung) begin
+    retire(cmd);
+    order_fw_recover();
+    return;
+  end
+  fw.complete(handle, 32'd0, 32'd0, '0);
+  wait_done(cmd, 20000);
+endtask
+
+// Commands with transfers in ascending order until a new command gets a context that one of
+// them used, whose transfers then start at a lower offset than the walker was left at
+localparam int unsigned ORDER_REUSE_TRIES = 1100;
+
+task automatic order_fw_reuse(input bit to_chunk);
+  unv_tb_cmd cmd;
+  bit [31:0] handle;
+  int unsigned left_at[int unsigned];
+  int unsigned context_index;
+  string what;
+  for (int unsigned attempt = 0; attempt < ORDER_REUSE_TRIES; attempt++) begin
+    order_fw_command(cmd, 1'b0, 12288, to_chunk);
+    order_fw_pop(handle);
+    context_index = handle[9:0];
+    what = $sformatf("context %0d, command %0d", context_index, attempt);
+    if (left_at.exists(context_index)) begin
+      $display("[%0d] context %0d used again after %0d commands, its walker left at offset %0d",
+               cycle, context_index, attempt, left_at[context_index]);
+      order_xfer({what, " again"}, cmd, handle, 12288, 4096, 32, to_chunk);
+      order_xfer({what, " again"}, cmd, handle, 12288, 0, 16, to_chunk);
+      if (order_xfer_hung) begin
+        retire(cmd);
+        order_fw_recover();
+      end else begin
+        fw.complete(handle, 32'd0, 32'd0, '0);
+        wait_done(cmd, 20000);
+      end
+      return;
+    end
+    if (attempt < 4) begin
+      order_xfer(what, cmd, handle, 12288, 0, 64, to_chunk);
+      order_xfer(what, cmd, handle, 12288, 4096, 64, to_chunk);
+      order_xfer(what, cmd, handle, 12288, 8192, 64, to_chunk);
+      left_at[context_index] = 8192 + 64;
+    end
+    if (order_xfer_hung) begin
+      retire(cmd);
+      order_fw_recover();
+      return;
+    end
+    fw.complete(handle, 32'd0, 32'd0, '0);
+    wait_done(cmd, 20000);
+  end
+  tb_fail($sformatf("no context of the first four commands came back in %0d commands", ORDER_REUSE_TRIES));
+endtask
+
+task automatic test_fw_xfer_offsets();
+  data_bring_up(1);
+  fw.service_on = 1'b0;
+
+  // PRP list, the first transfer at the third page
+  order_fw_case("PRP 12 KiB", 1'b0, 12288, '{8192}, '{64}, 1'b1);
+  // offsets out of order
+  order_fw_case("PRP 20 KiB", 1'b0, 20480, '{0, 12288, 4096}, '{4, 64, 32}, 1'b1);
+  order_fw_case("PRP 20 KiB to host", 1'b0, 20480, '{8192, 0, 16384, 4096}, '{64, 4, 128, 32}, 1'b0);
+  // SGL of three segments
+  order_fw_case("SGL 12 KiB", 1'b1, 12288, '{8192, 0, 4096}, '{64, 4, 32}, 1'b1);
+  order_fw_case("SGL 20 KiB to host", 1'b1, 20480, '{12288, 4096, 0}, '{64, 32, 4}, 1'b0);
+  // a context whose walker an earlier command left behind
+  order_fw_reuse(1'b1);
+
+  fw.service_on = 1'b1;
+  drain();
+endtask
+
 // SELECTION
 function automatic bit is_order_test(input string name);
-  return name inside {"shutdown_sqe_read_out"};
+  return name inside {"shutdown_sqe_read_out", "fw_xfer_offsets"};
 endfunction
 
 task automatic run_order_test(input string name);
   case (name)
     "shutdown_sqe_read_out": test_shutdown_sqe_read_out();
+    "fw_xfer_offsets": test_fw_xfer_offsets();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
