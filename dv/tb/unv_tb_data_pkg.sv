@@ -101,6 +101,7 @@ package unv_tb_data_pkg;
     unv_tb_sgl_fault_e sgl_fault = SGL_OK;
     bit elems_page_aligned;  // data elements start on a page, else at a random offset
     bit [63:0] segment_addr[$];  // where each segment was placed
+    bit [63:0] list_pages[$];  // pages of the segments and of a metadata SGL
 
     // separate metadata: a buffer at MPTR, or with meta_sgl a one-descriptor SGL at MPTR
     bit [63:0] mptr;
@@ -231,6 +232,7 @@ package unv_tb_data_pkg;
       int unsigned fault_segment;
 
       place_elements(xfer);
+      xfer.list_pages.delete();
       segments = xfer.segment_elems.size();
       if (segments == 0) return element_descriptor(xfer, 0);
 
@@ -243,8 +245,13 @@ package unv_tb_data_pkg;
 
       // segments may straddle a page boundary
       xfer.segment_addr.delete();
-      for (int unsigned k = 0; k < segments; k++)
-        xfer.segment_addr.push_back(model.alloc_pages(2) + 16 * $urandom_range(0, 255));
+      for (int unsigned k = 0; k < segments; k++) begin
+        bit [63:0] pages;
+        pages = model.alloc_pages(2);
+        xfer.list_pages.push_back(pages);
+        xfer.list_pages.push_back(pages + PAGE_BYTES);
+        xfer.segment_addr.push_back(pages + 16 * $urandom_range(0, 255));
+      end
 
       for (int unsigned k = 0; k < segments; k++) begin
         bit [63:0] base;
@@ -275,6 +282,7 @@ package unv_tb_data_pkg;
           // the last segment's first element becomes a pointer to a spare segment
           bit [63:0] spare;
           spare = model.alloc_pages(1);
+          xfer.list_pages.push_back(spare);
           write_descriptor(spare, element_descriptor(xfer, first[fault_segment]));
           write_descriptor(xfer.segment_addr[fault_segment],
                            descriptor(spare, SGL_DESC_BYTES, SGL_SEGMENT));
@@ -283,6 +291,7 @@ package unv_tb_data_pkg;
           // a pointer placed as the first descriptor of a segment that holds more after it
           bit [63:0] spare;
           spare = model.alloc_pages(1);
+          xfer.list_pages.push_back(spare);
           write_descriptor(spare, element_descriptor(xfer, first[0]));
           write_descriptor(xfer.segment_addr[0], descriptor(spare, SGL_DESC_BYTES, SGL_SEGMENT));
         end
@@ -435,6 +444,7 @@ package unv_tb_data_pkg;
       data_length = xfer.blocks * host_block;
       meta_length = separate_metadata(xfer) ? xfer.blocks * PI_BYTES : 0;
       xfer.stream_bytes = data_length;
+      xfer.list_pages.delete();
       prp1 = '0;
       prp2 = '0;
       sgl1 = '0;
@@ -457,6 +467,7 @@ package unv_tb_data_pkg;
         xfer.mptr = buffer;
         if (xfer.meta_sgl) begin
           xfer.mptr = model.alloc_pages(1) + 16 * $urandom_range(0, 255);
+          xfer.list_pages.push_back(xfer.mptr & ~64'(PAGE_BYTES - 1));
           write_descriptor(xfer.mptr, descriptor(buffer, meta_length -
                                                  (xfer.sgl_fault == SGL_META_SHORT ? 8 : 0),
                                                  SGL_DATA));
@@ -468,6 +479,7 @@ package unv_tb_data_pkg;
       if (xfer.opcode == OPC_READ) model.poison(cmd);
 
       cmd.sqe = make_sqe(xfer, cmd, prp1, prp2, sgl1);
+      foreach (xfer.list_pages[i]) cmd.list_pages.push_back(xfer.list_pages[i]);
       cmd.nsid = xfer.nsid;
       cmd.slba = xfer.slba;
       cmd.blocks = xfer.blocks;

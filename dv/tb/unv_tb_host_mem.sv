@@ -78,8 +78,12 @@ module unv_tb_host_mem
     int unsigned sent;
     bit error;
     longint unsigned ready_cycle;
+    longint unsigned offer_cycle;  // first cycle of its address valid
   } burst_t;
 
+  bit ar_waiting = 1'b0;  // ARVALID held from the cycle before
+  bit aw_waiting = 1'b0;
+  longint unsigned aw_offer_cycle = 0;
   burst_t reads[$];
   burst_t writes[$];
   burst_t responses[$];
@@ -133,8 +137,11 @@ module unv_tb_host_mem
       rresp <= '0;
       reads.delete();
       current_read = -1;
+      ar_waiting = 1'b0;
     end else begin
       // request
+      if (arvalid && !ar_waiting) model.read_offered(araddr, arlen, arsize, oldest_write());
+      ar_waiting = arvalid && !arready;
       if (arvalid && arready) begin
         burst_t burst;
         check_burst("read", arid, araddr, arlen, arsize, arburst);
@@ -210,7 +217,10 @@ module unv_tb_host_mem
       writes.delete();
       responses.delete();
       write_beat = 0;
+      aw_waiting = 1'b0;
     end else begin
+      if (awvalid && !aw_waiting) aw_offer_cycle = cycle;
+      aw_waiting = awvalid && !awready;
       if (awvalid && awready) begin
         burst_t burst;
         check_burst("write", awid, awaddr, awlen, awsize, awburst);
@@ -223,6 +233,7 @@ module unv_tb_host_mem
         burst.sent = 0;
         burst.error = 1'b0;
         burst.ready_cycle = 0;
+        burst.offer_cycle = aw_offer_cycle;
         writes.push_back(burst);
         writes_accepted++;
         if (cqe_aw_stall != 0 && model.find_window(awaddr) != null &&
@@ -245,6 +256,7 @@ module unv_tb_host_mem
         if (wlast != (write_beat + 1 == writes[0].beats))
           tb_fail($sformatf("host write at %h: WLAST on beat %0d of %0d", writes[0].addr,
                             write_beat + 1, writes[0].beats));
+        model.write_offer = writes[0].offer_cycle;
         model.host_write({addr[63:5], 5'd0}, wdata, wstrb & lanes);
         write_beat++;
         if (write_beat == writes[0].beats) begin
@@ -273,6 +285,13 @@ module unv_tb_host_mem
       end
     end
   end
+
+  // First AWVALID cycle of the oldest write whose beats have not all landed
+  function automatic longint unsigned oldest_write();
+    if (writes.size() != 0) return writes[0].offer_cycle;
+    if (awvalid) return aw_offer_cycle;
+    return '1;
+  endfunction
 
   function automatic bit idle();
     return reads.size() == 0 && writes.size() == 0 && responses.size() == 0 && !rvalid && !bvalid;

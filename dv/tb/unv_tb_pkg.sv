@@ -193,10 +193,14 @@ package unv_tb_pkg;
     bit [63:0] slba;
     int unsigned blocks;
 
+    // PRP list pages and SGL segment pages the host built for it, read-only to the controller
+    bit [63:0] list_pages[$];
+
     bit done;
     bit [15:0] sqhd;  // SQ head its CQE reported
     longint unsigned submit_cycle;
     longint unsigned cqe_cycle;
+    longint unsigned cqe_offer_cycle;  // first AWVALID cycle of the write holding its CQE
 
     function string name();
       return $sformatf("SQ %0d CID %0h (opcode %02h)", sqid, cid, sqe[7:0]);
@@ -295,6 +299,18 @@ package unv_tb_pkg;
     int unsigned completed = 0;
     int unsigned data_writes = 0;
 
+    // LIST READS AFTER THE CQE
+    // Once a command's CQE address has been offered, the host may free its PRP list and SGL
+    // segment pages, so no new read of them may be offered. A read offered earlier may still
+    // return. The pages of a command are closed when its CQE is checked, and the reads
+    // offered between its CQE address and that check are looked up in a log of recent reads.
+    longint unsigned write_offer;  // first AWVALID cycle of the write whose beats land now
+    bit [63:0] read_log_addr[$];  // reads offered since the oldest write still in flight
+    longint unsigned read_log_cycle[$];
+    longint unsigned closed_cycle[bit [51:0]];  // page number to the CQE address cycle
+    string closed_name[bit [51:0]];
+    int unsigned late_list_reads = 0;
+
     // FTL error injection by block range, predicted as the FTL returns it
     bit [63:0] ftl_error_first[$];
     bit [63:0] ftl_error_last[$];
@@ -333,6 +349,8 @@ package unv_tb_pkg;
         msix[i].valid = 1'b0;
       end
       windows_for_msi();
+      read_log_addr.delete();
+      read_log_cycle.delete();
     endfunction
 
     function void windows_for_msi();
@@ -436,6 +454,7 @@ package unv_tb_pkg;
       if (pages == 2) prp2 = page_addr[1];
       if (pages > 2) begin
         list_page = alloc_pages(1);
+        cmd.list_pages.push_back(list_page);
         prp2 = list_page + list_offset;
         slot = list_offset / 8;
         for (int unsigned i = 1; i < pages; i++) begin
@@ -444,6 +463,7 @@ package unv_tb_pkg;
           if (slot == slots - 1 && i != pages - 1) begin
             bit [63:0] next_list;
             next_list = alloc_pages(1);
+            cmd.list_pages.push_back(next_list);
             host.write64(list_page + 8 * slot, next_list);
             list_page = next_list;
             slot = 0;
@@ -771,6 +791,7 @@ package unv_tb_pkg;
       cmd.done = 1'b1;
       cmd.sqhd = sqhd;
       cmd.cqe_cycle = cycle;
+      close_lists(cmd);
       completed++;
       squeue = sq[sqid];
 
@@ -868,6 +889,47 @@ package unv_tb_pkg;
       else begin
         irq_pending[vector]--;
         irq_count[vector]++;
+      end
+    endfunction
+
+    // HOST READS AS OFFERED
+    // Called in the first cycle of each ARVALID, with the first AWVALID cycle of the oldest
+    // write not yet written (all ones when there is none)
+    function void read_offered(bit [63:0] addr, bit [7:0] len, bit [2:0] size,
+                               longint unsigned oldest);
+      bit [63:0] last;
+      last = (addr & ~((64'd1 << size) - 1)) + (len + 1) * (64'd1 << size) - 1;
+      for (bit [63:0] page = addr >> 12; page <= last >> 12; page++)
+        if (closed_cycle.exists(page[51:0]) && cycle > closed_cycle[page[51:0]])
+          late_list_read(addr, cycle, closed_name[page[51:0]], closed_cycle[page[51:0]]);
+      while (read_log_cycle.size() != 0 && read_log_cycle[0] < oldest) begin
+        void'(read_log_addr.pop_front());
+        void'(read_log_cycle.pop_front());
+      end
+      read_log_addr.push_back(addr);
+      read_log_cycle.push_back(cycle);
+    endfunction
+
+    function void late_list_read(bit [63:0] addr, longint unsigned offered, string owner,
+                                 longint unsigned cqe_offer);
+      late_list_reads++;
+      if (late_list_reads <= 8)
+        tb_fail($sformatf("host read at %h offered at cycle %0d, in a list or segment page of %s, whose CQE address was offered at cycle %0d",
+                          addr, offered, owner, cqe_offer));
+      else check_failures++;
+    endfunction
+
+    // At a command's CQE: the reads offered since its CQE address, then its pages closed
+    function void close_lists(unv_tb_cmd cmd);
+      cmd.cqe_offer_cycle = write_offer;
+      foreach (cmd.list_pages[i]) begin
+        bit [51:0] page;
+        page = cmd.list_pages[i] >> 12;
+        foreach (read_log_addr[k])
+          if (read_log_cycle[k] > cmd.cqe_offer_cycle && read_log_addr[k][63:12] == page)
+            late_list_read(read_log_addr[k], read_log_cycle[k], cmd.name(), cmd.cqe_offer_cycle);
+        closed_cycle[page] = cmd.cqe_offer_cycle;
+        closed_name[page] = cmd.name();
       end
     endfunction
 
