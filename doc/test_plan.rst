@@ -322,6 +322,17 @@ Top level
        (``fused_overlap`` with slow, reordered FTL completions), ``shutdown_fused_fetched``
        (CC.SHN written while a first half waits and the read of its second half is out, and
        the pair runs)
+   * - list reads after the CQE
+     - In every top-level test the host model fails a new read (the first cycle of ARVALID) of
+       a command's PRP list pages or SGL segment pages offered after the first cycle of the
+       address valid of the write that holds its CQE. A read offered earlier may still return.
+       ``sgl_reftag_late_segments`` (eight Reads of 40 blocks of 512 B, PI type 1 in extended
+       LBA with every check on, under an SGL of one Data Block of 200 to 700 bytes and a
+       pointer in each segment, host reads 100 to 400 cycles, a wrong reference tag in one of
+       the first four blocks: 2/84h), ``prp_misaligned_late_list`` (16 Reads and Writes of 64
+       to 128 KiB with PRP1 not dword aligned and a PRP list, half of them chained from the
+       list's first entry, ARREADY high in 30 % of cycles and valid Writes on a second SQ:
+       0/13h)
    * - firmware transfers
      - ``fw_sgl_transfer`` (Dataset Management ranges moved into the firmware chunk under
        PSDT 01b and 10b, from one descriptor in the SQE up to three segments, and compared

@@ -410,15 +410,135 @@ task automatic test_fw_xfer_offsets();
   drain();
 endtask
 
+// LIST AND SEGMENT READS AFTER THE CQE
+// The host model fails any new read of a command's PRP list or SGL segment pages offered
+// after its CQE address. These commands fail early while much of their list is still unread.
+localparam int unsigned ORDER_LIST_COMMANDS = 8;
+
+// PI type 1 Reads whose SGL has one Data Block of 200 to 700 bytes and a pointer in every
+// segment, with a wrong reference tag in one of the first four blocks
+task automatic test_sgl_reftag_late_segments();
+  unv_tb_cmd cmd;
+  unv_tb_xfer xfer;
+  int unsigned nsid;
+  int unsigned total;
+  int unsigned used;
+  bit [63:0] lba;
+  bit [14:0] expected;
+  data_bring_up(1);
+  nsid = pi_nsid(1, 1'b0, 1'b1);
+  lba = 64'd6000;
+  // segment reads slow enough that the walk trails the FTL's data
+  host.read_latency_min = 100;
+  host.read_latency_max = 400;
+  for (int unsigned k = 0; k < ORDER_LIST_COMMANDS; k++) begin
+    int unsigned bad;
+    xfer = new_xfer(OPC_READ, nsid, lba, 40);
+    protect(xfer, 1'b0);
+    xfer.use_sgl = 1'b1;
+    total = 40 * data_model.host_block_bytes(xfer);
+    used = 0;
+    while (used < total) begin
+      unv_tb_sgl_elem elem;
+      int unsigned length;
+      length = $urandom_range(200, 700);
+      if (total - used < length + 200) length = total - used;
+      elem = new(SGL_DATA, length);
+      xfer.elems.push_back(elem);
+      used += length;
+    end
+    foreach (xfer.elems[i]) xfer.segment_elems.push_back(1);
+    xfer.segment_elems[$] = 0;
+    xfer.segment_elems[xfer.segment_elems.size() - 2] = 2;
+    void'(xfer.segment_elems.pop_back());
+
+    data_model.preload_pi(nsid, lba, 40, xfer.lbat, 32'(lba));
+    bad = $urandom_range(0, 3);
+    data_model.corrupt_media_tuple(nsid, lba + bad, 64'h0000_0000_0000_0100);
+    data_io(cmd, xfer, 1);
+    expected = status_of(SCT_MEDIA, SC_REFTAG_CHECK);
+    if (cmd.status[10:0] != expected[10:0])
+      tb_fail($sformatf("testbench: the Read of block %0d predicts %s, not 2/84h", bad,
+                        status_text(cmd.status)));
+    wait_done(cmd, 50000);
+    $display("[%0d] %s: %0d Data Blocks in %0d segments, block %0d wrong, CQE address %0d",
+             cycle, cmd.name(), xfer.elems.size(), xfer.segment_elems.size(), bad,
+             cmd.cqe_offer_cycle);
+    lba += 64;
+  end
+  wait_cycles(2000);
+  $display("MEASURE sgl_reftag_late_segments %0d list or segment reads after their CQE address",
+           model.late_list_reads);
+  drain();
+endtask
+
+// Reads and Writes with PRP1 not dword aligned and a PRP list, half of them chained from the
+// list's first entry, ARREADY low at random, while valid Writes on SQ 2 keep the read channel
+// busy
+bit order_load_on = 1'b0;
+
+task automatic order_write_load();
+  unv_tb_cmd live[$];
+  unv_tb_cmd cmd;
+  bit [63:0] lba;
+  lba = 64'd20000;
+  while (order_load_on) begin
+    for (int i = live.size() - 1; i >= 0; i--) if (live[i].done) live.delete(i);
+    if (live.size() < 6) begin
+      io(cmd, OPC_WRITE, 2, 1, lba, 128);
+      live.push_back(cmd);
+      lba = (lba + 128 >= 64'd40000) ? 64'd20000 : lba + 128;
+    end
+    @(posedge clk);
+  end
+  foreach (live[i]) wait_done(live[i]);
+endtask
+
+task automatic test_prp_misaligned_late_list();
+  unv_tb_cmd cmd;
+  bit [14:0] expected;
+  bring_up(2);
+  host.read_latency_min = 20;
+  host.read_latency_max = 300;
+  host.ar_ready_pct = 30;
+  order_load_on = 1'b1;
+  fork
+    order_write_load();
+  join_none
+  wait_cycles(3000);
+  for (int unsigned k = 0; k < 2 * ORDER_LIST_COMMANDS; k++) begin
+    int unsigned offset;
+    offset = 4 * $urandom_range(0, 1000) + $urandom_range(1, 3);
+    io(cmd, (k % 2 == 0) ? OPC_READ : OPC_WRITE, 1, 1, 64'd7000 + 256 * k,
+       $urandom_range(128, 256), offset, (k % 4 < 2) ? 12'hFF8 : 8 * $urandom_range(0, 511));
+    expected = status_of(SCT_GENERIC, SC_PRP_OFFSET);
+    if (cmd.status[10:0] != expected[10:0])
+      tb_fail($sformatf("testbench: PRP1 offset %h predicts %s, not 0/13h", offset,
+                        status_text(cmd.status)));
+    wait_done(cmd, 100000);
+    $display("[%0d] %s: PRP1 offset %h, %0d list pages, CQE address %0d", cycle, cmd.name(), offset,
+             cmd.list_pages.size(), cmd.cqe_offer_cycle);
+  end
+  order_load_on = 1'b0;
+  wait_cycles(2000);
+  $display("MEASURE prp_misaligned_late_list %0d list reads after their CQE address",
+           model.late_list_reads);
+  host.ar_ready_pct = 100;
+  drain();
+endtask
+
 // SELECTION
 function automatic bit is_order_test(input string name);
-  return name inside {"shutdown_sqe_read_out", "fw_xfer_offsets"};
+  return name inside {"shutdown_sqe_read_out", "fw_xfer_offsets", "sgl_reftag_late_segments",
+                      "prp_misaligned_late_list"};
 endfunction
 
 task automatic run_order_test(input string name);
   case (name)
     "shutdown_sqe_read_out": test_shutdown_sqe_read_out();
     "fw_xfer_offsets": test_fw_xfer_offsets();
+    "sgl_reftag_late_segments": test_sgl_reftag_late_segments();
+    "prp_misaligned_late_list": test_prp_misaligned_late_list();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
