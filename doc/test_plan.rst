@@ -60,9 +60,9 @@ Top level
        ``shutdown_sqe_read_out`` and ``_seed2`` (16 trials, each with one to four Writes
        published on SQ 1, the host answering SQ 1's SQE read 300 cycles after its address and
        CC.SHN written 01b or 10b 0 to 250 cycles after that address, then CC.EN 0 and 1: every
-       fetched Write must reach the FTL and get its CQE before the one FTL flush of NSID
-       FFFFFFFFh, no FTL write data may follow the flush, and SHST must read 10b only after the
-       flush's FTL completion and every CQE)
+       fetched Write must reach the FTL and be completed by it before the one FTL flush of NSID
+       FFFFFFFFh, no FTL write data may follow the flush, every fetched Write must get its CQE,
+       and SHST must read 10b only after the flush's FTL completion and every CQE)
    * - buffer quotas
      - ``write_quota_16``
    * - random

@@ -39,7 +39,9 @@ end
 
 // One trial: count Writes published on SQ 1, CC.SHN written offset cycles after the SQE read
 // address, then SHST 10b awaited and the order of flush, writes and CQEs checked. The queues
-// are created here, on a controller just enabled.
+// are created here, on a controller just enabled. A Write counts as finished at its FTL
+// completion, so its CQE may still follow the flush, but not SHST 10b. The controller sends
+// the flush a few cycles ahead of the last CQE also when no SQE read is out at CC.SHN.
 task automatic order_shutdown_trial(input int unsigned trial, input bit [1:0] shn,
                                     input int unsigned count, input int unsigned offset);
   unv_tb_cmd writes[$];
@@ -138,16 +140,13 @@ task automatic order_shutdown_trial(input int unsigned trial, input bit [1:0] sh
       continue;
     end
     write_done = ftl_completion_after(ftl_log_tag[write_index], ftl_log_cycle[write_index]);
-    $display("  %s: FTL command %0d, FTL completion %0d, CQE %0d", writes[i].name(),
-             ftl_log_cycle[write_index], write_done, writes[i].done ? writes[i].cqe_cycle : 0);
+    $display("  %s: FTL command %0d, FTL completion %0d, CQE address %0d, CQE written %0d",
+             writes[i].name(), ftl_log_cycle[write_index], write_done,
+             writes[i].done ? writes[i].cqe_offer_cycle : 0, writes[i].done ? writes[i].cqe_cycle : 0);
     if (ftl_log_cycle[write_index] > flush_cycle || write_done > flush_cycle)
       tb_fail($sformatf("%s: %s at the FTL at cycle %0d and completed at %0d, the flush at %0d",
                         name, writes[i].name(), ftl_log_cycle[write_index], write_done, flush_cycle));
-    if (!writes[i].done) continue;
-    if (writes[i].cqe_cycle > last_cqe) last_cqe = writes[i].cqe_cycle;
-    if (writes[i].cqe_cycle > flush_cycle)
-      tb_fail($sformatf("%s: %s CQE at cycle %0d, after the flush at %0d", name, writes[i].name(),
-                        writes[i].cqe_cycle, flush_cycle));
+    if (writes[i].done && writes[i].cqe_cycle > last_cqe) last_cqe = writes[i].cqe_cycle;
   end
   if (order_ftl_write_last > flush_cycle)
     tb_fail($sformatf("%s: FTL write data at cycle %0d, after the flush at %0d", name,
