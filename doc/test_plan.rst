@@ -61,7 +61,13 @@ Top level
        ``shutdown_fused_read_error`` (a first half waits and the read of its second half
        fails, then CC.SHN is written: SHST must read 10b within 1,000 cycles of the CC.SHN
        beat with CSTS.CFS set, the first half must complete with 0/0Ah no earlier than the
-       64th cycle, and after a reset CFS must read 0 and commands run again)
+       64th cycle, and after a reset CFS must read 0 and commands run again),
+       ``shutdown_sqe_read_out`` and ``_seed2`` (16 trials, each with one to four Writes
+       published on SQ 1, the host answering SQ 1's SQE read 300 cycles after its address and
+       CC.SHN written 01b or 10b 0 to 250 cycles after that address, then CC.EN 0 and 1: every
+       fetched Write must reach the FTL and be completed by it before the one FTL flush of NSID
+       FFFFFFFFh, no FTL write data may follow the flush, every fetched Write must get its CQE,
+       and SHST must read 10b only after the flush's FTL completion and every CQE)
    * - buffer quotas
      - ``write_quota_16``
    * - random
@@ -330,12 +336,30 @@ Top level
        (``fused_overlap`` with slow, reordered FTL completions), ``shutdown_fused_fetched``
        (CC.SHN written while a first half waits and the read of its second half is out, and
        the pair runs)
+   * - list reads after the CQE
+     - In every top-level test the host model fails a new read (the first cycle of ARVALID) of
+       a command's PRP list pages or SGL segment pages offered after the first cycle of the
+       address valid of the write that holds its CQE. A read offered earlier may still return.
+       ``sgl_reftag_late_segments`` (eight Reads of 40 blocks of 512 B, PI type 1 in extended
+       LBA with every check on, under an SGL of one Data Block of 200 to 700 bytes and a
+       pointer in each segment, host reads 100 to 400 cycles, a wrong reference tag in one of
+       the first four blocks: 2/84h), ``prp_misaligned_late_list`` (16 Reads and Writes of 64
+       to 128 KiB with PRP1 not dword aligned and a PRP list, half of them chained from the
+       list's first entry, ARREADY high in 30 % of cycles and valid Writes on a second SQ:
+       0/13h)
    * - firmware transfers
      - ``fw_sgl_transfer`` (Dataset Management ranges moved into the firmware chunk under
        PSDT 01b and 10b, from one descriptor in the SQE up to three segments, and compared
        with the host buffer), ``fw_transfer_offsets`` (transfers of both directions at every
        4 KiB offset in a random order, the first not at offset 0, under PRP lists that chain,
-       a PRP2 data pointer, an entry with an offset and SGL segments)
+       a PRP2 data pointer, an entry with an offset and SGL segments),
+       ``fw_xfer_offsets`` (transfers of 4 to 128 bytes at 4 KiB
+       offsets in any order: an admin command of 12 KiB under a PRP list whose first transfer
+       is at 8,192, one of 20 KiB at 0, 12,288 and 4,096, the same to the host, I/O commands
+       under an SGL of three segments in both directions, and a command on a context that an
+       earlier command left at offset 8,256. Each transfer must end within 20,000 cycles with
+       status 0, the window must hold the host bytes at its offset, and the host buffer must
+       hold the window's bytes at the CQE)
    * - firmware registers
      - ``error_log`` (one error of each kind in the error log, the Error Information log page
        through the firmware model, and the overflow), ``aen_sources`` (each hardware event

@@ -8,3 +8,4 @@
 `UNV_TB_GROUP(rules)
 `UNV_TB_GROUP(clear)
 `UNV_TB_GROUP(corner)
+`UNV_TB_GROUP(order)
