@@ -29,5 +29,9 @@ bind unv_fetch unv_fetch_chk #(
     .grant_accept(grant_accept),
     .done_valid(grant.done_valid),
     .qgrant_valid(qstate.grant_valid),
-    .qgrant_count(qstate.grant_count)
+    .qgrant_count(qstate.grant_count),
+    .grant_leave(p3_advance),
+    .drop(drop),
+    .drop_count(drop_count),
+    .sqe_pending(sqe.pending)
 );

@@ -32,7 +32,11 @@ module unv_fetch_chk
     input logic               grant_accept,
     input logic               done_valid,
     input logic               qgrant_valid,    // grant pulse to the queue state
-    input logic [  QSZ_W-1:0] qgrant_count
+    input logic [  QSZ_W-1:0] qgrant_count,
+    input logic               grant_leave,     // a grant leaves the pipeline, as a burst or empty
+    input logic               drop,            // a burst is dropped at the landing head
+    input logic [        6:0] drop_count,
+    input logic               sqe_pending
 );
 
   logic active;
@@ -120,6 +124,29 @@ module unv_fetch_chk
   a_grant_pulse_count :
   assert property (@(posedge clk) disable iff (!active) qgrant_valid |-> qgrant_count != '0)
   else $error("queue state grant pulse without SQEs");
+
+  // SQES STILL TO COME
+  // A grant counts from its acceptance until it leaves the pipeline, and its burst's SQEs from
+  // the commit until each is delivered or the burst is dropped.
+  int unsigned grants_open;
+  int unsigned sqes_open;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      grants_open <= 0;
+      sqes_open   <= 0;
+    end else begin
+      grants_open <= grants_open + (grant_accept ? 1 : 0) - (grant_leave ? 1 : 0);
+      sqes_open <= sqes_open + (commit ? int'(commit_count) : 0)
+          - ((sqe_valid && sqe_ready) ? 1 : 0) - (drop ? int'(drop_count) : 0);
+    end
+  end
+
+  a_pending_covers :
+  assert property (@(posedge clk) disable iff (!active)
+      (grants_open != 0 || sqes_open != 0) |-> sqe_pending)
+  else
+    $error("%0d grants and %0d SQEs still to come, not shown as pending", grants_open, sqes_open);
 
   a_done_after_grant :
   assert property (@(posedge clk) disable iff (!active) done_valid |-> dones < grants)

@@ -436,6 +436,7 @@ module unv_fetch
   logic   [   QW-1:0] out_qid;
   logic               release_q;
   count_t             release_count_q;
+  logic               land_busy;
 
   unv_fetch_land #(
       .NQ       (NQ),
@@ -469,11 +470,24 @@ module unv_fetch
       .sqe_valid    (sqe.valid),
       .sqe_ready    (sqe.ready),
       .sqe_qid      (out_qid),
-      .sqe_entry    (sqe.entry)
+      .sqe_entry    (sqe.entry),
+      .busy         (land_busy)
   );
 
   assign out_pop  = sqe.valid && sqe.ready;
   assign sqe.sqid = QID_W'(out_qid);
+
+  // SQES STILL TO COME
+  // Each term holds from a cycle that the one before it still covers, from the open grant
+  // port through the pipeline and the tag table to the output FIFO, so the flag has no gap
+  // between a grant and the delivery of its last SQE.
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      sqe.pending <= 1'b0;
+    end else begin
+      sqe.pending <= grant.ready || p1_valid || p2_valid || p3_valid || land_busy;
+    end
+  end
 
   // CREDITS BACK TO THE ARBITER
   // A grant's unused SQEs and its tag, when the burst came out empty, go back at the commit.

@@ -45,7 +45,8 @@ module unv_fetch_land
     output logic              sqe_valid,
     input  logic              sqe_ready,
     output logic     [QW-1:0] sqe_qid,
-    output unv_sqe_t          sqe_entry
+    output unv_sqe_t          sqe_entry,
+    output logic              busy        // a committed burst is not yet delivered or dropped
 );
 
   localparam int unsigned BeatW = LandW + 1;
@@ -241,6 +242,7 @@ module unv_fetch_land
   assign sqe_valid = !out_empty;
   assign sqe_qid = out_head.qid;
   assign sqe_entry = out_head.entry;
+  assign busy = (tag_alloc != tag_free) || half_valid || !out_empty;
 
   unv_fifo #(
       .WIDTH($bits(out_t)),
