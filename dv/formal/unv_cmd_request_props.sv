@@ -12,7 +12,6 @@ module unv_cmd_request_props
     input logic [NQ-1:0][1:0] host_kind,  // opcode and namespace of that SQE
     input logic offer_in,  // fetch offers the next SQE of offer_sq_in
     input logic [2:0] offer_sq_in,
-    input logic [NQ-1:0][1:0] fhead_in,
     input logic [191:0] payload_in,
     input logic ftl_cmd_ready_in,
     input logic ftl_cpl_in,
@@ -131,6 +130,7 @@ module unv_cmd_request_props
   assign ctrl.shutdown = 1'b0;
   assign ctrl.dma_busy = 1'b0;
   assign ctrl.fetch_cfs = 1'b0;
+  assign sqe.pending = 1'b0;
   assign fwcfg.arb_burst = '0;
   assign fwcfg.arb_lpw = '0;
   assign fwcfg.arb_mpw = '0;
@@ -186,8 +186,7 @@ module unv_cmd_request_props
   assign ing.open_chunk = '0;
 
   // QUEUES
-  // SQ s has 2 to 4 entries. The fetch head is any slot of the SQ, since the command unit
-  // reads it only for fused pairs, which this host never writes.
+  // SQ s has 2 to 4 entries. The command unit does not read the fetch head.
   logic [NQ-1:0][QSZ_W-1:0] tail;
   logic [NQ-1:0][QSZ_W-1:0] head;
   logic [NQ-1:0][3:0][1:0] slot_kind;
@@ -199,7 +198,7 @@ module unv_cmd_request_props
       qstate.sq_size[q] = QSZ_W'(1 + q % 3);
       qstate.sq_cqid[q] = QID_W'((q == 2) ? 1 : q);
       qstate.sq_prio[q] = '0;
-      qstate.sq_fhead[q] = (QSZ_W'(fhead_in[q]) <= qstate.sq_size[q]) ? QSZ_W'(fhead_in[q]) : '0;
+      qstate.sq_fhead[q] = '0;
       qstate.cq_valid[q] = 1'b1;
       qstate.cq_head[q] = '0;
       qstate.cq_size[q] = QSZ_W'(1 + q % 2);
@@ -425,7 +424,7 @@ module unv_cmd_request_props
       assume (!rst_n);
     end
     if (QUIET) begin
-      assume (payload_in == '0 && ftl_status_in == '0 && fw_status_in == '0 && fhead_in == '0);
+      assume (payload_in == '0 && ftl_status_in == '0 && fw_status_in == '0);
     end
   end
 

@@ -80,7 +80,13 @@ bind unv_cmd unv_cmd_chk #(
     .gate_pending(u_gate.sent_pending),
     .gate_pending_ctx(u_gate.sent_pending_addr),
     .fwxfer_busy(u_data.fwxfer_busy),
-    .fw_release(u_gate.fw_in_take)
+    .fw_release(u_gate.fw_in_take),
+    .shutdown(ctrl.shutdown),
+    .sqe_pending(sqe.pending),
+    .new_ctx_valid(alloc_valid),
+    .new_ctx(alloc_ctx),
+    .new_ctx_uncounted(alloc_uncounted),
+    .flush_take(u_decode.flush_take)
 );
 
 bind unv_cmd_order unv_cmd_order_chk order_chk (

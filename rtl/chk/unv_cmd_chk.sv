@@ -72,6 +72,8 @@ module unv_cmd_chk
     input logic                     fwxfer_ready,
     input logic                     fwcpl_valid,
     input logic                     fwcpl_ready,
+    input logic                     shutdown,
+    input logic                     sqe_pending,        // SQEs granted and not yet delivered
 
     // Internal state
     input logic [     FreeCountW-1:0] free_stored,
@@ -79,7 +81,7 @@ module unv_cmd_chk
     input logic [      NumChunks-1:0] ch_held,
     input logic [      NumChunks-1:0] ch_read,
     input logic [      NumChunks-1:0] ch_landed,
-    input logic [          CTX_W-1:0] ch_ctx          [NumChunks],
+    input logic [          CTX_W-1:0] ch_ctx           [NumChunks],
     input logic [          NLB_W-1:0] egr_first_blk,
     input logic                       release_take,
     input logic [        CHUNK_W-1:0] release_chunk,
@@ -89,7 +91,11 @@ module unv_cmd_chk
     input logic                       gate_pending,
     input logic [$clog2(NUM_CTX)-1:0] gate_pending_ctx,
     input logic                       fwxfer_busy,
-    input logic                       fw_release
+    input logic                       fw_release,
+    input logic                       new_ctx_valid,
+    input logic [          CTX_W-1:0] new_ctx,
+    input logic                       new_ctx_uncounted,
+    input logic                       flush_take
 );
 
   logic active;
@@ -301,6 +307,49 @@ module unv_cmd_chk
   a_fwcpl_after_xfer :
   assert property (@(posedge clk) disable iff (!active) fw_release |-> !fwxfer_busy)
   else $error("firmware completion released while a transfer is open");
+
+  // SHUTDOWN FLUSH
+  // Every SQE taken from fetch is owed until its command asks for its completion, except an
+  // Asynchronous Event Request, which leaves the count when it is allocated.
+  localparam int unsigned OwedW = $clog2(NUM_CTX + 1) + 1;
+
+  logic [NUM_CTX-1:0] aer_held;
+  logic [  OwedW-1:0] owed;
+  logic               sqe_take;
+  logic               owed_done;
+  logic               aer_alloc;
+
+  assign sqe_take  = sqe_valid && sqe_ready;
+  assign aer_alloc = new_ctx_valid && new_ctx_uncounted;
+  assign owed_done = cplreq_valid && cplreq_ready && !aer_held[cplreq_ctx[$clog2(NUM_CTX)-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      owed <= '0;
+      aer_held <= '0;
+    end else begin
+      owed <= owed + OwedW'(sqe_take) - OwedW'(aer_alloc) - OwedW'(owed_done);
+      if (cplreq_valid && cplreq_ready) begin
+        aer_held[cplreq_ctx[$clog2(NUM_CTX)-1:0]] <= 1'b0;
+      end
+      if (aer_alloc) begin
+        aer_held[new_ctx[$clog2(NUM_CTX)-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!active)
+      owed + OwedW'(sqe_take) >= OwedW'(aer_alloc) + OwedW'(owed_done))
+  else $error("more commands finished than SQEs were taken");
+
+  a_flush_after_commands :
+  assert property (@(posedge clk) disable iff (!active) flush_take |-> shutdown && owed == '0)
+  else $error("shutdown flush taken with %0d commands unfinished", owed);
+
+  a_flush_after_fetch :
+  assert property (@(posedge clk) disable iff (!active) flush_take |-> !sqe_pending)
+  else $error("shutdown flush taken while SQEs granted before the shutdown are undelivered");
 
   // COVERAGE
   c_abandon :

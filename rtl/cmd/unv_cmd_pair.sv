@@ -12,11 +12,10 @@ module unv_cmd_pair
     input logic          shutdown,
     input logic          fetch_cfs, // an SQE read failed, its burst is never delivered
 
-    // SQEs fetched and not yet taken from the intake, which a shutdown still delivers
-    input logic [NQ-1:0][QSZ_W-1:0] sq_fhead,
-    input logic [NQ-1:0][QSZ_W-1:0] sq_head,
-    input logic [   1:0]            queued_valid,
-    input logic [   1:0][QID_W-1:0] queued_sqid,
+    // SQEs granted and not yet taken from the intake, which a shutdown still delivers
+    input logic                  fetch_pending,
+    input logic [1:0]            queued_valid,
+    input logic [1:0][QID_W-1:0] queued_sqid,
 
     // Lookup by the SQ of the intake head
     input  logic     [      QID_W-1:0] lookup_sqid,
@@ -49,7 +48,7 @@ module unv_cmd_pair
 );
 
   localparam int unsigned IndexW = $clog2(PAIR_ENTRIES);
-  localparam int unsigned SettleCycles = 64;  // grants taken before the shutdown reach fhead
+  localparam int unsigned SettleCycles = 64;  // least wait from the shutdown to a drop
 
   logic [PAIR_ENTRIES-1:0] valid;
   logic [PAIR_ENTRIES-1:0][QID_W-1:0] sqid;
@@ -75,15 +74,11 @@ module unv_cmd_pair
 
   logic [SettleW-1:0] settle;
   logic shutdown_settled;
-  logic [NQ-1:0] undelivered;
-  logic fetched_any;
   logic fetch_failed;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       settle <= '0;
-      undelivered <= '0;
-      fetched_any <= 1'b0;
       fetch_failed <= 1'b0;
     end else begin
       if (!shutdown) begin
@@ -91,21 +86,16 @@ module unv_cmd_pair
       end else if (!shutdown_settled) begin
         settle <= settle + SettleW'(1);
       end
-      for (int q = 0; q < NQ; q++) begin
-        undelivered[q] <= (sq_fhead[q] != sq_head[q]);
-      end
-      fetched_any  <= |undelivered;
       fetch_failed <= fetch_cfs;
     end
   end
 
   assign shutdown_settled = (settle == SettleW'(SettleCycles));
 
-  // A first half still waits at shutdown while any SQE fetched before it is undelivered. The
-  // check covers every SQ, because a fetch held back by a full landing buffer has not yet
-  // moved its own SQ's fetch head. After an SQE read error the failed burst stays undelivered
-  // for good, so the counts are ignored and the first half is dropped once the shutdown has
-  // settled. The controller needs a reset anyway.
+  // A first half still waits at shutdown while any SQE granted before it is undelivered, in
+  // any SQ, because its second half may be in any burst still being read. After an SQE read
+  // error the first half is dropped once the shutdown has settled, without waiting for the
+  // other bursts. The controller needs a reset anyway.
   always_comb begin
     for (int e = 0; e < PAIR_ENTRIES; e++) begin
       queued[e] = (queued_valid[0] && queued_sqid[0] == sqid[e])
@@ -120,8 +110,8 @@ module unv_cmd_pair
     end else begin
       for (int e = 0; e < PAIR_ENTRIES; e++) begin
         deleted[e] <= !valid_pad[sqid[e]];
-        drop_ready[e] <= !valid_pad[sqid[e]] || (shutdown_settled && !queued[e]
-            && (fetch_failed || (!fetched_any && !(|undelivered))));
+        drop_ready[e] <= !valid_pad[sqid[e]]
+            || (shutdown_settled && !queued[e] && (fetch_failed || !fetch_pending));
       end
     end
   end

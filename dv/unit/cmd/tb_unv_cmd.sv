@@ -143,6 +143,7 @@ module tb_unv_cmd #(
   bit trace;
   int clear_at;  // cycle of a controller reset in mid-traffic, 0 for none
   int wr_quota;  // write quota firmware gives, which sets a command's share of write chunks
+  int shutdown_fetch;  // SQEs of a fetch still out when the shutdown comes, 0 for none
   int lost = 0;
   cmd_t cmds[$];
   int send_next = 0;
@@ -256,6 +257,11 @@ module tb_unv_cmd #(
 
   // Shutdown
   bit shutdown_phase = 0;
+  bit fetch_held = 0;  // the last SQEs are granted and on their way
+  int read_cycle;
+  int landed_cycle;
+  int deliver_cycle;
+  int shutdown_cycle;
   bit flush_seen = 0;
   bit flush_done_seen = 0;
   int flush_ctx;
@@ -447,6 +453,7 @@ module tb_unv_cmd #(
     if (!$value$plusargs("trace=%d", trace)) trace = 1'b0;
     if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
     if (!$value$plusargs("wr_quota=%d", wr_quota)) wr_quota = WriteChunks;
+    if (!$value$plusargs("shutdown_fetch=%d", shutdown_fetch)) shutdown_fetch = 0;
     void'($urandom(seed));
     for (int i = 0; i < num_cmds; i++) begin
       cmds.push_back(make_cmd(i));
@@ -461,6 +468,20 @@ module tb_unv_cmd #(
             reference(cmds[i]);
           end
           break;
+        end
+      end
+    end
+    // The unit must go idle before the held fetch, so no first half waits for a held SQE
+    if (shutdown_fetch > 0) begin
+      for (int q = 1; q <= 4; q++) begin
+        for (int i = num_cmds - shutdown_fetch - 1; i >= 0; i--) begin
+          if (cmds[i].sqid == 8'(q)) begin
+            if (cmds[i].fuse != 0) begin
+              cmds[i].fuse = 2'b00;
+              reference(cmds[i]);
+            end
+            break;
+          end
         end
       end
     end
@@ -506,6 +527,7 @@ module tb_unv_cmd #(
     sqe.valid = 1'b0;
     sqe.sqid = '0;
     sqe.entry = '0;
+    sqe.pending = 1'b0;
     mbox.ready = 1'b0;
     fwcpl.valid = 1'b0;
     fwcpl.ctx = '0;
@@ -589,6 +611,30 @@ module tb_unv_cmd #(
   bit ftl_cpl_taken;
   bit blk_taken;
 
+  // HELD FETCH
+  // The last SQEs are granted once the unit is idle. The read address follows after up to 20
+  // cycles, the read is out 20 to 300 cycles (host reads busy), and the SQEs are delivered 3
+  // to 40 cycles after its last beat. The shutdown comes at any cycle from the grant until
+  // delivery starts, so the flush must wait for commands the unit has not yet seen.
+  task automatic held_fetch();
+    if (!fetch_held && send_next == num_cmds - shutdown_fetch && !sqe.valid
+        && completed == send_next) begin
+      fetch_held = 1'b1;
+      read_cycle = cycle + 1 + int'($urandom % 20);
+      landed_cycle = read_cycle + 20 + int'($urandom % 281);
+      deliver_cycle = landed_cycle + 3 + int'($urandom % 38);
+      shutdown_cycle = cycle + int'($urandom % (deliver_cycle - cycle));
+      $display("cycle %0d: fetch of %0d SQEs granted, read %0d to %0d, delivery %0d, shutdown %0d",
+               cycle, shutdown_fetch, read_cycle, landed_cycle, deliver_cycle, shutdown_cycle);
+    end
+    sqe.pending = fetch_held && send_next < num_cmds;
+    ctrl.dma_busy = fetch_held && cycle >= read_cycle && cycle < landed_cycle;
+    if (fetch_held && cycle == shutdown_cycle) begin
+      shutdown_phase = 1'b1;
+      ctrl.shutdown  = 1'b1;
+    end
+  endtask
+
   task automatic drive();
     // Transfers judged last cycle took place at the rising edge in between
     if (sqe_taken) sqe.valid = 1'b0;
@@ -602,8 +648,12 @@ module tb_unv_cmd #(
     ftl_cpl_taken = 1'b0;
     blk_taken = 1'b0;
 
+    if (shutdown_fetch > 0) held_fetch();
+
     // SQE source, holding valid until taken
-    if (!sqe.valid && send_next < num_cmds && credits > 0 && chance(70)) begin
+    if (!sqe.valid && send_next < num_cmds && credits > 0 && chance(70)
+        && (shutdown_fetch == 0 || send_next < num_cmds - shutdown_fetch
+            || (fetch_held && cycle >= deliver_cycle))) begin
       cmd_t c;
       unv_sqe_t e;
       c = cmds[send_next];
@@ -627,7 +677,7 @@ module tb_unv_cmd #(
       sqe.entry = e;
     end
 
-    // Shutdown once every command has completed
+    // Shutdown once every command has completed, unless a held fetch brings it earlier
     if (completed == num_cmds && send_next == num_cmds && !shutdown_phase) begin
       shutdown_phase = 1'b1;
       ctrl.shutdown  = 1'b1;
@@ -982,10 +1032,16 @@ module tb_unv_cmd #(
     cmd_t c;
     int   tag;
     tag = int'(ftl_cmd_tag);
+    if (fetch_held && cycle < deliver_cycle) begin
+      fail("FTL command while the unit waits for SQEs fetched before the shutdown");
+    end
     if (shutdown_phase && ftl_cmd_nsid == 32'hFFFF_FFFF && ftl_cmd_opc == FTL_FLUSH
         && expect_ftl.size() == 0) begin
       ftl_cpl_t f;
       if (flush_seen) fail("second shutdown flush");
+      if (completed != num_cmds) begin
+        fail($sformatf("shutdown flush with %0d of %0d commands completed", completed, num_cmds));
+      end
       if (ctx_cmd.exists(tag)) fail("shutdown flush on a context in use");
       flush_seen = 1'b1;
       flush_ctx = tag;

@@ -14,8 +14,7 @@ module tb_unv_cmd_pair;
   logic [NumQ-1:0] sq_valid;
   logic shutdown;
   logic fetch_cfs;
-  logic [NumQ-1:0][QSZ_W-1:0] sq_fhead;
-  logic [NumQ-1:0][QSZ_W-1:0] sq_head;
+  logic fetch_pending;
   logic [1:0] queued_valid;
   logic [1:0][QID_W-1:0] queued_sqid;
   logic [QID_W-1:0] lookup_sqid;
@@ -43,8 +42,7 @@ module tb_unv_cmd_pair;
       .sq_valid    (sq_valid),
       .shutdown    (shutdown),
       .fetch_cfs   (fetch_cfs),
-      .sq_fhead    (sq_fhead),
-      .sq_head     (sq_head),
+      .fetch_pending(fetch_pending),
       .queued_valid(queued_valid),
       .queued_sqid (queued_sqid),
       .lookup_sqid (lookup_sqid),
@@ -119,8 +117,7 @@ module tb_unv_cmd_pair;
     @(negedge clk);
     clear = 1'b0;
     sq_valid = '1;
-    sq_fhead = '0;
-    sq_head = '0;
+    fetch_pending = 1'b0;
     queued_valid = '0;
   endtask
 
@@ -131,8 +128,7 @@ module tb_unv_cmd_pair;
     {clear, shutdown, fetch_cfs, take, park} = '0;
     {park_sqid, park_ctx, lookup_sqid, queued_sqid} = '0;
     sq_valid = '1;
-    sq_fhead = '0;
-    sq_head = '0;
+    fetch_pending = 1'b0;
     queued_valid = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -147,17 +143,17 @@ module tb_unv_cmd_pair;
     check(waited >= Settle && waited <= Settle + 6,
           $sformatf("first half dropped %0d cycles into the shutdown", waited));
 
-    // Its second half still in the landing buffer: the first half waits for it and pairs
+    // Its second half still being fetched: the first half waits for it and pairs. The flag
+    // falls in the cycle the SQE reaches the intake, a cycle earlier than the fetch unit's.
     restart();
     park_first(3, 6);
-    sq_fhead[3] = 16'd4;
-    sq_head[3] = 16'd3;
+    fetch_pending = 1'b1;
     shutdown = 1'b1;
     repeat (300) begin
-      #1 check(!drop, "first half dropped while its SQ held a fetched SQE");
+      #1 check(!drop, "first half dropped while an SQE was still being fetched");
       @(negedge clk);
     end
-    sq_head[3] = 16'd4;
+    fetch_pending = 1'b0;
     queued_valid = 2'b01;
     queued_sqid[0] = QID_W'(3);
     repeat (20) begin
@@ -172,18 +168,16 @@ module tb_unv_cmd_pair;
     queued_valid = '0;
     #1 check(!busy, "the paired entry is still held");
 
-    // Another SQ's fetched SQEs also hold the drop, since a fetch of this SQ may wait behind
-    // them
+    // SQEs still being fetched hold the drop even when they turn out to be of other SQs
     restart();
     park_first(4, 7);
-    sq_fhead[6] = 16'd9;
-    sq_head[6] = 16'd2;
+    fetch_pending = 1'b1;
     shutdown = 1'b1;
     repeat (200) begin
-      #1 check(!drop, "first half dropped while another SQ held fetched SQEs");
+      #1 check(!drop, "first half dropped while SQEs were still being fetched");
       @(negedge clk);
     end
-    sq_head[6] = 16'd9;
+    fetch_pending = 1'b0;
     drop_after(4, 20, waited);
     check(waited >= 0, "first half not dropped once every fetched SQE was delivered");
 
@@ -191,10 +185,7 @@ module tb_unv_cmd_pair;
     // half still waits, and with one it drops once the shutdown has settled
     restart();
     park_first(7, 9);
-    sq_fhead[7] = 16'd6;
-    sq_head[7] = 16'd5;
-    sq_fhead[2] = 16'd3;
-    sq_head[2] = 16'd1;
+    fetch_pending = 1'b1;
     fetch_cfs = 1'b1;
     repeat (100) begin
       #1 check(!drop, "first half dropped after a read error without a shutdown");
