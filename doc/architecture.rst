@@ -118,7 +118,9 @@ partners:
    * - ``unv_sqe_if``
      - fetch to cmd
      - SQEs in SQ order. ``ctx_free`` pulses once for every context returned to the free
-       list, and fetch passes it on to the arbiter's context count.
+       list, and fetch passes it on to the arbiter's context count. ``pending`` (a flop) is
+       high while a grant may still be taken or a granted SQE is not yet delivered, and the
+       shutdown flush and the drop of a waiting first half wait for it.
    * - ``unv_mbox_if``, ``unv_fwcpl_if``, ``unv_fwxfer_if``
      - cmd and fw
      - Commands handed to firmware with their context, completions posted by firmware (the
@@ -309,6 +311,12 @@ unv_fetch
     select registered in the queue state stage.
   - The landing buffer, the tag table and in-order delivery are in ``unv_fetch_land``. The
     issue, base and output queues are the shared FIFO.
+  - ``pending`` is registered from the grant port's ready, the three pipeline stages, the
+    tag table holding a burst, the delivery stage and the output queue. Each of these takes
+    over in a cycle the one before it still covers, so the flag has no gap from a grant to
+    the delivery of its last SQE, and unv_cmd's intake covers the SQE from the cycle after
+    its delivery. A dropped burst leaves the tag table, so SQEs lost to a read error are not
+    waited for.
 
 unv_cmd
   Decode, issue, data and gate parts. Decode checks the namespace, the fields and the LBA
@@ -375,11 +383,10 @@ unv_cmd
   copied into a register and decoded from there in the following cycle, ahead of that SQE, so
   the two halves always pass decode back to back and the lookup by SQ stays off the decode
   path. A first half whose SQ is deleted, or that is still waiting when shutdown starts, is
-  injected the same way and completed with an error. At shutdown that waits until no SQ
-  has fetched SQEs left to deliver (fetch head against delivered head, every SQ, registered)
-  and 64 cycles have passed, so a second half already fetched still pairs. After an SQE read
-  error (``fetch_cfs``) it waits for the 64 cycles alone, because the failed burst is never
-  delivered and its SQ's delivered head stays behind its fetch head. The drop flags
+  injected the same way and completed with an error. At shutdown that waits until fetch's
+  ``pending`` is low, nothing of that SQ is in the intake and 64 cycles have passed, so a
+  second half granted before the shutdown still pairs. After an SQE read error
+  (``fetch_cfs``) it waits for the 64 cycles alone. The drop flags
   of the four entries are registered, which keeps the lookup by each entry's SQ ID off the
   injection choice.
 

@@ -506,17 +506,17 @@ controller treats the two alike. No fetch is granted from the third cycle after 
 beat that sets CC.SHN. A fetch granted before that still reads its SQEs. Its read address is
 offered by the 20th cycle after the beat while ARREADY stays high, and later by one cycle for
 every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to
-their CQE, fused pairs among them (see Fused Compare and Write). When every
-command has finished, the controller sends one FTL flush (NSID FFFFFFFFh, a context of its
-own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
+their CQE, fused pairs among them (see Fused Compare and Write), and so do the commands
+that such a read delivers. When every command has finished, the controller sends one FTL
+flush (NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
 not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
 a slot in a full CQ, because the host may have stopped serving that CQ. CC.EN written 0
 during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
 then reads 10b again if CC.SHN is still set.
 
-After an SQE read error (CSTS.CFS set) the SQEs of the failed read are never delivered, and
-the shutdown does not wait for them. A first half waiting for its second half is completed
-alone as described under Fused Compare and Write, and SHST reaches 10b as usual. CSTS.CFS
+After an SQE read error (CSTS.CFS set) the SQEs of the failed read and of later reads of its
+SQ are never delivered, and the shutdown does not wait for them. A first half waiting for its
+second half is completed alone as described under Fused Compare and Write, and SHST reaches 10b as usual. CSTS.CFS
 stays set, so the host must still reset the controller.
 
 Queues
