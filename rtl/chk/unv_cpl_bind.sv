@@ -39,5 +39,10 @@ bind unv_cpl unv_cpl_chk #(
     .step_hot(u_credit.first_hot),
     .step_valid(u_credit.pick_q),
     .step(u_credit.step_wraps ? u_credit.step_wrapped : u_credit.step_direct),
-    .step_size(u_credit.pick_size_q)
+    .step_size(u_credit.pick_size_q),
+    .cpl_take(cplreq.valid && cplreq.ready),
+    .park(s2_advance && s2_park),
+    .resume_take(s2_advance && s2_take && s2.resumed),
+    .beat_done(cqe_wr.beat_done),
+    .busy(cplreq.busy)
 );

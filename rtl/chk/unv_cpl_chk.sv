@@ -42,7 +42,12 @@ module unv_cpl_chk
     input logic [     NQ-1:0]            step_hot,        // CQ whose head is counted
     input logic                          step_valid,      // slots freed being worked out
     input logic [  QSZ_W-1:0]            step,
-    input logic [  QSZ_W-1:0]            step_size
+    input logic [  QSZ_W-1:0]            step_size,
+    input logic                          cpl_take,        // a completion request is taken
+    input logic                          park,            // a new completion joins a wait list
+    input logic                          resume_take,     // a resumed completion takes a slot
+    input logic                          beat_done,       // a CQE beat has left
+    input logic                          busy
 );
 
   logic active;
@@ -204,5 +209,22 @@ module unv_cpl_chk
   a_credit_in_ring :
   assert property (@(posedge clk) disable iff (!active) over == '0)
   else $error("credit above the CQ size, CQs %b", over);
+
+  // TAKEN COMPLETIONS
+  // Counted from the take until the CQE beat leaves, except while in a wait list
+  int unsigned owed;
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      owed <= 0;
+    end else begin
+      owed <= owed + (cpl_take ? 1 : 0) + (resume_take ? 1 : 0) - (park ? 1 : 0)
+          - (beat_done ? 1 : 0);
+    end
+  end
+
+  a_busy_covers :
+  assert property (@(posedge clk) disable iff (!active) owed != 0 |-> busy)
+  else $error("%0d taken completions without their CQE beat, not shown as busy", owed);
 
 endmodule

@@ -594,6 +594,7 @@ module unv_cpl
   base_t base_in;
   logic cqe_accept;
   logic [QID_W-1:0] cqe_sqid;
+  logic write_busy;
 
   assign base_in.page = cq_base.rsp_base[HADDR_W-1:12];
   assign base_in.upper_inc = cq_base.rsp_base[HADDR_W-1:20] + 1'b1;
@@ -629,8 +630,22 @@ module unv_cpl
       .irqev         (irqev),
       .cqe_sqid      (cqe_sqid),
       .done_valid    (cplreq.done_valid),
-      .done_ctx      (cplreq.done_ctx)
+      .done_ctx      (cplreq.done_ctx),
+      .busy          (write_busy)
   );
+
+  // TAKEN COMPLETIONS
+  // A completion counts from the cycle it is taken until its CQE beat has left, after which
+  // dma_busy holds until the write response. One in a wait list waits only for a slot in a
+  // full CQ and is not counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      cplreq.busy <= 1'b0;
+    end else begin
+      cplreq.busy <= (cplreq.valid && cplreq.ready) || !in_empty || s1_valid || s2_valid
+          || write_busy;
+    end
+  end
 
   // BASE CACHE FILL
   always_ff @(posedge clk) begin

@@ -41,10 +41,12 @@ module unv_cpl_write
 
     output logic [QID_W-1:0] cqe_sqid,    // SQ of the CQE on the port
     output logic             done_valid,
-    output logic [CTX_W-1:0] done_ctx
+    output logic [CTX_W-1:0] done_ctx,
+    output logic             busy         // a slot decision or CQE whose beat has not left
 );
 
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned BeatsW = 4;  // CQEs taken by dma whose beat has not left
   localparam int unsigned IrqDepth = 4;
   localparam logic [4:0] CqeBytes = 5'd16;
 
@@ -207,6 +209,20 @@ module unv_cpl_write
       done_ctx   <= CTX_W'(cqe_ctx);
     end
   end
+
+  // CQE BEATS STILL TO LEAVE
+  logic [BeatsW-1:0] beats_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      beats_owed <= '0;
+    end else begin
+      beats_owed <= beats_owed + BeatsW'(cqe_accept)
+          - BeatsW'(cqe_wr.beat_done && (beats_owed != '0));
+    end
+  end
+
+  assign busy = !out_empty || cqe_wr.valid || (beats_owed != '0);
 
   // INTERRUPT EVENTS
   irq_t irq_in;

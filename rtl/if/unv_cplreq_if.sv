@@ -9,7 +9,8 @@ interface unv_cplreq_if;
   logic        [CTX_W-1:0] done_ctx;
   logic                    pre_valid;  // pulse, a completion for this SQ will follow, a hint only
   logic        [QID_W-1:0] pre_sqid;
+  logic                    busy;  // a taken completion's CQE beat has not left, parked ones aside
 
-  modport cmd(output valid, req, pre_valid, pre_sqid, input ready, done_valid, done_ctx);
-  modport cpl(input valid, req, pre_valid, pre_sqid, output ready, done_valid, done_ctx);
+  modport cmd(output valid, req, pre_valid, pre_sqid, input ready, done_valid, done_ctx, busy);
+  modport cpl(input valid, req, pre_valid, pre_sqid, output ready, done_valid, done_ctx, busy);
 endinterface

@@ -228,6 +228,9 @@ module tb_unv_cpl;
     cqe_wr.ready <= !wr_hold && !clearing && chance(wr_ready_pct);
   end
 
+  // The CQE's single beat leaves the cycle after its write is taken
+  always @(posedge clk) cqe_wr.beat_done <= cqe_wr.valid && cqe_wr.ready;
+
   // DONE AND INTERRUPT CHECKERS
   always @(posedge clk) begin
     if (cplreq.done_valid) begin
@@ -535,7 +538,6 @@ module tb_unv_cpl;
     cq_base.rsp_base = '0;
     cq_base.req_ready = 1'b0;
     cqe_wr.ready = 1'b0;
-    cqe_wr.beat_done = 1'b0;
     irqev.ready = 1'b0;
 
     // Reset, then a soft clear as the sequencer gives after reset
