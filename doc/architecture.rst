@@ -202,7 +202,10 @@ partners:
      - Completions released by the gate. ``done_valid`` pulses when the CQE write is in the
        ordered write queue, and the context is freed then. ``pre_valid`` with ``pre_sqid``
        is a hint, taken from the read register of the gate's SQ table, that a completion for
-       that SQ will follow. It may be dropped.
+       that SQ will follow. It may be dropped. ``busy`` (a flop of cpl) is high from the take
+       of a completion until its CQE beat has left, and ``dma_busy`` holds from there until
+       the write response. A completion in a CQ's wait list is not counted, and the shutdown
+       flush waits for ``busy`` low.
    * - ``unv_hwr_if``
      - cpl, irq to dma
      - Single-beat writes accepted into the ordered write queue behind every data write

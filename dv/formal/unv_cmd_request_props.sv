@@ -131,6 +131,7 @@ module unv_cmd_request_props
   assign ctrl.dma_busy = 1'b0;
   assign ctrl.fetch_cfs = 1'b0;
   assign sqe.pending = 1'b0;
+  assign cplreq.busy = 1'b0;
   assign fwcfg.arb_burst = '0;
   assign fwcfg.arb_lpw = '0;
   assign fwcfg.arb_mpw = '0;

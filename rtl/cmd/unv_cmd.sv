@@ -145,7 +145,7 @@ module unv_cmd
       .quiesce            (ctrl.quiesce),
       .shutdown           (ctrl.shutdown),
       .fetch_cfs          (ctrl.fetch_cfs),
-      .cmd_busy           (ctrl.cmd_busy || ctrl.dma_busy || sqe.pending),
+      .cmd_busy           (ctrl.cmd_busy || ctrl.dma_busy || sqe.pending || cplreq.busy),
       .mdts               (fwcfg.mdts),
       .ns                 (fwcfg.ns),
       .sq_valid           (qstate.sq_valid),

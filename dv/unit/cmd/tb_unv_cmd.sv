@@ -258,6 +258,7 @@ module tb_unv_cmd #(
   // Shutdown
   bit shutdown_phase = 0;
   bit fetch_held = 0;  // the last SQEs are granted and on their way
+  int cqe_last = 0;  // last cycle a CQE write taken by cpl is still on its way
   int read_cycle;
   int landed_cycle;
   int deliver_cycle;
@@ -571,6 +572,7 @@ module tb_unv_cmd #(
     cplreq.ready = 1'b0;
     cplreq.done_valid = 1'b0;
     cplreq.done_ctx = '0;
+    cplreq.busy = 1'b0;
     ftl_cmd_ready = 1'b0;
     ftl_cpl_valid = 1'b0;
     ftl_cpl_tag = '0;
@@ -682,6 +684,9 @@ module tb_unv_cmd #(
       shutdown_phase = 1'b1;
       ctrl.shutdown  = 1'b1;
     end
+
+    // Completion unit busy while a taken completion's CQE write is on its way
+    cplreq.busy = cycle <= cqe_last;
 
     ftl_cmd_ready = chance(70);
     mbox.ready = chance(50);
@@ -1042,6 +1047,7 @@ module tb_unv_cmd #(
       if (completed != num_cmds) begin
         fail($sformatf("shutdown flush with %0d of %0d commands completed", completed, num_cmds));
       end
+      if (cycle <= cqe_last) fail("shutdown flush before the last CQE write left");
       if (ctx_cmd.exists(tag)) fail("shutdown flush on a context in use");
       flush_seen = 1'b1;
       flush_ctx = tag;
@@ -1291,6 +1297,7 @@ module tb_unv_cmd #(
   task automatic completion();
     int tag;
     int id;
+    int written;
     done_t d;
     tag = int'(cplreq.req.ctx);
     if (!cid_cmd.exists(int'(cplreq.req.cid))) begin
@@ -1346,6 +1353,8 @@ module tb_unv_cmd #(
     d.due = cycle + 1 + int'($urandom % 10);
     d.ctx = cplreq.req.ctx;
     cpl_done_q.push_back(d);
+    written = cycle + 2 + int'($urandom % 20);
+    if (written > cqe_last) cqe_last = written;
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -1354,6 +1363,8 @@ module tb_unv_cmd #(
   // clear is offered in the cycle the clear falls.
   task automatic controller_reset();
     sqe.valid = 1'b0;
+    cplreq.busy = 1'b0;
+    cqe_last = 0;
     fwxfer.valid = 1'b0;
     fwcpl.valid = 1'b0;
     ing.blk_valid = 1'b0;
