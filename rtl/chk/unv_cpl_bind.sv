@@ -44,5 +44,6 @@ bind unv_cpl unv_cpl_chk #(
     .park(s2_advance && s2_park),
     .resume_take(s2_advance && s2_take && s2.resumed),
     .beat_done(cqe_wr.beat_done),
-    .busy(cplreq.busy)
+    .busy(cplreq.busy),
+    .beats_owed(u_write.beats_owed)
 );

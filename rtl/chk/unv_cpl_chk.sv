@@ -47,7 +47,8 @@ module unv_cpl_chk
     input logic                          park,            // a new completion joins a wait list
     input logic                          resume_take,     // a resumed completion takes a slot
     input logic                          beat_done,       // a CQE beat has left
-    input logic                          busy
+    input logic                          busy,
+    input logic [        3:0]            beats_owed       // CQEs dma took whose beat is owed
 );
 
   logic active;
@@ -226,5 +227,9 @@ module unv_cpl_chk
   a_busy_covers :
   assert property (@(posedge clk) disable iff (!active) owed != 0 |-> busy)
   else $error("%0d taken completions without their CQE beat, not shown as busy", owed);
+
+  a_beats_owed_room :
+  assert property (@(posedge clk) disable iff (!active) cqe_valid && cqe_ready |-> beats_owed != '1)
+  else $error("more CQEs taken by dma without their beat than the count holds");
 
 endmodule
