@@ -83,7 +83,13 @@ bind unv_cmd unv_cmd_chk #(
     .fw_release(u_gate.fw_in_take),
     .walk_end_valid(xreq.end_valid),
     .walk_end_ctx(xreq.end_ctx),
-    .list_wait(xreq.list_wait)
+    .list_wait(xreq.list_wait),
+    .shutdown(ctrl.shutdown),
+    .sqe_pending(sqe.pending),
+    .new_ctx_valid(alloc_valid),
+    .new_ctx(alloc_ctx),
+    .new_ctx_uncounted(alloc_uncounted),
+    .flush_take(u_decode.flush_take)
 );
 
 bind unv_cmd_order unv_cmd_order_chk order_chk (
