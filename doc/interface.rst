@@ -513,16 +513,18 @@ CC.SHN set to 01b (normal) or 10b (abrupt) sets CSTS.SHST to 01b and stops new f
 controller treats the two alike. No fetch is granted from the third cycle after the BAR0 data
 beat that sets CC.SHN. A fetch granted before that still reads its SQEs. Its read address is
 offered by the 20th cycle after the beat while ARREADY stays high, and later by one cycle for
-every cycle ARREADY is low. No other SQE read address is offered during the shutdown. Commands already fetched run to
-their CQE, fused pairs among them (see Fused Compare and Write), and so do the commands
-that such a read delivers. When every command has finished, the controller sends one FTL
-flush (NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL completes it. Commands that the shutdown does
-not wait for: Asynchronous Event Requests held by firmware, and completions waiting only for
-a slot in a full CQ, because the host may have stopped serving that CQ. A command has
-finished once its completion has been released to the CQE path, so SHST can read 10b before
-the host has accepted the write of the last CQE. CC.EN written 0
-during a shutdown runs the reset drain described above. SHST returns to 00b at its end, and
-then reads 10b again if CC.SHN is still set. CC.SHN written 00b leaves SHST unchanged.
+every cycle ARREADY is low. No other SQE read address is offered during the shutdown.
+Commands already fetched run to their CQE, fused pairs among them (see Fused Compare and
+Write), and so do the commands that such a read delivers.
+
+A command has finished once the write response of its CQE has been taken. When every command
+has finished and no host read or write is outstanding, the controller sends one FTL flush
+(NSID FFFFFFFFh, a context of its own, no CQE) and sets SHST to 10b when the FTL completes
+it, so SHST reads 10b only after every CQE write of the shutdown has been answered. Commands that the shutdown does not wait for are Asynchronous
+Event Requests held by firmware and completions waiting only for a slot in a full CQ, because
+the host may have stopped serving that CQ. CC.EN written 0 during a shutdown runs the reset
+drain described above. SHST returns to 00b at its end, and then reads 10b again if CC.SHN is
+still set. CC.SHN written 00b leaves SHST unchanged.
 
 After an SQE read error (CSTS.CFS set) the SQEs of the failed read and of later reads of its
 SQ are never delivered, and the shutdown does not wait for them. A first half waiting for its
