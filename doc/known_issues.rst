@@ -220,6 +220,27 @@ Performance
   base read. A completion resumed from a wait list takes two more cycles for the pick.
 - The egress reference tag's upper increment is made a cycle ahead (asserted by
   ``a_reftag_upper_current``). Its effect on egress is not measured.
+- unv_cmd's gate holds every completion while any list or segment read, of any context,
+  waits before AR. That is three cycles a read when AR takes it at once, and longer while
+  ARREADY is low or a fetch goes first. Not measured.
+- A firmware transfer that does not start at the same or the next 4 KiB as the one before
+  walks again from DPTR: one chain read per earlier list page under PRP, and every segment
+  before the offset read again under SGL. Not measured.
+- Under the throughput tests' steady load (16 Reads and 16 Writes of 128 KiB kept in flight,
+  every ready read's beats interleaved at random) all 15 write chunks are held in 99 % of
+  cycles and a write chunk lives about 2,180 cycles. Raising the write quota to 24 chunks
+  through BUF_QUOTA lowered ``tests/throughput_nopi`` to 15.35 GB/s, because reads stayed
+  out longer and the request ring filled. With extended LBA each piece of a joined host read
+  holds a read tag, about 2.4 per 512 B read, so the 128 tags cap reads out at about 63 and
+  the pool is empty in 61 to 67 % of cycles. RREADY is low in 8 to 13 % of cycles, not
+  located further (counters on a copy of the tree, seed 1).
+- A measurement outside this testbench, under the requirement's load with a host that
+  interleaves every ready read at random reported 11.1 to 13.8 GB/s host to controller,
+  below 13.5 GB/s, and 9 to 10 GB/s with whole bursts. The testbench's host under the same
+  stated load gives 16.10 to 16.87 GB/s with interleaved beats and 15.0 to 16.8 GB/s with
+  whole bursts, buffers at 64 B or 2 KiB offsets, or 8 and 24 commands a direction
+  (``tests/throughput_*``, seeds 1 to 4). What differs between the two hosts is not known,
+  so the miss is neither reproduced nor mended.
 
 Function
 ^^^^^^^^
@@ -243,10 +264,24 @@ Function
   failed against a context whose command may have completed. No test sends one.
 - A failed data read is told only to the SGL engine bound to its context. A request whose
   walk position was evicted, a PRP request waiting on its list read and a firmware transfer
-  still wait for their list or segment read after the command has failed.
-- A firmware transfer that is the first of its command and does not start at offset 0
-  reloads a walker position left by an earlier command on that context. Firmware in the
-  testbench starts every command's data at offset 0.
+  still wait for their list or segment read after the command has failed, though none of
+  them starts a list or segment read after the command's CQE.
+- SGL segments past the transfer are still read ahead until the command's CQE, as the
+  specification allows, so an SGL longer than its transfer costs host reads.
+- A firmware transfer under PRP reads only the chain entries of the list pages before its
+  offset, so a bad entry under an earlier page does not fail it. Under an SGL every
+  descriptor before the offset is decoded, so a bad one fails the transfer.
+- A firmware transfer under a PRP list whose offset lies past XFER_TOTAL waits for list
+  entries that never come and stays busy until a reset. Firmware must keep the offset below
+  XFER_TOTAL (Firmware commands). No test.
+- A change of a tag's pause want in the cycle the FTL takes that tag's message is seen a
+  cycle later, so that resume can follow the one pause loaded in that cycle. Not measured.
+- EVT_HWRITE_ERR carries only the low 32 bits of the address in EVT_DATA1. ERR_ADDR_HI holds
+  the upper word, and only for the last error.
+- A firmware completion post taken in the cycle before A (the abort acknowledge of a clear)
+  leaves CPL_RESULT reading accepted after the clear, and one taken in A reads rejected,
+  where the specification resets both to zero in A + 1. Seen in a probe run in the
+  simulator, not in a committed test.
 - A host write closed because the piece it waited for was dropped can end with a beat that
   has no byte strobes (legal AXI, not run at the top level).
 - After an SQE read error the lost commands stay in their CQ's and SQ's busy counts until
@@ -344,8 +379,21 @@ Verification
   model and ``tests/formal_cq_head_forward`` exercise them.
 - unv_dma holds BREADY low only when four write-error events wait, which only
   ``dma/dma_evt_slow`` reaches.
-- The command unit testbench ties ``ftl_rd_pause_ready`` high, so the pause unit is checked
-  only by the top-level tests and their checker.
+- The command unit testbench ties ``ftl_rd_pause_ready`` high. ``cmd/pause_order`` drives
+  the pause unit alone in directed cases only, so under random traffic it is checked only by
+  the top-level tests and their checker.
+- No checker follows a list or segment read from its grant to AR against its command's CQE
+  address. The rule rests on the command, translation and DMA checkers together and on the
+  host model's check, and the ``cmd_request`` proof ties ``list_wait`` low.
+- The fused first-half drop at shutdown waits for fetch's pending SQEs. Only the pair bench
+  checks that wait, and no test of it fails on the release 1.0 RTL, whose pair ports differ.
+- In the four-state simulator a firmware register without reset reads zero through the
+  firmware bus model, so only ``tests/fw_reset_random_start``, ``tests/fw_reset_all`` and
+  the Verilator runs can show a missing reset.
+- The test runner fails a run on any line matching ``%Error``, ``%Fatal``, ``ERROR``,
+  ``Error:`` or ``Assertion failed``, so a test message holding such a word fails the run.
+- No top-level test runs the reduced build (64 contexts). The translation unit bench runs 16
+  contexts, and no SGL unit test sends firmware transfer offsets.
 - ``tests/fused_lock_full`` and ``fused_lock_shared`` see the lock entries only through FTL
   issue order, and ``tests/fused_overlap`` cannot catch a missing write wait, because lock
   entries keep its pairs apart.
