@@ -237,10 +237,11 @@ Performance
 - A measurement outside this testbench, under the requirement's load with a host that
   interleaves every ready read at random reported 11.1 to 13.8 GB/s host to controller,
   below 13.5 GB/s, and 9 to 10 GB/s with whole bursts. The testbench's host under the same
-  stated load gives 16.10 to 16.87 GB/s with interleaved beats and 15.0 to 16.8 GB/s with
-  whole bursts, buffers at 64 B or 2 KiB offsets, or 8 and 24 commands a direction
-  (``tests/throughput_*``, seeds 1 to 4). What differs between the two hosts is not known,
-  so the miss is neither reproduced nor mended.
+  stated load, with interleaved beats, gives 15.34 to 16.78 GB/s host to controller on this
+  RTL with seed 1 (``tests/throughput_nopi``, ``_pi_separate``, ``_pi_extended``). On the
+  release 1.0 RTL it gave 16.10 to 16.87 GB/s with seeds 1 to 4, and 15.0 to 16.8 GB/s with
+  whole bursts, buffers at 64 B or 2 KiB offsets, or 8 and 24 commands a direction. What
+  differs between the two hosts is not known, so the miss is neither reproduced nor mended.
 
 Function
 ^^^^^^^^
