@@ -53,14 +53,9 @@ Missed targets
      - bound
      - best figure
      - measured by
-   * - whole-design slack at full size against the bare 1,667 ps clock, every unit
-     - 0 ps
-     - every unit meets but unv_fetch, -25.2 ps from a landing beat's tag to the tag table
-       (``u_deliver.beat_tag`` to ``tags``), on the release RTL
-     - ``make synth``
    * - whole-design slack at full size with 10 % of the period held back, every unit
      - 0 ps
-     - unv_regs, unv_buf and unv_fw meet it, the other nine miss by 9.6 to 192.2 ps (table
+     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 7.9 to 153.3 ps (table
        below)
      - ``make synth``
    * - background reads beside small-descriptor writes
@@ -69,7 +64,7 @@ Missed targets
      - ``tests/sgl_small_descriptors_cross``
 
 Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the
-release RTL (commit eaafc1a), with the margin held back (add 167 ps for the bare clock):
+release RTL (commit 30fe9f2), with the margin held back (add 167 ps for the bare clock):
 
 .. list-table::
    :header-rows: 1
@@ -78,39 +73,39 @@ release RTL (commit eaafc1a), with the margin held back (add 167 ps for the bare
    * - unit
      - slack (ps)
      - worst path
-   * - unv_fetch
-     - -192.2
-     - a landing beat's tag to the tag table (``u_deliver.beat_tag`` to ``tags``)
    * - unv_dma
-     - -127.6
-     - the read splitter's first-piece flags to the read data link (``u_rd.acc_first`` to ``u_rd.u_data.read_link``)
+     - -153.3
+     - the read splitter's bytes left to the host address (``u_rd.cur_left`` to ``u_rd.cur_haddr``)
+   * - unv_fetch
+     - -147.7
+     - the issue queue's read pointer to the read address (``u_issue.read_ptr`` to ``rd.req_addr``)
    * - unv_xlat
-     - -123.0
-     - a PRP walker's head page to its error page (``g_engine[3].u_walk.head_page`` to ``err_page``)
+     - -124.7
+     - the command unit's request register to the dispatch register (``u_cmd/u_data.u_xreq.xreq_out`` to ``u_dispatch.disp_req``)
    * - unv_cpl
-     - -82.0
-     - the credit unit's hot SQ flags to the SQ busy counts (``u_credit.cqe_sq_hot_q`` to ``u_credit.busy``)
-   * - unv_arb
-     - -74.8
-     - the arbitration mode to the class pending flags (``wrr_mode`` to ``class_pending_q``)
-   * - unv_irq
-     - -59.4
-     - the mask write flag to the MSI-X table word (``mask_write_q`` to ``mx_word_q``)
-   * - unv_pi
-     - -51.1
-     - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
+     - -69.3
+     - the credit unit's hot step flags to the CQ balances (``u_credit.step_hot_q`` to ``u_credit.balance``)
    * - unv_cmd
-     - -26.0
-     - the range check's upper sum to the wait list's overlap compare (``u_decode.u_range.s3_sum_hi`` to ``u_decode.u_issue.u_wait.partial``)
+     - -64.3
+     - the chunk release flags to the walk end's context (``u_data.ch_release`` to ``u_gate.walk_end_ctx``)
+   * - unv_arb
+     - -27.6
+     - the normal room flag to the free context count (``room_normal_q`` to ``ctx_free``)
+   * - unv_pi
+     - -22.0
+     - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
    * - unv_doorbell
      - -9.6
      - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
+   * - unv_fw
+     - -7.9
+     - the bus read address to the read data (``u_bus.ar_addr`` to ``u_bus.read_data``)
 
 Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
 path elsewhere in the unit. The whole-design figure also moves between runs of units whose
-RTL did not change: a run with one change in unv_fetch alone gave unv_doorbell -81.2,
-unv_cmd -71.4 and unv_cpl -177.8 ps, against -9.6, -26.0 and -82.0 above (that change was
-not kept, since it did not improve unv_fetch). unv_cpl's credit unit, rebuilt to update per event, synthesized
+RTL did not change: on the release 1.0 RTL a run with one change in unv_fetch alone gave
+unv_doorbell -81.2, unv_cmd -71.4 and unv_cpl -177.8 ps, against -9.6, -26.0 and -82.0
+without it. unv_cpl's credit unit, rebuilt to update per event, synthesized
 alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against -313 ps with
 66,353 cells and 12,667 registers before (a synthesis of the module alone, no make target).
 
