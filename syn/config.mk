@@ -72,6 +72,8 @@ HOLD_SLACK_MARGIN_unv_cmd = 15
 # repair after global routing would not take the setup slack to mend it, so it is repaired
 # to 15 ps as well.
 HOLD_SLACK_MARGIN_unv_dma = 15
+# unv_fw ended 0.6 ps short at BC after repair to 5 ps, so it is repaired to 15 ps too.
+HOLD_SLACK_MARGIN_unv_fw = 15
 export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),5)
 
 # The repair after the clock tree stops adding hold buffers at a fifth of the cells (the
