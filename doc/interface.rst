@@ -1625,7 +1625,9 @@ handle it read. When the command moves data, firmware fills or reads the firmwar
 through the window and requests a transfer of up to 4 KiB at a 4 KiB aligned offset of the
 command's data, one transfer at a time. The completion is released to the CQ only after
 every transfer of that command has finished. XFER_TOTAL must hold the byte count of the
-command's whole data before XFER_CTRL is written. A handle whose generation is not the current
+command's whole data before XFER_CTRL is written, and every transfer must lie within it.
+Transfers may come in any order of offsets. A transfer past XFER_TOTAL under a PRP list
+stays busy until a reset. A handle whose generation is not the current
 one is rejected, counted and raised as ``EVT_STALE``.
 
 A firmware transfer walks the command's data pointer as the hardware would for its own

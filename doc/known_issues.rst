@@ -268,8 +268,9 @@ Function
   offset, so a bad entry under an earlier page does not fail it. Under an SGL every
   descriptor before the offset is decoded, so a bad one fails the transfer.
 - A firmware transfer under a PRP list whose offset lies past XFER_TOTAL waits for list
-  entries that never come and stays busy until a reset. Firmware must keep the offset below
-  XFER_TOTAL (Firmware commands). No test.
+  entries that never come and stays busy until a reset. The interface specification asks
+  firmware to keep every transfer within XFER_TOTAL (Firmware registers, Firmware commands).
+  No test.
 - A change of a tag's pause want in the cycle the FTL takes that tag's message is seen a
   cycle later, so that resume can follow the one pause loaded in that cycle. Not measured.
 - EVT_HWRITE_ERR carries only the low 32 bits of the address in EVT_DATA1. ERR_ADDR_HI holds
@@ -444,6 +445,8 @@ Flow
 - Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
   netlist), but a change in one unit changes the netlists of units whose RTL did not
   change, so every unit is laid out again from the release netlist.
-- CI took 1,470 s on an otherwise idle machine of 8 cores, set by the Verilator coverage
-  runs at ``-O0``, so a busy machine takes it past the half hour. An ``-O1`` build was too
-  slow to compile, and any change to a test group's list of names rebuilds every group.
+- CI took 2,212 s on the release RTL, over the half-hour aim, on a machine of 8 cores that
+  ran two unit layouts and the full-size synthesis beside it. It is set by the Verilator
+  coverage runs at ``-O0``. The release 1.0 RTL took 1,470 s on an otherwise idle machine,
+  and this RTL's time on an idle machine was not measured. An ``-O1`` build was too slow to
+  compile, and any change to a test group's list of names rebuilds every group.
