@@ -447,6 +447,21 @@ module tb_unv_cmd #(
     return ((fmt.pit == 2) ? c.eilbrt : c.slba[31:0]) + 32'(block);
   endfunction
 
+  // The last command of each SQ up to index last is made unfused
+  task automatic unfuse_last(int last);
+    for (int q = 1; q <= 4; q++) begin
+      for (int i = last; i >= 0; i--) begin
+        if (cmds[i].sqid == 8'(q)) begin
+          if (cmds[i].fuse != 0) begin
+            cmds[i].fuse = 2'b00;
+            reference(cmds[i]);
+          end
+          break;
+        end
+      end
+    end
+  endtask
+
   // MAIN CYCLE LOOP
   // Inputs are driven after the falling edge, and handshakes are judged 1 ns later, so every
   // transfer seen here takes effect at the next rising edge.
@@ -464,31 +479,9 @@ module tb_unv_cmd #(
       cid_cmd[i] = i;
     end
     // A first half needs a later SQE of its SQ to resolve it
-    for (int q = 1; q <= 4; q++) begin
-      for (int i = num_cmds - 1; i >= 0; i--) begin
-        if (cmds[i].sqid == 8'(q)) begin
-          if (cmds[i].fuse != 0) begin
-            cmds[i].fuse = 2'b00;
-            reference(cmds[i]);
-          end
-          break;
-        end
-      end
-    end
+    unfuse_last(num_cmds - 1);
     // The unit must go idle before the held fetch, so no first half waits for a held SQE
-    if (shutdown_fetch > 0) begin
-      for (int q = 1; q <= 4; q++) begin
-        for (int i = num_cmds - shutdown_fetch - 1; i >= 0; i--) begin
-          if (cmds[i].sqid == 8'(q)) begin
-            if (cmds[i].fuse != 0) begin
-              cmds[i].fuse = 2'b00;
-              reference(cmds[i]);
-            end
-            break;
-          end
-        end
-      end
-    end
+    if (shutdown_fetch > 0) unfuse_last(num_cmds - shutdown_fetch - 1);
     for (int i = 0; i < num_cmds; i++) begin
       if (cmds[i].kind == KIND_HW) expect_ftl.push_back(i);
       if (cmds[i].kind == KIND_FW) expect_mbox.push_back(i);
