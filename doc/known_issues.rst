@@ -305,6 +305,9 @@ Function
 Timing
 ^^^^^^
 
+- unv_dma_bresp keeps the whole 64-bit address of each write awaiting its response (64 at
+  full size) and of each of its 4 error events, so ERR_ADDR_HI can be read. That is 2,176
+  flops more than a 32-bit address, and the area is not measured on its own.
 - ``cqe_wr.ready`` of unv_dma is an AND of about seven of the unit's flops, two gate levels,
   kept to spare the CQE a cycle. It is the one unit ready that does not leave from a flop.
 - Per-queue logic is left in three units: unv_arb compares tail against fetch head for all
