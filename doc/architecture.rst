@@ -499,10 +499,10 @@ unv_xlat
   request's context reaches unv_cmd, and unv_cmd needs no report of waiting contexts.
   Firmware transfers take the same path.
 
-  Four PRP walker engines hold eight prefetched list entries each and one list tag each.
+  Eight PRP walker engines hold eight prefetched list entries each and one list tag each.
   Every list or segment read is sized a cycle before it is asked for, so no dispatch decision
   reaches a read grant, and no read starts while the controller drains for a reset.
-  Four SGL walker engines each run two descriptor walks, one for the data SGL and one for
+  Eight SGL walker engines each run two descriptor walks, one for the data SGL and one for
   a metadata SGL (PSDT 10b), with a list tag for each. A walk reads a segment ahead of use
   into a queue of decoded descriptors, sixteen for the data walk and eight for the metadata
   walk, at most one descriptor fewer than the queue a read, never past the segment's end or
@@ -572,6 +572,11 @@ unv_xlat
   metadata walk is not saved: after a reload it starts again at MPTR and skips to its
   place. A request that does not start where the walk stands restarts the walk from SGL1
   and skips forward. The skip's compares are registered.
+
+  A request whose context has lost its engine reloads the position and waits a host read
+  latency for its list or segment read, and it holds an engine meanwhile. The FTL may send
+  the read packets of many commands in turn, so the engine counts are sized for the stated
+  throughput load with packets alternating at random between 16 Reads beside 16 Writes.
 
   Each direction has a segment generator of its own, which emits one segment a cycle, and
   the two take turns a segment at a time into a two-entry queue in front of the port. A generator never waits on a segment read, since it cuts the request instead.

@@ -1063,7 +1063,7 @@ Host memory master
      - data reads, one ID a read tag
    * - ARID 80h to 9Fh
      - SQE fetches
-   * - ARID A0h to AFh
+   * - ARID A0h to BFh
      - PRP list and SGL segment reads
 
 Reads may return in any order and interleaved between IDs. Bursts are INCR with 32-byte

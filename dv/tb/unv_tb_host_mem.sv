@@ -145,7 +145,7 @@ module unv_tb_host_mem
       if (arvalid && arready) begin
         burst_t burst;
         check_burst("read", arid, araddr, arlen, arsize, arburst);
-        if (!(arid <= 8'hAF))
+        if (!(arid < ARID_LIST_BASE + LTAG_NUM))
           tb_fail($sformatf("host read ID %h outside the data, fetch and list ranges", arid));
         burst.id = arid;
         burst.addr = araddr;

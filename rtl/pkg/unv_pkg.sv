@@ -28,11 +28,11 @@ package unv_pkg;
   localparam int unsigned DTAG_W = 7;
   localparam int unsigned FTAG_NUM = 32;
   localparam int unsigned FTAG_W = 5;
-  localparam int unsigned LTAG_NUM = 16;
-  localparam int unsigned LTAG_W = 4;
+  localparam int unsigned LTAG_NUM = 32;
+  localparam int unsigned LTAG_W = 5;
   localparam logic [HID_W-1:0] ARID_DATA_BASE = 8'h00;  // 0x00 to 0x7F
   localparam logic [HID_W-1:0] ARID_FETCH_BASE = 8'h80;  // 0x80 to 0x9F
-  localparam logic [HID_W-1:0] ARID_LIST_BASE = 8'hA0;  // 0xA0 to 0xAF
+  localparam logic [HID_W-1:0] ARID_LIST_BASE = 8'hA0;  // 0xA0 to 0xBF
   localparam logic [HID_W-1:0] AWID_ORDERED = 8'h00;
 
   // BAR0 AXI4 SLAVE

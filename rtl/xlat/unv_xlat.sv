@@ -4,8 +4,9 @@ module unv_xlat
 #(
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
-    parameter int unsigned NUM_ENGINES = 4,  // PRP walkers
-    parameter int unsigned NUM_SGL_ENGINES = 4,  // SGL walkers, each with two list tags
+    parameter int unsigned NUM_ENGINES = 8,  // PRP walkers
+    parameter int unsigned NUM_SGL_ENGINES = 8,  // SGL walkers, each with two list tags
+    parameter int unsigned NUM_KEPT = 2,  // walkers of each kind kept for host reads
     parameter int unsigned NUM_PARKED = 4,  // requests waiting for their walker
     parameter int unsigned NUM_HELD = 32  // later requests of a context with one parked
 ) (
@@ -28,6 +29,13 @@ module unv_xlat
   localparam int unsigned SglW = (NumSgl > 1) ? $clog2(NumSgl) : 1;
   localparam int unsigned CtxIdxW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
   localparam int unsigned FrameW = HADDR_W - 12;
+
+  // Every walker's list tags must fit the list ARID range
+  initial begin
+    if (NumReq > LTAG_NUM) begin
+      $fatal(1, "unv_xlat needs %0d list tags, the ID range has %0d", NumReq, LTAG_NUM);
+    end
+  end
 
   // OWN CLEAR
   logic clear;
@@ -79,6 +87,8 @@ module unv_xlat
       .NUM_CTX    (NUM_CTX),
       .SGL_EN     (SGL_EN),
       .NUM_ENGINES(NumAll),
+      .NUM_PRP    (NUM_ENGINES),
+      .NUM_KEPT   (NUM_KEPT),
       .NUM_PARKED (NUM_PARKED),
       .NUM_HELD   (NUM_HELD)
   ) u_dispatch (

@@ -4,7 +4,9 @@ module unv_xlat_dispatch
 #(
     parameter int unsigned NUM_CTX = 1024,
     parameter bit SGL_EN = 1'b1,
-    parameter int unsigned NUM_ENGINES = 8,  // PRP walkers, then SGL walkers
+    parameter int unsigned NUM_ENGINES = 16,  // PRP walkers, then SGL walkers
+    parameter int unsigned NUM_PRP = 8,
+    parameter int unsigned NUM_KEPT = 2,  // engines of each kind kept for host reads
     parameter int unsigned NUM_PARKED = 4,
     parameter int unsigned NUM_HELD = 32,  // held requests, one for every buffer chunk
     localparam int unsigned EngineW = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
@@ -267,27 +269,41 @@ module unv_xlat_dispatch
     end
   end
 
-  // Free and evictable engines of each kind
-  logic [1:0] free_found;
-  logic [EngineW-1:0] free_engine[2];
-  logic [1:0] evict_found;
-  logic [EngineW-1:0] evict_engine[2];
+  // ENGINE POOLS
+  // The first NUM_KEPT engines of each kind (pool 0) take a new context only for a
+  // host-to-controller request, so Reads whose packets alternate, each reload waiting a host
+  // latency, cannot evict the walks of the Writes. A bound context uses its engine in either pool.
+  logic [NUM_ENGINES-1:0] engine_pool;
 
   always_comb begin
-    free_found  = '0;
-    evict_found = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      engine_pool[e] = engine_sgl[e] ? (e >= int'(NUM_PRP + NUM_KEPT)) : (e >= int'(NUM_KEPT));
+    end
+  end
+
+  // Free and evictable engines of each kind and pool
+  logic [1:0] free_found[2];
+  logic [EngineW-1:0] free_engine[2][2];
+  logic [1:0] evict_found[2];
+  logic [EngineW-1:0] evict_engine[2][2];
+
+  always_comb begin
     for (int k = 0; k < 2; k++) begin
-      free_engine[k]  = '0;
-      evict_engine[k] = '0;
+      free_found[k]  = '0;
+      evict_found[k] = '0;
+      for (int p = 0; p < 2; p++) begin
+        free_engine[k][p]  = '0;
+        evict_engine[k][p] = '0;
+      end
     end
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
       if (!engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
-        free_found[engine_sgl[e]]  = 1'b1;
-        free_engine[engine_sgl[e]] = EngineW'(e);
+        free_found[engine_sgl[e]][engine_pool[e]]  = 1'b1;
+        free_engine[engine_sgl[e]][engine_pool[e]] = EngineW'(e);
       end
       if (engine_bound[e] && !engine_taken[e] && !engine_pending[e] && !engine_stale[e]) begin
-        evict_found[engine_sgl[e]]  = 1'b1;
-        evict_engine[engine_sgl[e]] = EngineW'(e);
+        evict_found[engine_sgl[e]][engine_pool[e]]  = 1'b1;
+        evict_engine[engine_sgl[e]][engine_pool[e]] = EngineW'(e);
       end
     end
   end
@@ -334,7 +350,8 @@ module unv_xlat_dispatch
         cand_go[c] = !engine_taken[cand_hit_engine[c]] &&
             !(cand[c].first && engine_stale[cand_hit_engine[c]]);
       end else begin
-        cand_go[c] = free_found[kind] || evict_found[kind];
+        cand_go[c] = free_found[kind][1] || evict_found[kind][1] ||
+            ((cand[c].dir == DIR_H2C) && (free_found[kind][0] || evict_found[kind][0]));
       end
       cand_go[c] = cand_go[c] && cand_valid[c] && !blocked && !clear;
     end
@@ -348,6 +365,7 @@ module unv_xlat_dispatch
   logic target_reload;
   logic evict;
   logic [EngineW-1:0] evict_target;
+  logic kept;  // a host-to-controller request takes a kept engine
 
   always_comb begin
     dispatch = 1'b0;
@@ -359,13 +377,15 @@ module unv_xlat_dispatch
       end
     end
     req = cand[pick];
-    evict_target = evict_engine[req.layout.sgl];
+    kept = (req.dir == DIR_H2C) &&
+        (free_found[req.layout.sgl][0] || evict_found[req.layout.sgl][0]);
+    evict_target = evict_engine[req.layout.sgl][!kept];
     evict = 1'b0;
     target_reload = 1'b0;
     if (cand_hit[pick]) begin
       target = cand_hit_engine[pick];
-    end else if (free_found[req.layout.sgl]) begin
-      target = free_engine[req.layout.sgl];
+    end else if (free_found[req.layout.sgl][!kept]) begin
+      target = free_engine[req.layout.sgl][!kept];
       target_reload = !req.first;
     end else begin
       target = evict_target;

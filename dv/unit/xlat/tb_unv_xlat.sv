@@ -2,7 +2,7 @@
 module tb_unv_xlat;
   import unv_pkg::*;
 
-  localparam int unsigned NumCtx = 16;
+  localparam int unsigned NumCtx = 32;
   localparam longint PageMask = 64'hFFF;
 
   logic clk = 1'b0;
@@ -661,7 +661,7 @@ module tb_unv_xlat;
     // Random mixes over more contexts than walker engines
     for (int unsigned done = 0; done < num_commands;) begin
       int unsigned width;
-      width = rnd(1, 8);
+      width = rnd(1, 16);
       mix.delete();
       for (int unsigned k = 0; k < width; k++) begin
         command_t cmd;

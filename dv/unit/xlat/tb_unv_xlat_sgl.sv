@@ -2,7 +2,7 @@
 module tb_unv_xlat_sgl;
   import unv_pkg::*;
 
-  localparam int unsigned NumCtx = 16;
+  localparam int unsigned NumCtx = 32;
   localparam longint unsigned Discard = 64'hFFFF_FFFF_FFFF_FFFF;
 
   logic clk = 1'b0;

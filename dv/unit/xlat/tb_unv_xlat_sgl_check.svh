@@ -809,7 +809,7 @@
     // Random mixes of SGL and PRP commands over more contexts than walker engines
     for (int unsigned done = 0; done < num_commands;) begin
       int unsigned width;
-      width = rnd(1, 8);
+      width = rnd(1, 16);
       mix.delete();
       drain();
       for (int unsigned k = 0; k < width; k++) begin
