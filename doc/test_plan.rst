@@ -144,7 +144,8 @@ Top level
        Payloads and read requests are 512 B. The host answers a read 600 cycles after its
        address and a write 600 cycles after its last beat, and it interleaves the beats of
        all ready reads between IDs at random every beat. The FTL is always ready, with 10 to
-       50 cycles of media latency. PI type 1 with every check on 512 B + 8 B, in extended LBA
+       50 cycles of media latency. It sends each 4 KiB read packet for a Read chosen at
+       random among those whose data is ready, and completes out of order. PI type 1 with every check on 512 B + 8 B, in extended LBA
        or separate metadata, or no PI. Data bytes each way are counted over 40,000 cycles
        after 6,000 of warm-up, PI not counted, and each figure must reach 13.5 GB/s. The
        load must average at least 15.5 commands of each direction in flight over the
@@ -158,13 +159,14 @@ Top level
    * - throughput with walker load
      - ``throughput_sgl_pi_separate``, ``throughput_sgl_pi_extended``: 12 Reads and 12 Writes
        of 128 KiB submitted together on four SQs, with the host above but write responses
-       after 2 cycles, and the FTL answering after one cycle. PI type 1, each command
+       after 2 cycles, and the FTL answering after one cycle, with read packets and completions
+       in random order as above. PI type 1, each command
        described by an SGL of 4 KiB Data Block descriptors on page-aligned buffers, eight to
        a segment (32 descriptors in four segments with separate metadata at a contiguous
        MPTR, and a fifth segment for the last 2 KiB in extended LBA). ``throughput_prp_many``:
        the same host and FTL without PI on PRP lists, one read and one write on each of 16
        SQs, each replaced on its SQ as it completes, so 32 commands are in flight against
-       four PRP walkers. Same window, targets and request ratio as
+       eight PRP walkers. Same window, targets and request ratio as
        above, and each fails when a direction has run out of commands by the end of the
        window. They sit in ``dv/tests/unv_tb_xlat_tests.svh``.
    * - held segment reads

@@ -1038,7 +1038,8 @@ end
 
 // 128 KiB sequential reads and writes, evenly mixed on four SQs, 512 B payloads and read
 // requests, 600 cycles of host latency on reads and write responses, read data interleaved
-// between IDs every beat, the FTL always ready with 10 to 50 cycles of media latency.
+// between IDs every beat, the FTL always ready with 10 to 50 cycles of media latency, its
+// read packets alternating at random between the ready Reads and its completions out of order.
 // layout: 0 no PI, 1 type 1 separate metadata, 2 type 1 extended LBA.
 localparam longint unsigned TPUT_WARMUP = 6000;
 localparam longint unsigned TPUT_WINDOW = 40000;
@@ -1099,6 +1100,7 @@ task automatic test_throughput(input int unsigned layout);
   ftl.read_latency_max = 50;
   ftl.cpl_latency_min = 10;
   ftl.cpl_latency_max = 50;
+  ftl.out_of_order = 1'b1;
   nsid = (layout == 0) ? 1 : pi_nsid(1, 1'b0, layout == 2);
   wait_cycles(100);
 

@@ -4,14 +4,15 @@
 
 // THROUGHPUT WITH WALKER LOAD
 // Mixed 128 KiB sequential reads and writes with the host of test_throughput, write responses
-// after 2 cycles and the FTL answering after one cycle, with the walkers made to work:
+// after 2 cycles and the FTL answering after one cycle, read packets and completions in
+// random order, with the walkers made to work:
 // - sgl: 12 Reads and 12 Writes submitted together on four SQs, PI type 1 on 512 B blocks,
 //   every command described by an SGL of 4 KiB Data Block descriptors on page-aligned
 //   buffers, eight descriptors a segment. The separate layout has
 //   32 descriptors in four segments and MPTR as a contiguous buffer (PSDT 01b). In extended
 //   LBA the stream is 133,120 bytes, so a fifth segment holds the last 2 KiB descriptor.
 // - prp_many: no PI, PRP lists, 16 SQs with one read and one write each, refilled as they
-//   complete, so 32 commands are in flight against four PRP walkers.
+//   complete, so 32 commands are in flight against eight PRP walkers.
 typedef enum int {
   XT_SGL_SEPARATE,
   XT_SGL_EXTENDED,
@@ -95,6 +96,7 @@ task automatic test_xlat_throughput(input xlat_tput_e kind);
   host.read_latency_max = 600;
   host.reorder = 1'b1;
   host.interleave = 1'b1;
+  ftl.out_of_order = 1'b1;
   nsid = refill ? 1 : pi_nsid(1, 1'b0, kind == XT_SGL_EXTENDED);
   wait_cycles(100);
 
