@@ -29,9 +29,14 @@ bind unv_fw unv_fw_chk u_fw_chk (
     .aen_dw0        (aen_dw0),
     .admin_load_done(ctrl.admin_load_done),
     .unit_clear     (unit_clear),
+    .clear_next     (ctrl.clear_next),
+    .write_dropped  (write_dropped),
+    .stale_valid    (stale_valid),
     .cpl_post       (cpl_post),
     .cpl_result     (cpl_result),
     .xfer_start     (xfer_start),
     .xfer_busy      (xfer_busy),
-    .xfer_rejected  (xfer_rejected)
+    .xfer_done      (xfer_done),
+    .xfer_rejected  (xfer_rejected),
+    .xfer_status    (xfer_status)
 );

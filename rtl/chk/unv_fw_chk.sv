@@ -31,11 +31,16 @@ module unv_fw_chk
     input logic [         31:0] aen_dw0,
     input logic                 admin_load_done,
     input logic                 unit_clear,       // the unit's own clear
+    input logic                 clear_next,
+    input logic                 write_dropped,
+    input logic                 stale_valid,
     input logic                 cpl_post,
     input logic [          2:0] cpl_result,
     input logic                 xfer_start,
     input logic                 xfer_busy,
-    input logic                 xfer_rejected
+    input logic                 xfer_done,
+    input logic                 xfer_rejected,
+    input logic [ STATUS_W-1:0] xfer_status
 );
 
   default clocking cb @(posedge clk);
@@ -68,11 +73,30 @@ module unv_fw_chk
   // CLEAR
   // Nothing is offered to or taken from the other units while this one is cleared, and a post
   // made then is rejected as stale and keeps that result through the rest of the clear
+  logic clear_begin;
+  logic post_dropped;
+
+  assign clear_begin  = clear_next && !unit_clear;
+  assign post_dropped = clear_begin || write_dropped;
+
   assert property (unit_clear |-> !fwcpl_valid && !fwxfer_valid && !qcfg_valid && !mbox_ready);
-  assert property (cpl_post && unit_clear && !fwcpl_valid |=> cpl_result == 3'b010);
+  assert property (cpl_post && unit_clear && !fwcpl_valid && !write_dropped |=>
+                   cpl_result == 3'b010);
   assert property (unit_clear && !cpl_post |=> $stable(cpl_result));
-  assert property (xfer_start && unit_clear && !xfer_busy |=> xfer_rejected && !xfer_busy);
+  assert property (xfer_start && unit_clear && !xfer_busy && !write_dropped |=>
+                   xfer_rejected && !xfer_busy);
   assert property (unit_clear && !xfer_start |=> $stable(xfer_rejected));
+
+  // Both results are at reset after the first cycle of the announcement, whatever else it held
+  assert property (clear_begin |=> cpl_result == '0 && !xfer_done && !xfer_rejected &&
+                   xfer_status == STATUS_OK);
+
+  // A post made before the clear but written from its first cycle on is dropped, with no
+  // request, no stale rejection and the results left at reset
+  assert property ((cpl_post || xfer_start) && post_dropped |-> !stale_valid);
+  assert property (cpl_post && post_dropped |=> !fwcpl_valid && cpl_result == '0);
+  assert property (xfer_start && post_dropped |=> !fwxfer_valid && !xfer_busy && !xfer_done &&
+                   !xfer_rejected && xfer_status == STATUS_OK);
 
   // The admin load ends with exactly one done pulse
   assert property (admin_load_done |=> !admin_load_done);

@@ -89,6 +89,7 @@ module unv_fw
   logic [FW_DATA_W-1:0] reg_rdata;
   logic reg_write;
   logic write_clear;
+  logic write_dropped;
 
   // REGISTER STATE
   logic [IRQ_BITS-1:0] irq_sticky;
@@ -176,34 +177,36 @@ module unv_fw
   endfunction
 
   unv_fw_bus u_bus (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (unit_clear),
-      .s_fw_awaddr (s_fw_awaddr),
-      .s_fw_awvalid(s_fw_awvalid),
-      .s_fw_awready(s_fw_awready),
-      .s_fw_wdata  (s_fw_wdata),
-      .s_fw_wstrb  (s_fw_wstrb),
-      .s_fw_wvalid (s_fw_wvalid),
-      .s_fw_wready (s_fw_wready),
-      .s_fw_bresp  (s_fw_bresp),
-      .s_fw_bvalid (s_fw_bvalid),
-      .s_fw_bready (s_fw_bready),
-      .s_fw_araddr (s_fw_araddr),
-      .s_fw_arvalid(s_fw_arvalid),
-      .s_fw_arready(s_fw_arready),
-      .s_fw_rdata  (s_fw_rdata),
-      .s_fw_rresp  (s_fw_rresp),
-      .s_fw_rvalid (s_fw_rvalid),
-      .s_fw_rready (s_fw_rready),
-      .win         (win),
-      .reg_rdata   (reg_rdata),
-      .ar_addr     (ar_addr),
-      .aw_addr     (aw_addr),
-      .w_data      (w_data),
-      .w_strb      (w_strb),
-      .reg_write   (reg_write),
-      .write_clear (write_clear)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (unit_clear),
+      .clear_next   (ctrl.clear_next),
+      .s_fw_awaddr  (s_fw_awaddr),
+      .s_fw_awvalid (s_fw_awvalid),
+      .s_fw_awready (s_fw_awready),
+      .s_fw_wdata   (s_fw_wdata),
+      .s_fw_wstrb   (s_fw_wstrb),
+      .s_fw_wvalid  (s_fw_wvalid),
+      .s_fw_wready  (s_fw_wready),
+      .s_fw_bresp   (s_fw_bresp),
+      .s_fw_bvalid  (s_fw_bvalid),
+      .s_fw_bready  (s_fw_bready),
+      .s_fw_araddr  (s_fw_araddr),
+      .s_fw_arvalid (s_fw_arvalid),
+      .s_fw_arready (s_fw_arready),
+      .s_fw_rdata   (s_fw_rdata),
+      .s_fw_rresp   (s_fw_rresp),
+      .s_fw_rvalid  (s_fw_rvalid),
+      .s_fw_rready  (s_fw_rready),
+      .win          (win),
+      .reg_rdata    (reg_rdata),
+      .ar_addr      (ar_addr),
+      .aw_addr      (aw_addr),
+      .w_data       (w_data),
+      .w_strb       (w_strb),
+      .reg_write    (reg_write),
+      .write_clear  (write_clear),
+      .write_dropped(write_dropped)
   );
 
   // Word of the coalescing-disable bits, counted from FEAT_CD
@@ -479,6 +482,7 @@ module unv_fw
       .op           (qcfg_op),
       .done_pulse   (qcfg_done_pulse),
       .write_clear  (write_clear),
+      .write_dropped(write_dropped),
       .cpl_post     (cpl_post),
       .xfer_start   (xfer_start),
       .post_status  (w_data[STATUS_W-1:0]),

@@ -5,6 +5,7 @@ module unv_fw_bus
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            clear,
+    input  logic                            clear_next,
     input  logic            [FW_ADDR_W-1:0] s_fw_awaddr,
     input  logic                            s_fw_awvalid,
     output logic                            s_fw_awready,
@@ -25,13 +26,14 @@ module unv_fw_bus
            unv_bufwin_if.fw                 win,
 
     // Register access
-    input  logic [FW_DATA_W-1:0] reg_rdata,   // for ar_addr, taken as the read starts
+    input  logic [FW_DATA_W-1:0] reg_rdata,     // for ar_addr, taken as the read starts
     output logic [FW_ADDR_W-1:0] ar_addr,
-    output logic [FW_ADDR_W-1:2] aw_addr,     // byte lanes come from the strobes
+    output logic [FW_ADDR_W-1:2] aw_addr,       // byte lanes come from the strobes
     output logic [FW_DATA_W-1:0] w_data,
     output logic [FW_STRB_W-1:0] w_strb,
-    output logic                 reg_write,   // pulse, a register write outside the window
-    output logic                 write_clear  // the write was completed during the clear
+    output logic                 reg_write,     // pulse, a register write outside the window
+    output logic                 write_clear,   // the write was completed during the clear
+    output logic                 write_dropped  // the write was held when the clear began
 );
 
   // A window read waits in BUS_WIN_READ for its data, and a window write leaves
@@ -175,6 +177,23 @@ module unv_fw_bus
       write_clear <= 1'b0;
     end else if ((aw_fire || w_fire) && aw_held_d && w_held_d) begin
       write_clear <= clear;
+    end
+  end
+
+  // A write still held whole in the first cycle of the announcement had both beats taken
+  // before the clear, so it is marked for dropping however long a read keeps it waiting. A
+  // write that starts in that cycle is not marked, since unv_fw_qcfg sees the cycle itself.
+  logic clear_begin;
+
+  assign clear_begin = clear_next && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_dropped <= 1'b0;
+    end else if (start_write) begin
+      write_dropped <= 1'b0;
+    end else if (clear_begin && aw_held && w_held) begin
+      write_dropped <= 1'b1;
     end
   end
 

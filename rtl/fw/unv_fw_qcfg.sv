@@ -31,6 +31,7 @@ module unv_fw_qcfg
 
     // Completion and transfer posts
     input  logic                            write_clear,    // the post was made in the clear
+    input  logic                            write_dropped,  // the post was made before the clear
     input  logic                            cpl_post,       // CPL_STATUS written
     input  logic                            xfer_start,     // XFER_CTRL written
     input  logic            [ STATUS_W-1:0] post_status,    // CPL_STATUS, or the direction in bit 0
@@ -256,7 +257,9 @@ module unv_fw_qcfg
 
   // POST HANDLE CHECKS
   // A post is stale from the announcement of a clear to its end, whatever it quotes, since
-  // the command unit is cleared behind it. The generation has already moved on by then.
+  // the command unit is cleared behind it. The generation has already moved on by then. A
+  // post made before the announcement but written in its first cycle or later belongs to the
+  // old generation, so it is dropped with no rejection and leaves the results at reset.
   unv_handle_t cpl_hdl;
   unv_handle_t xfer_hdl;
   logic        in_clear;
@@ -265,6 +268,7 @@ module unv_fw_qcfg
   logic        cpl_take;
   logic        xfer_take;
   logic        clear_begin;
+  logic        post_dropped;
 
   assign cpl_hdl.gen = cpl_handle[19:16];
   assign cpl_hdl.ctx = cpl_handle[CTX_W-1:0];
@@ -273,9 +277,10 @@ module unv_fw_qcfg
   assign in_clear = ctrl.clear_next || clear || write_clear;
   assign cpl_stale = in_clear || (cpl_hdl.gen != ctrl.gen) || (int'(cpl_hdl.ctx) >= NUM_CTX);
   assign xfer_stale = in_clear || (xfer_hdl.gen != ctrl.gen) || (int'(xfer_hdl.ctx) >= NUM_CTX);
-  assign cpl_take = cpl_post && !fwcpl.valid;
-  assign xfer_take = xfer_start && !xfer_busy;
   assign clear_begin = ctrl.clear_next && !clear;
+  assign post_dropped = clear_begin || write_dropped;
+  assign cpl_take = cpl_post && !post_dropped && !fwcpl.valid;
+  assign xfer_take = xfer_start && !post_dropped && !xfer_busy;
   assign xfer_finish = xfer_busy && fwxfer.done_valid && (fwxfer.done_ctx == fwxfer.ctx);
 
   assign stale_valid = (cpl_take && cpl_stale) || (xfer_take && xfer_stale);
@@ -289,14 +294,11 @@ module unv_fw_qcfg
       fwcpl.valid <= 1'b0;
       cpl_result  <= '0;
     end else begin
-      if (clear_begin) begin
-        cpl_result <= '0;
-      end
       if (fwcpl.valid && fwcpl.ready) begin
         fwcpl.valid <= 1'b0;
         cpl_result  <= 3'b001;
       end
-      if (cpl_post) begin
+      if (cpl_post && !post_dropped) begin
         if (fwcpl.valid) begin
           cpl_result <= 3'b100;
         end else if (cpl_stale) begin
@@ -308,6 +310,11 @@ module unv_fw_qcfg
       end
       if (ctrl.clear_next) begin
         fwcpl.valid <= 1'b0;
+      end
+
+      // Last, so that a completion taken in the same cycle does not outlive the clear
+      if (clear_begin) begin
+        cpl_result <= '0;
       end
     end
   end
@@ -330,11 +337,6 @@ module unv_fw_qcfg
       xfer_rejected <= 1'b0;
       xfer_status <= STATUS_OK;
     end else begin
-      if (clear_begin) begin
-        xfer_done <= 1'b0;
-        xfer_rejected <= 1'b0;
-        xfer_status <= STATUS_OK;
-      end
       if (fwxfer.valid && fwxfer.ready) begin
         fwxfer.valid <= 1'b0;
       end
@@ -357,6 +359,13 @@ module unv_fw_qcfg
       if (ctrl.clear_next) begin
         fwxfer.valid <= 1'b0;
         xfer_busy <= 1'b0;
+      end
+
+      // Last, so that a transfer ending in the same cycle does not outlive the clear
+      if (clear_begin) begin
+        xfer_done <= 1'b0;
+        xfer_rejected <= 1'b0;
+        xfer_status <= STATUS_OK;
       end
     end
   end
