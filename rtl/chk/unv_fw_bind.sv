@@ -30,6 +30,7 @@ bind unv_fw unv_fw_chk u_fw_chk (
     .admin_load_done(ctrl.admin_load_done),
     .unit_clear     (unit_clear),
     .clear_next     (ctrl.clear_next),
+    .write_clear    (write_clear),
     .write_dropped  (write_dropped),
     .stale_valid    (stale_valid),
     .cpl_post       (cpl_post),

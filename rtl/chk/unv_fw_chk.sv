@@ -32,6 +32,7 @@ module unv_fw_chk
     input logic                 admin_load_done,
     input logic                 unit_clear,       // the unit's own clear
     input logic                 clear_next,
+    input logic                 write_clear,
     input logic                 write_dropped,
     input logic                 stale_valid,
     input logic                 cpl_post,
@@ -86,6 +87,11 @@ module unv_fw_chk
   assert property (xfer_start && unit_clear && !xfer_busy && !write_dropped |=>
                    xfer_rejected && !xfer_busy);
   assert property (unit_clear && !xfer_start |=> $stable(xfer_rejected));
+
+  // A post made in the clear is rejected when it lands after it, too
+  assert property (cpl_post && write_clear && !post_dropped && !fwcpl_valid |=>
+                   cpl_result == 3'b010);
+  assert property (xfer_start && write_clear && !post_dropped && !xfer_busy |=> xfer_rejected);
 
   // Both results are at reset after the first cycle of the announcement, whatever else it held
   assert property (clear_begin |=> cpl_result == '0 && !xfer_done && !xfer_rejected &&

@@ -171,12 +171,14 @@ module unv_fw_bus
     end
   end
 
-  // A write counts as made during the clear when its later channel is taken in a clear cycle
+  // A write counts as made during the clear when its later channel is taken in the announcement
+  // or the clear. Without the announcement, a write taken in its first cycle and held behind a
+  // read past the clear would be checked against the generation alone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_clear <= 1'b0;
     end else if ((aw_fire || w_fire) && aw_held_d && w_held_d) begin
-      write_clear <= clear;
+      write_clear <= clear || clear_next;
     end
   end
 
