@@ -859,10 +859,12 @@ unv_fw
   load sit in ``unv_fw_qcfg``, and so does the posting of completions and transfers.
 
   The slave takes every transfer, in the clear too. A post counts in the cycle the later of
-  its address and data beats is taken, and is rejected as stale when its register write
-  takes effect in the announcement or the clear, since the generation has advanced by then.
-  In A + 1 a completion that unv_cmd has not yet taken is dropped, and CPL_RESULT and
-  XFER_STATUS return to their reset values. Rejections after that survive the clear and
-  count as stale. The error log is a 16-entry FIFO fed by unv_cmd, and the
+  its address and data beats is taken, and one taken from A + 1 to the end of the clear is
+  rejected as stale, since the generation has advanced by then. In A + 1 a completion that
+  unv_cmd has not yet taken is dropped, and CPL_RESULT and XFER_STATUS return to their reset
+  values, ahead of anything else in that cycle. A post taken up to A whose register write
+  comes in A + 1 or later (a cycle after its take at the earliest, later behind a read) is
+  dropped as well, with no rejection, event or count. Rejections after that survive the
+  clear and count as stale. The error log is a 16-entry FIFO fed by unv_cmd, and the
   asynchronous event bits are set by doorbell events and by CSTS.CFS rising. The features the
   hardware acts on are plain registers on ``unv_fwcfg_if``.
