@@ -282,7 +282,17 @@ Top level
        against the model. ``clear_rst_valids`` (DR-22) drops ``rst_n`` in mid-traffic with
        every input valid and ready driven high, and fails unless some handshake output was
        high in the cycle before and the ``tb_top`` assertion saw at least 8 cycles of
-       ``rst_n`` low, then brings the controller up again. The tests sit in
+       ``rst_n`` low, then brings the controller up again. ``clear_post_edge`` holds a
+       vendor admin command in firmware and posts its completion (CPL_STATUS), then its
+       transfer (XFER_CTRL), once in each of A - 3 to A + 5, each in a CC.EN clear of its
+       own with the abort acknowledge in a cycle the test chooses. Both AXI4-Lite channels
+       are offered in one cycle, and the test fails unless the later beat is taken in that
+       cycle. A post taken up to A must leave CPL_RESULT or XFER_STATUS at zero from A + 4 and
+       after the clear, with no ERR_COUNT step and no ``EVT_STALE``. One taken from A + 1 must
+       read rejected as stale, step the stale count of ERR_COUNT once and raise one
+       ``EVT_STALE``. The other result register must read zero after the clear, the clear
+       monitor runs in every trial, and no new host address may be offered from the fourth
+       cycle after the BAR0 data beat that clears CC.EN. The tests sit in
        ``dv/tests/unv_tb_clear_tests.svh``.
    * - fused commands
      - ``fused_two_pairs`` (overlapping pairs on two SQs, exactly one Compare matches and the

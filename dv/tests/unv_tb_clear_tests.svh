@@ -1055,11 +1055,232 @@ task automatic test_clear_rst_valids();
   drain();
 endtask
 
+// FIRMWARE POSTS AT THE EDGE OF A CLEAR
+// One post a trial, both AXI4-Lite channels offered together in A - 3 to A + 5 of its own CC.EN
+// clear. A post taken up to A is dropped by the clear and leaves the result register at its
+// reset value. One taken from A + 1 is rejected as stale, counted once and raised once.
+localparam int CLEAR_EDGE_FIRST = -3;
+localparam int CLEAR_EDGE_LAST = 5;
+localparam int unsigned CLEAR_EDGE_LEAD = 10;  // cycles from ftl_abort_req seen to A
+localparam int unsigned CLEAR_EDGE_BYTES = 512;
+localparam bit [7:0] CLEAR_EDGE_OPCODE = 8'hC2;  // vendor admin, controller to host
+
+// A vendor admin command that firmware pops and keeps; returns its handle
+task automatic clear_edge_held(input string name, output unv_tb_cmd cmd, output bit [31:0] handle);
+  bit [63:0] prp1;
+  bit [63:0] prp2;
+  bit [31:0] count;
+  bit [31:0] dword;
+  longint unsigned start;
+  cmd = new_cmd(0);
+  model.build_prp(cmd, CLEAR_EDGE_BYTES, 0, 0, prp1, prp2);
+  cmd.sqe = unv_tb_model::sqe_admin(CLEAR_EDGE_OPCODE, cmd.cid, 0, prp1, prp2,
+                                    CLEAR_EDGE_BYTES / 4 - 1, 0);
+  submit(cmd);
+  handle = '0;
+  start = cycle;
+  do begin
+    fw.read(FW_MBOX_STATUS, count);
+    if (cycle - start > 20000) begin
+      tb_fail($sformatf("%s: the vendor command never reached the mailbox", name));
+      return;
+    end
+  end while (count[15:0] == 0);
+  fw.write(FW_MBOX_POP, 32'd1);
+  for (int poll = 0; poll < 64 && !handle[31]; poll++) fw.read(FW_MBOX_HANDLE, handle);
+  fw.read(FW_MBOX_SQE, dword);
+  if (!handle[31] || dword != cmd.sqe[31:0])
+    tb_fail($sformatf("%s: mailbox handle %h and SQE dword 0 %h, expected a valid handle and %h",
+                      name, handle, dword, cmd.sqe[31:0]));
+endtask
+
+// Reads a result register with the bus claimed, again while it reads busy when told to
+task automatic clear_edge_result(input bit [15:0] register, input bit poll_busy,
+                                 output bit [31:0] value);
+  longint unsigned ar_cycle;
+  int unsigned polls = 0;
+  bit busy;
+  do begin
+    fw.offer_read(register, ar_cycle, value);
+    busy = register == FW_CPL_RESULT ? value[2] : value[0];
+  end while (poll_busy && busy && ++polls < 200);
+endtask
+
+// CPL_RESULT reads 010b once rejected. XFER_STATUS must read bit 2 set and bit 0 clear, and
+// bit 1 and the status field are left unchecked because the rejection gives them no value.
+function automatic bit clear_edge_match(input bit transfer, input bit stale, input bit [31:0] value);
+  if (!stale) return value == 32'd0;
+  if (transfer) return value[2] && !value[0];
+  return value[2:0] == 3'b010;
+endfunction
+
+task automatic clear_edge_trial(input bit transfer, input int offset);
+  unv_tb_cmd cmd;
+  bit [31:0] handle;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] early;
+  bit [31:0] late;
+  bit [31:0] other;
+  bit [31:0] kinds[$];
+  bit [31:0] values[$];
+  bit [15:0] post_register;
+  bit [15:0] result_register;
+  bit [15:0] other_register;
+  longint unsigned a;
+  longint unsigned at;
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  longint unsigned taken;
+  longint unsigned start;
+  int unsigned stale_events;
+  bit stale;
+  string expected;
+  string post_name;
+  string result_name;
+  string other_name;
+  string name;
+
+  // names as strings, since Verilator pads a choice between two literals to the longer one
+  post_name = "CPL_STATUS";
+  result_name = "CPL_RESULT";
+  other_name = "XFER_STATUS";
+  if (transfer) begin
+    post_name = "XFER_CTRL";
+    result_name = "XFER_STATUS";
+    other_name = "CPL_RESULT";
+  end
+  name = $sformatf("clear_post_edge, %s at A%s", post_name,
+                   offset == 0 ? "" : $sformatf(" %s %0d", offset < 0 ? "-" : "+",
+                                                offset < 0 ? -offset : offset));
+  stale = offset >= 1;
+  post_register = transfer ? FW_XFER_CTRL : FW_CPL_STATUS;
+  result_register = transfer ? FW_XFER_STATUS : FW_CPL_RESULT;
+  other_register = transfer ? FW_CPL_RESULT : FW_XFER_STATUS;
+  if (!stale) expected = "00000000 (reset value)";
+  else if (transfer) expected = "bit 2 set, bit 0 clear (rejected as stale)";
+  else expected = "00000002 (rejected as stale)";
+
+  // firmware keeps the command and loads the post
+  fw.service_on = 1'b0;
+  clear_claim();
+  clear_release();
+  clear_pop_events(kinds, values);
+  kinds.delete();
+  values.delete();
+  clear_edge_held(name, cmd, handle);
+  if (transfer) begin
+    fw.write(FW_XFER_HANDLE, handle);
+    fw.write(FW_XFER_TOTAL, CLEAR_EDGE_BYTES);
+    fw.write(FW_XFER_OFFSET, 32'd0);
+    fw.write(FW_XFER_LEN, CLEAR_EDGE_BYTES);
+  end else begin
+    fw.write(FW_CPL_HANDLE, handle);
+    fw.write(FW_CPL_DW0, 32'd0);
+    fw.write(FW_CPL_DW1, 32'd0);
+  end
+  fw.read(FW_ERR_COUNT, count_before);
+
+  // CC.EN cleared, and the abort acknowledged in a cycle chosen here
+  clear_arm();
+  ftl.hold_abort_ack = 1'b1;
+  bar0.write32(BAR0_CC, cc_value(1'b0));
+  request_watch_from = bar0.last_write_cycle + 3;
+  late_reads = 0;
+  late_writes = 0;
+  clear_claim();
+  start = cycle;
+  while (!ftl_abort_req && cycle - start < 200000) @(negedge clk);
+  if (!ftl_abort_req) begin
+    tb_fail($sformatf("%s: ftl_abort_req never rose", name));
+    ftl.hold_abort_ack = 1'b0;
+    clear_release();
+    return;
+  end
+  a = cycle + CLEAR_EDGE_LEAD;
+  // sign-extended first, because an int added to an unsigned longint is zero-extended
+  at = a + longint'(offset);
+  fork
+    begin
+      clear_wait_edge(a - 1, $sformatf("%s, abort acknowledge", name));
+      ftl.hold_abort_ack = 1'b0;
+    end
+    begin
+      clear_wait_edge(at, name);
+      fw.offer_write(post_register, 32'd0, aw_cycle, w_cycle);
+    end
+  join
+  taken = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+
+  // the result from A + 4 on
+  if (cycle < a + 4) clear_wait_edge(a + 4, $sformatf("%s, early read", name));
+  clear_edge_result(result_register, stale, early);
+  clear_release();
+
+  // the result again after the clear, with the count and the events
+  while (cycle < a + CLEAR_AFTER + 16) @(posedge clk);
+  wait_ready(1'b0, 20000);
+  request_watch_from = 64'hFFFF_FFFF_FFFF_FFFF;
+  fw.read(result_register, late);
+  fw.read(other_register, other);
+  fw.read(FW_ERR_COUNT, count_after);
+  clear_pop_events(kinds, values);
+  stale_events = 0;
+  foreach (kinds[i]) if (kinds[i][7:0] == EVT_STALE) stale_events++;
+  $display("%s: A in %0d (planned %0d), AW in A %s %0d, W in A %s %0d, result %h then %h, ERR_COUNT stale %0d to %0d, %0d EVT_STALE",
+           name, clear_a, a, aw_cycle < a ? "-" : "+", aw_cycle < a ? a - aw_cycle : aw_cycle - a,
+           w_cycle < a ? "-" : "+", w_cycle < a ? a - w_cycle : w_cycle - a, early, late,
+           count_before[15:0], count_after[15:0], stale_events);
+
+  // every check against the rule
+  if (clear_a != a)
+    tb_fail($sformatf("%s: abort acknowledged in cycle %0d, expected the chosen cycle %0d", name,
+                      clear_a, a));
+  if (taken != at)
+    tb_fail($sformatf("%s: post offered in cycle %0d, expected taken there, seen AW in %0d and W in %0d",
+                      name, at, aw_cycle, w_cycle));
+  if (!clear_edge_match(transfer, stale, early))
+    tb_fail($sformatf("%s: %s at A + 4 or later expected %s, seen %h", name,
+                      result_name, expected, early));
+  if (!clear_edge_match(transfer, stale, late))
+    tb_fail($sformatf("%s: %s after the clear expected %s, seen %h", name,
+                      result_name, expected, late));
+  if (other != 0)
+    tb_fail($sformatf("%s: %s after the clear expected 00000000 (reset value), seen %h", name,
+                      other_name, other));
+  if (count_after[15:0] - count_before[15:0] != 16'(stale))
+    tb_fail($sformatf("%s: ERR_COUNT stale field expected to step by %0d, seen %0d to %0d", name,
+                      stale, count_before[15:0], count_after[15:0]));
+  if (stale_events != stale)
+    tb_fail($sformatf("%s: expected %0d EVT_STALE, seen %0d", name, stale, stale_events));
+  if (late_reads != 0 || late_writes != 0)
+    tb_fail($sformatf("%s: expected no new host address from the fourth cycle after the CC write, seen %0d reads and %0d writes",
+                      name, late_reads, late_writes));
+  clear_check_monitor(name);
+
+  // the host enables the controller again
+  retire(cmd);
+  host_forgets();
+  fw.service_on = 1'b1;
+  ep_msix_en <= 1'b0;
+  bring_up(0);
+endtask
+
+task automatic test_clear_post_edge();
+  unv_tb_cmd cmd;
+  bring_up(0);
+  for (int kind = 0; kind < 2; kind++)
+    for (int offset = CLEAR_EDGE_FIRST; offset <= CLEAR_EDGE_LAST; offset++)
+      clear_edge_trial(kind == 1, offset);
+  identify(cmd, 1, 0);
+  drain();
+endtask
+
 // SELECTION
 function automatic bit is_clear_test(input string name);
   return name inside {"clear_bounds_cc", "clear_bounds_flr", "clear_bounds_nssr",
                       "clear_bounds_shutdown", "clear_stale_post", "clear_late_count",
-                      "clear_walk_start", "clear_rst_valids"};
+                      "clear_walk_start", "clear_rst_valids", "clear_post_edge"};
 endfunction
 
 task automatic run_clear_test(input string name);
@@ -1072,6 +1293,7 @@ task automatic run_clear_test(input string name);
     "clear_late_count": test_clear_late_count();
     "clear_walk_start": test_clear_walk_start();
     "clear_rst_valids": test_clear_rst_valids();
+    "clear_post_edge": test_clear_post_edge();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
