@@ -55,7 +55,7 @@ Missed targets
      - measured by
    * - whole-design slack at full size with 10 % of the period held back, every unit
      - 0 ps
-     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 7.9 to 153.3 ps (table
+     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 3.8 to 146.7 ps (table
        below)
      - ``make synth``
    * - background reads beside small-descriptor writes
@@ -63,8 +63,9 @@ Missed targets
      - 80 % with seed 3
      - ``tests/sgl_small_descriptors_cross``
 
-Worst whole-design paths of the units that miss the 10 % margin in ``make synth`` on the
-release RTL (commit 30fe9f2), with the margin held back (add 167 ps for the bare clock):
+Worst paths of the units that miss the 10 % margin in ``make synth`` on the release RTL
+(commit 2f24ac1), with the margin held back (add 167 ps for the bare clock). The whole-design
+path is given, and the estimate's path where the estimate is the lower figure:
 
 .. list-table::
    :header-rows: 1
@@ -73,41 +74,43 @@ release RTL (commit 30fe9f2), with the margin held back (add 167 ps for the bare
    * - unit
      - slack (ps)
      - worst path
-   * - unv_dma
-     - -153.3
-     - the read splitter's bytes left to the host address (``u_rd.cur_left`` to ``u_rd.cur_haddr``)
    * - unv_fetch
-     - -147.7
-     - the issue queue's read pointer to the read address (``u_issue.read_ptr`` to ``rd.req_addr``)
+     - -146.7
+     - the last stage's valid to the CQ select of the stage before (``u_fetch/p3_valid`` to ``u_fetch/p2_cq_select``)
    * - unv_xlat
-     - -124.7
-     - the command unit's request register to the dispatch register (``u_cmd/u_data.u_xreq.xreq_out`` to ``u_dispatch.disp_req``)
-   * - unv_cpl
-     - -69.3
-     - the credit unit's hot step flags to the CQ balances (``u_credit.step_hot_q`` to ``u_credit.balance``)
+     - -140.3
+     - a PRP walker's bytes left of its list read to its error page (``g_engine[0].u_walk.rsp_left`` to ``g_engine[0].u_walk.err_page``)
    * - unv_cmd
-     - -64.3
+     - -139.4
      - the chunk release flags to the walk end's context (``u_data.ch_release`` to ``u_gate.walk_end_ctx``)
-   * - unv_arb
-     - -27.6
-     - the normal room flag to the free context count (``room_normal_q`` to ``ctx_free``)
+   * - unv_dma
+     - -105.4
+     - the landing descriptor RAM's read clock to the read link register (``u_rd.u_data.u_land.u_desc`` to ``u_rd.u_data.read_link``)
+   * - unv_cpl
+     - -75.0
+     - the stage 2 register to the CQE write data (``s2`` to ``u_write.cqe_wr.data``)
    * - unv_pi
-     - -22.0
+     - -49.2
      - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
+   * - unv_arb
+     - -30.9
+     - the WRR mode flag to the pending class flags (``wrr_mode`` to ``class_pending_q``)
    * - unv_doorbell
      - -9.6
      - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
    * - unv_fw
-     - -7.9
+     - -3.8 (estimate)
      - the bus read address to the read data (``u_bus.ar_addr`` to ``u_bus.read_data``)
 
 Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
 path elsewhere in the unit. The whole-design figure also moves between runs of units whose
 RTL did not change: on the release 1.0 RTL a run with one change in unv_fetch alone gave
 unv_doorbell -81.2, unv_cmd -71.4 and unv_cpl -177.8 ps, against -9.6, -26.0 and -82.0
-without it. unv_cpl's credit unit, rebuilt to update per event, synthesized
-alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against -313 ps with
-66,353 cells and 12,667 registers before (a synthesis of the module alone, no make target).
+without it, and unv_cmd, whose RTL is that of release 1.0.1, gave -64.3 ps in that
+release's run and -139.4 ps in this one. unv_cpl's credit unit, rebuilt to update per event,
+synthesized alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against
+-313 ps with 66,353 cells and 12,667 registers before (a synthesis of the module alone, no
+make target).
 
 Features not built
 ------------------
@@ -190,11 +193,14 @@ Performance
 - An SGL request is cut in pieces whenever its walk's descriptor queue runs dry, and each
   cut closes a joined host read or write. No throughput test makes pieces, so the cost under
   load is not measured.
-- A parked SGL request keeps its engine, so with four contexts waiting on segment reads,
-  later SGL requests wait for an engine (PRP requests go on). Not measured.
-- With more contexts interleaving than the four PRP walkers and four SGL engines hold, a
-  request may reload its position and wait a host latency for a list read. Not measured
-  beyond the throughput tests' 24 SGL and 32 PRP commands in flight.
+- A parked SGL request keeps its engine, so while every SGL engine that a request may take
+  waits on a segment read, later SGL requests wait for an engine (PRP requests go on). Not
+  measured.
+- A request whose context has lost its walker reloads its position and waits a host latency
+  for a list or segment read. Six walkers of each kind take a new context for any request,
+  and two more only for host-to-controller requests. That holds the throughput tests' load,
+  with read packets alternating at random between 16 Reads (12 with SGL). More Reads
+  interleaving, or more than two Writes moving data at once, is not measured.
 - A walker restarted while a list or segment read of its old command is out makes its next
   read on that tag only after the stale read returns, up to one host read latency.
 - At most one request of a context is parked in unv_xlat and the rest wait in the held
@@ -221,22 +227,14 @@ Performance
 - A firmware transfer that does not start at the same or the next 4 KiB as the one before
   walks again from DPTR: one chain read per earlier list page under PRP, and every segment
   before the offset read again under SGL. Not measured.
-- Under the throughput tests' steady load (16 Reads and 16 Writes of 128 KiB kept in flight,
-  every ready read's beats interleaved at random) all 15 write chunks are held in 99 % of
-  cycles and a write chunk lives about 2,180 cycles. Raising the write quota to 24 chunks
-  through BUF_QUOTA lowered ``tests/throughput_nopi`` to 15.35 GB/s, because reads stayed
-  out longer and the request ring filled. With extended LBA each piece of a joined host read
-  holds a read tag, about 2.4 per 512 B read, so the 128 tags cap reads out at about 63 and
-  the pool is empty in 61 to 67 % of cycles. RREADY is low in 8 to 13 % of cycles, not
-  located further (counters on a copy of the tree, seed 1).
-- A measurement outside this testbench, under the requirement's load with a host that
-  interleaves every ready read at random reported 11.1 to 13.8 GB/s host to controller,
-  below 13.5 GB/s, and 9 to 10 GB/s with whole bursts. The testbench's host under the same
-  stated load, with interleaved beats, gives 15.34 to 16.78 GB/s host to controller on this
-  RTL with seed 1 (``tests/throughput_nopi``, ``_pi_separate``, ``_pi_extended``). On the
-  release 1.0 RTL it gave 16.10 to 16.87 GB/s with seeds 1 to 4, and 15.0 to 16.8 GB/s with
-  whole bursts, buffers at 64 B or 2 KiB offsets, or 8 and 24 commands a direction. What
-  differs between the two hosts is not known, so the miss is neither reproduced nor mended.
+- Under a steady load of 16 Reads and 16 Writes of 128 KiB kept in flight, every ready read's
+  beats interleaved at random and the FTL's read packets in command order, all 15 write
+  chunks are held in 99 % of cycles and a write chunk lives about 2,180 cycles. Raising the
+  write quota to 24 chunks through BUF_QUOTA lowered the load without PI to 15.35 GB/s host
+  to controller, because reads stayed out longer and the request ring filled. With extended
+  LBA each piece of a joined host read holds a read tag, about 2.4 per 512 B read, so the 128
+  tags cap reads out at about 63 and the pool is empty in 61 to 67 % of cycles. RREADY is
+  low in 8 to 13 % of cycles, not located further (counters on a copy of the tree, seed 1).
 
 Function
 ^^^^^^^^
@@ -275,10 +273,11 @@ Function
   cycle later, so that resume can follow the one pause loaded in that cycle. Not measured.
 - EVT_HWRITE_ERR carries only the low 32 bits of the address in EVT_DATA1. ERR_ADDR_HI holds
   the upper word, and only for the last error.
-- A firmware completion post taken in the cycle before A (the abort acknowledge of a clear)
-  leaves CPL_RESULT reading accepted after the clear, and one taken in A reads rejected,
-  where the specification resets both to zero in A + 1. Seen in a probe run in the
-  simulator, not in a committed test.
+- An XFER_CTRL write that the clear drops, or rejects as stale, still sets the direction bit
+  read back from XFER_CTRL while no transfer is busy.
+- A firmware register write taken during one clear and held behind a read until the next
+  clear begins (the master holding RREADY low for over a clear's length) is dropped by that
+  clear as a post taken before it, not rejected as stale. No test.
 - A host write closed because the piece it waited for was dropped can end with a beat that
   has no byte strobes (legal AXI, not run at the top level).
 - After an SQE read error the lost commands stay in their CQ's and SQ's busy counts until
@@ -448,8 +447,9 @@ Flow
 - Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
   netlist), but a change in one unit changes the netlists of units whose RTL did not
   change, so every unit is laid out again from the release netlist.
-- CI took 2,212 s on the release RTL, over the half-hour aim, on a machine of 8 cores that
-  ran two unit layouts and the full-size synthesis beside it. It is set by the Verilator
-  coverage runs at ``-O0``. The release 1.0 RTL took 1,470 s on an otherwise idle machine,
-  and this RTL's time on an idle machine was not measured. An ``-O1`` build was too slow to
+- CI took 4,722 s on the release RTL, over the half-hour aim, on a machine of 8 cores that
+  ran three unit layouts and the full-size synthesis beside it. It is set by the Verilator
+  coverage runs at ``-O0``. The release 1.0.1 RTL took 1,918 s at its landing and the
+  release 1.0 RTL 1,470 s on an otherwise idle machine, and this RTL's time on an idle
+  machine was not measured. An ``-O1`` build was too slow to
   compile, and any change to a test group's list of names rebuilds every group.
