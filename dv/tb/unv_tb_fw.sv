@@ -233,12 +233,7 @@ module unv_tb_fw
       bit [31:0] handle;
       bit [31:0] sqid;
       bit [511:0] sqe;
-      // the entry is latched a few cycles after the pop
-      write(FW_MBOX_POP, 32'd1);
-      for (int poll = 0; poll < 64; poll++) begin
-        read(FW_MBOX_HANDLE, handle);
-        if (handle[31]) break;
-      end
+      calls.take_entry(handle);
       read(FW_MBOX_SQID, sqid);
       for (int i = 0; i < 16; i++) begin
         bit [31:0] value;
@@ -400,6 +395,29 @@ module unv_tb_fw
       if (b_response != 2'b00) tb_fail($sformatf("firmware write %h: response %0d", addr, b_response));
     endtask
 
+    // The entry is latched a few cycles after the pop, so the handle is read until it is valid
+    task automatic take_entry(output bit [31:0] handle);
+      handle = '0;
+      write(FW_MBOX_POP, 32'd1);
+      for (int poll = 0; poll < 64 && !handle[31]; poll++) read(FW_MBOX_HANDLE, handle);
+    endtask
+
+    // Waits for a mailbox entry and takes it; arrived is low if none came within patience
+    task automatic pop_mailbox(input longint unsigned patience, output bit arrived,
+                               output bit [31:0] handle);
+      bit [31:0] count;
+      longint unsigned start;
+      handle = '0;
+      arrived = 1'b0;
+      start = cycle;
+      do begin
+        read(FW_MBOX_STATUS, count);
+        if (cycle - start > patience) return;
+      end while (count[15:0] == 0);
+      arrived = 1'b1;
+      take_entry(handle);
+    endtask
+
     task automatic set_namespace(input int unsigned nsid);
       bit [15:0] entry;
       entry = FW_NS_TABLE + 16 * (nsid - 1);
@@ -473,6 +491,11 @@ module unv_tb_fw
   task automatic offer_write(input bit [15:0] addr, input bit [31:0] value,
                              output longint unsigned aw_cycle, output longint unsigned w_cycle);
     calls.offer_write(addr, value, aw_cycle, w_cycle);
+  endtask
+
+  task automatic pop_mailbox(input longint unsigned patience, output bit arrived,
+                             output bit [31:0] handle);
+    calls.pop_mailbox(patience, arrived, handle);
   endtask
 
   task automatic set_namespace(input int unsigned nsid);

@@ -1069,25 +1069,18 @@ localparam bit [7:0] CLEAR_EDGE_OPCODE = 8'hC2;  // vendor admin, controller to 
 task automatic clear_edge_held(input string name, output unv_tb_cmd cmd, output bit [31:0] handle);
   bit [63:0] prp1;
   bit [63:0] prp2;
-  bit [31:0] count;
   bit [31:0] dword;
-  longint unsigned start;
+  bit arrived;
   cmd = new_cmd(0);
   model.build_prp(cmd, CLEAR_EDGE_BYTES, 0, 0, prp1, prp2);
   cmd.sqe = unv_tb_model::sqe_admin(CLEAR_EDGE_OPCODE, cmd.cid, 0, prp1, prp2,
                                     CLEAR_EDGE_BYTES / 4 - 1, 0);
   submit(cmd);
-  handle = '0;
-  start = cycle;
-  do begin
-    fw.read(FW_MBOX_STATUS, count);
-    if (cycle - start > 20000) begin
-      tb_fail($sformatf("%s: the vendor command never reached the mailbox", name));
-      return;
-    end
-  end while (count[15:0] == 0);
-  fw.write(FW_MBOX_POP, 32'd1);
-  for (int poll = 0; poll < 64 && !handle[31]; poll++) fw.read(FW_MBOX_HANDLE, handle);
+  fw.pop_mailbox(20000, arrived, handle);
+  if (!arrived) begin
+    tb_fail($sformatf("%s: the vendor command never reached the mailbox", name));
+    return;
+  end
   fw.read(FW_MBOX_SQE, dword);
   if (!handle[31] || dword != cmd.sqe[31:0])
     tb_fail($sformatf("%s: mailbox handle %h and SQE dword 0 %h, expected a valid handle and %h",

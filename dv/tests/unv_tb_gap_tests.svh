@@ -529,10 +529,10 @@ task automatic gap_fw_dsm(input bit [1:0] psdt, input int unsigned ranges, input
   unv_tb_cmd cmd;
   bit [127:0] sgl1;
   bit [7:0] expected[$];
-  bit [31:0] count;
   bit [31:0] handle;
   bit [31:0] status;
   bit [31:0] value;
+  bit arrived;
   int unsigned total;
   longint unsigned start;
   total = 16 * ranges;
@@ -566,18 +566,10 @@ task automatic gap_fw_dsm(input bit [1:0] psdt, input int unsigned ranges, input
   cmd.status = '0;
   submit(cmd);
 
-  start = cycle;
-  do begin
-    fw.read(FW_MBOX_STATUS, count);
-    if (cycle - start > 50000) begin
-      tb_fail("the Dataset Management command never reached the mailbox");
-      return;
-    end
-  end while (count[15:0] == 0);
-  fw.write(FW_MBOX_POP, 32'd1);
-  for (int poll = 0; poll < 64; poll++) begin
-    fw.read(FW_MBOX_HANDLE, handle);
-    if (handle[31]) break;
+  fw.pop_mailbox(50000, arrived, handle);
+  if (!arrived) begin
+    tb_fail("the Dataset Management command never reached the mailbox");
+    return;
   end
   fw.read(FW_MBOX_SQE, value);
   if (value[7:0] != OPC_DSM) tb_fail($sformatf("mailbox opcode %02h, expected the Dataset Management command", value[7:0]));
@@ -632,22 +624,12 @@ endtask
 bit [63:0] gap_xfer_addr[$];
 
 task automatic gap_fw_take(input bit [7:0] opcode, output bit [31:0] handle);
-  bit [31:0] count;
   bit [31:0] value;
-  longint unsigned start;
-  start = cycle;
-  handle = '0;
-  do begin
-    fw.read(FW_MBOX_STATUS, count);
-    if (cycle - start > 50000) begin
-      tb_fail($sformatf("command %02h never reached the mailbox", opcode));
-      return;
-    end
-  end while (count[15:0] == 0);
-  fw.write(FW_MBOX_POP, 32'd1);
-  for (int poll = 0; poll < 64; poll++) begin
-    fw.read(FW_MBOX_HANDLE, handle);
-    if (handle[31]) break;
+  bit arrived;
+  fw.pop_mailbox(50000, arrived, handle);
+  if (!arrived) begin
+    tb_fail($sformatf("command %02h never reached the mailbox", opcode));
+    return;
   end
   fw.read(FW_MBOX_SQE, value);
   if (value[7:0] != opcode) tb_fail($sformatf("mailbox opcode %02h, expected %02h", value[7:0], opcode));

@@ -200,21 +200,11 @@ localparam bit [7:0] ORDER_IO_VENDOR_OUT = 8'h82;  // controller to host
 bit order_xfer_hung = 1'b0;
 
 task automatic order_fw_pop(output bit [31:0] handle);
-  bit [31:0] count;
-  longint unsigned start;
-  handle = '0;
-  start = cycle;
-  do begin
-    fw.read(FW_MBOX_STATUS, count);
-    if (cycle - start > 50000) begin
-      tb_fail("no command reached the firmware mailbox");
-      return;
-    end
-  end while (count[15:0] == 0);
-  fw.write(FW_MBOX_POP, 32'd1);
-  for (int poll = 0; poll < 64; poll++) begin
-    fw.read(FW_MBOX_HANDLE, handle);
-    if (handle[31]) break;
+  bit arrived;
+  fw.pop_mailbox(50000, arrived, handle);
+  if (!arrived) begin
+    tb_fail("no command reached the firmware mailbox");
+    return;
   end
   if (!handle[31]) tb_fail("mailbox entry popped with its valid bit clear");
 endtask
