@@ -515,9 +515,8 @@ unv_xlat
   stands for bytes, and the 17th is queued as a mark with 0/0Dh instead of being followed,
   so a chain that loops without data ends its command. An engine offers a request to the
   segment generator only once its queue holds all of the request's bytes, or a mark, or is
-  full. The data queue has sixteen entries because with eight the walks waited on their
-  segment reads and ``tests/throughput_sgl_pi_extended`` moved 10.6 GB/s and 11.4 GB/s
-  against 13.5.
+  full. The data queue has sixteen entries, at which the SGL throughput tests meet their
+  target (README, Measured results).
 
   A request that needs more descriptors than the queue holds is cut in pieces. When a
   generator step uses up the last queued descriptor of a walk that the request still needs,
@@ -754,10 +753,11 @@ unv_buf
   words.
 
   The unit test ``buf/buf_landing_mix`` (``make test``) drives landing words from eight
-  interleaved 16-word runs against the three other streams, all four busy every cycle. It
-  measures 0.958 words a cycle on the landing port and 0.983 on each of the others. The
-  landing port waits when any landing queue is full. ``buf/buf_stream_alone`` measures each stream alone at 1.000 words
-  a cycle, and ``buf/buf_random`` measures all four consecutive streams at 1.000 each.
+  interleaved 16-word runs against the three other streams, all four busy every cycle, and
+  fails any stream below 0.75 words a cycle (README, Measured results). The landing port
+  waits when any landing queue is full. ``buf/buf_stream_alone`` fails a stream alone below
+  0.99 words a cycle, and ``buf/buf_random`` fails a stream below 0.99 alone or below 0.75
+  with all four busy.
 
 unv_pi
   Both streams run at one beat a cycle with PI on. The CRC-16 of a beat is a constant XOR

@@ -87,10 +87,9 @@ First review
        gate opens a read once its last unit is issued to the write splitter, which keeps
        CQEs behind the pieces it holds, and its last block is checked. unv_cpl reads the CQ
        base from a hint given at the FTL completion.
-     - ``tests/latency`` fails on any figure above 12: 10 cycles for a 4 KiB read at the
-       512 B format, 8 at the 4 KiB format, and 7 for a 4 KiB write at both, without PI.
-       ``tests/latency_formats`` measures the same with PI type 1: 9 cycles at the 4 KiB
-       format, and 14 at the 512 B format, a listed miss. ``tests/read_cut`` and the
+     - ``tests/latency`` (PI off) and ``tests/latency_formats`` (PI off and type 1) fail on
+       any 4 KiB read or write at the 512 B or 4 KiB format that takes more than 12 cycles
+       (README, Measured results). ``tests/read_cut`` and the
        ``tests/read_cut_*`` tests check the CQE against its data. ``dma/dma_seed1`` to
        ``dma/dma_seed3`` check the release, the drop after a failed block and the CQE order
        at unit level.
@@ -99,8 +98,8 @@ First review
      - high
      - Per-tag leftover bytes in 1R1W register files, and split points on buffer words.
      - ``dma/dma_seed1``, ``dma/dma_seed2``, ``dma/dma_seed3`` (interleaved misaligned
-       tags); ``tests/throughput_pi_extended``, which reaches 16.13 GB/s host to
-       controller against 13.5.
+       tags); ``tests/throughput_pi_extended``, which fails below 13.5 GB/s either way
+       (README, Measured results).
    * - DR-11
      - WRR reads fill the fetch landing buffer, and an urgent doorbell waits about 600
        cycles.
@@ -108,7 +107,8 @@ First review
      - The admin and urgent reserve holds landing space for one maximal burst as well as tags
        and contexts.
      - ``tests/urgent_bound_0``, ``tests/urgent_bound_1``, ``tests/urgent_bound_3`` (all 128
-       I/O SQs 64 deep, worst 17, 15 and 37 cycles against 40, 942 and 2,731);
+       I/O SQs 64 deep, each failing past the bound its run computes; README, Measured
+       results);
        ``tests/urgent_bound``
    * - DR-12
      - A separate read for every 8-byte PI piece needs more than the link carries.
@@ -117,11 +117,11 @@ First review
        The write side joins the host-contiguous pieces of a read unit into writes up to the
        max payload size, so a block's data, its PI and the next block's data go in one
        burst, and routes bytes per piece.
-     - ``dma/dma_perf`` reports 1.19 reads and 1.14 writes per 512 B block in extended LBA
-       at unit level, against 2.99 writes before joining. ``dma/dma_join1`` to
-       ``dma/dma_join3`` check every write of extended-LBA and per-block separate-metadata
-       reads against the expected joined bursts. The top-level count per block is not
-       measured on this branch.
+     - ``dma/dma_join1`` to ``dma/dma_join3`` check every write of extended-LBA and
+       per-block separate-metadata reads against the expected joined bursts.
+       ``dma/dma_perf`` reports the reads and writes per 512 B block of extended LBA at unit
+       level, and the throughput tests fail above 1.25 host requests per 512 B block
+       (README, Measured results).
 
 Second review
 -------------
@@ -215,8 +215,8 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
      - ``cmd/park_cases`` (two pairs and a plain write on one range from three SQs behind a
        write held by the FTL, with reads and writes elsewhere issued while they wait);
        ``tests/park_two_pairs`` (the same at the top level, exactly one Compare matching the
-       held write's data); ``tests/park_hol`` (reads and writes on other SQs at 1,660 CQEs
-       against 1,656 without the pair, in 20,000 held cycles, seed 1);
+       held write's data); ``tests/park_hol`` (reads and writes on other SQs must complete
+       95 % of the CQEs they complete without the pair, in 20,000 held cycles);
        ``tests/fused_three_sq`` (two pairs and a plain write on one range from three SQs,
        the FTL holding completions, each Compare checked against the data it must see).
    * - DR-14
@@ -238,12 +238,11 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
      - high
      - Every port has a two-entry request queue, and its ready flop means that the queue
        holds at most one request in the cycle.
-     - ``buf/buf_stream_alone`` (each stream alone, at least 0.99 words a cycle, measured
-       1.000); ``buf/buf_landing_mix`` and ``buf/buf_landing_mix_seed3`` (all four busy, at
+     - ``buf/buf_stream_alone`` (each stream alone, at least 0.99 words a cycle);
+       ``buf/buf_landing_mix`` and ``buf/buf_landing_mix_seed3`` (all four busy, at
        least 0.75 each); ``tests/throughput_nopi``, ``tests/throughput_pi_separate``,
        ``tests/throughput_pi_extended``. On a copy whose ready falls in the cycle after each
-       accept (a deliberate test bug), the first two measure 0.500 and fail. The design
-       before the queues passes them, because its ready was combinational.
+       accept (a deliberate test bug), the first two measure 0.500 and fail.
    * - DR-16
      - Two partial words of one buffer word come from two host read tags. The second
        read-merge-write reads the word while the first is between its read and its write,
@@ -256,10 +255,9 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
      - ``buf/buf_race`` and ``buf/buf_race_seed5`` put every port on one data word and one
        PI word with only partial writes and no idle cycles, check every read against the
        acceptance order, and fail unless merges to one word meet back to back and source
-       reads wait on queued ingress writes (about 1,600 and 4,000 times in 8,000 cycles).
+       reads wait on queued ingress writes at least 100 times each.
        On copies with the ordering bits or the merge check removed (deliberate test bugs)
-       both fail with stale words. The design before the queues passes them, because it
-       wrote every port but the landing port in the cycle of acceptance. The extended-LBA
+       both fail with stale words. The extended-LBA
        data tests (``tests/pi_*`` and ``tests/throughput_pi_extended``) run the top-level
        case.
    * - DR-17
@@ -276,11 +274,10 @@ the buffer's request queues, the bounded Abort and the bounded SGL segments.
        cycles, once needing no read and once needing a read on the same tag), with the
        ``a_stale_dropped`` and ``a_one_stale`` assertions of the translation checker in every
        run. ``tests/sgl_stale_segment`` fails a data read with a segment read held by the
-       host model, reuses the context and checks the new command against the model. The
-       failed command completes 324 cycles after the held read went out (simulator, seed 1;
-       436 in Verilator), because
-       unv_dma tells unv_xlat of the failed read and the requests waiting on the segment
-       read end at once.
+       host model, reuses the context and checks the new command against the model. It
+       fails unless the failed command completes while the held read is still out, which
+       holds because unv_dma tells unv_xlat of the failed read and the requests waiting on
+       the segment read end at once.
    * - DR-18
      - A Write parks on a lock entry and then an Abort names it. The slots were compared only
        at delivery, FTL issue and completion, so the Abort timed out as not aborted and the
@@ -359,5 +356,5 @@ cycle ahead, registered unit outputs and the unit budgets.
        each input and a fifth for each output to leave, which leaves four fifths for the
        first stage.
      - the synthesis report of paths that cross a unit without a register (``make
-       pnr-synth``), and ``make pnr`` on every unit with ``syn/unv_top.sdc``, which meets
-       both corners on the release RTL
+       pnr-synth``), and ``make pnr`` on every unit with ``syn/unv_top.sdc`` (README, Place
+       and route)

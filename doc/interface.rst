@@ -1259,9 +1259,8 @@ Reads. With ``Q`` of 2, a held tag with one late packet takes both chunks, and t
 tags wait until one of them is freed.
 
 The pauses also slow Reads whose host writes lag behind their data, since those units count
-as waiting too. With a cap of a quarter of the quota (4), ``tests/throughput_sgl_pi_extended``
-moved 13.33 and 12.46 GB/s (simulator, seed 1), below the 13.5 GB/s target, and with half
-(8) it moves 15.61 and 14.99 GB/s on the release RTL, which is why the cap is half of the quota.
+as waiting too. The cap is half the quota, at which every throughput test meets its target
+(README, Measured results).
 
 The controller keeps at most 16 tags with a pause outstanding, counting those whose resume
 has not been taken yet. A tag that reaches the cap while all 16 are in use is not paused,

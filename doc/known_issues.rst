@@ -4,7 +4,9 @@ Known issues
 This is the one list of failing tests, missed targets, features not built and known
 weaknesses. Each entry gives the reason, and each weakness that a user of the block would
 meet gives its cost as a measured figure with the test or make target behind it, as a bound,
-or as not measured. A test or proof listed here is also in ``dv/tests/known_failures.txt`` or
+or as not measured. A figure that the README gives (Measured results, Synthesis, Place and
+route) is referred to there and not repeated, apart from the best figure of a missed target.
+A test or proof listed here is also in ``dv/tests/known_failures.txt`` or
 ``dv/formal/known_failures.txt``, so it runs but does not fail its target.
 
 Failing tests and proofs
@@ -55,62 +57,47 @@ Missed targets
      - measured by
    * - whole-design slack at full size with 10 % of the period held back, every unit
      - 0 ps
-     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 3.8 to 146.7 ps (table
-       below)
+     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 3.8 to 146.7 ps
+       (README, Synthesis)
      - ``make synth``
    * - background reads beside small-descriptor writes
      - 95 % of their CQEs alone
      - 80 % with seed 3
      - ``tests/sgl_small_descriptors_cross``
 
-Worst paths of the units that miss the 10 % margin in ``make synth`` on the release RTL
-(commit 2f24ac1), with the margin held back (add 167 ps for the bare clock). The whole-design
-path is given, and the estimate's path where the estimate is the lower figure:
+The worst path of each unit that misses the 10 % margin in ``make synth``, whose slacks are
+in the README's Synthesis table. The whole-design path is given, and the estimate's path
+where the estimate is the lower figure:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 70
+   :widths: 16 84
 
    * - unit
-     - slack (ps)
      - worst path
    * - unv_fetch
-     - -146.7
      - the last stage's valid to the CQ select of the stage before (``u_fetch/p3_valid`` to ``u_fetch/p2_cq_select``)
    * - unv_xlat
-     - -140.3
      - a PRP walker's bytes left of its list read to its error page (``g_engine[0].u_walk.rsp_left`` to ``g_engine[0].u_walk.err_page``)
    * - unv_cmd
-     - -139.4
      - the chunk release flags to the walk end's context (``u_data.ch_release`` to ``u_gate.walk_end_ctx``)
    * - unv_dma
-     - -105.4
      - the landing descriptor RAM's read clock to the read link register (``u_rd.u_data.u_land.u_desc`` to ``u_rd.u_data.read_link``)
    * - unv_cpl
-     - -75.0
      - the stage 2 register to the CQE write data (``s2`` to ``u_write.cqe_wr.data``)
    * - unv_pi
-     - -49.2
      - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
    * - unv_arb
-     - -30.9
      - the WRR mode flag to the pending class flags (``wrr_mode`` to ``class_pending_q``)
    * - unv_doorbell
-     - -9.6
      - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
    * - unv_fw
-     - -3.8 (estimate)
-     - the bus read address to the read data (``u_bus.ar_addr`` to ``u_bus.read_data``)
+     - the estimate's path: the bus read address to the read data (``u_bus.ar_addr`` to ``u_bus.read_data``)
 
 Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
-path elsewhere in the unit. The whole-design figure also moves between runs of units whose
-RTL did not change: on the release 1.0 RTL a run with one change in unv_fetch alone gave
-unv_doorbell -81.2, unv_cmd -71.4 and unv_cpl -177.8 ps, against -9.6, -26.0 and -82.0
-without it, and unv_cmd, whose RTL is that of release 1.0.1, gave -64.3 ps in that
-release's run and -139.4 ps in this one. unv_cpl's credit unit, rebuilt to update per event,
-synthesized alone at 129 queues gives +8.4 ps with 48,409 cells and 9,422 registers, against
--313 ps with 66,353 cells and 12,667 registers before (a synthesis of the module alone, no
-make target).
+path elsewhere in the unit. A unit's whole-design figure also moves between synthesis runs in
+which only other units' RTL changed, by as much as 96 ps in one pair of runs, so one run's
+figure for a unit is not a bound.
 
 Features not built
 ------------------
@@ -135,8 +122,8 @@ Performance
   bursts in random order. Beside two 128 KiB writes of small descriptors an SQE read takes
   90 to 114 cycles against 7 alone (counters on a copy of the tree,
   ``tests/sgl_small_descriptors_cross``, seeds 1 to 3).
-- A read with PI on the 512 B format completes in exactly 12 cycles from its FTL completion
-  to its CQE address, against a bound of 12, with no margin (``tests/latency_formats``).
+- A read with PI on the 512 B format meets its 12-cycle bound from FTL completion to CQE
+  address with no cycle to spare (README, Measured results).
 - The CQ credit follows a head doorbell 4 cycles later, one more for each lower-numbered CQ
   whose head is written in the same cycle and for each cycle a grant to the same CQ holds
   the step. The credit only ever lags low, so the cost is fetches held back. Not measured.
@@ -144,9 +131,7 @@ Performance
   four cycles apart (asserted). Credits come back 2 to 3 cycles after release, which is
   conservative. ``tests/throughput_prp_many`` passes, and the cost is not measured beyond it.
 - The fetch head is written a cycle late, so ``done_valid`` comes a cycle later. The urgent
-  fetch takes at worst 20, 153 and 168 cycles with 0, 1 and 3 other urgent SQs, against
-  the bounds those runs computed from their host read latency, 40, 941 and 2,737
-  (``tests/urgent_bound_0``, ``_1`` and ``_3``).
+  fetch still meets its bounds (README, Measured results).
 - The arbiter grants at most once every four cycles, and weighted traffic uses at most 64 of
   the 128 SQE landing places, since 64 are the admin and urgent reserve.
 - unv_dma's segment port has one ready for both direction queues, so a queue that fills holds
@@ -158,8 +143,8 @@ Performance
 - A merged landing word waits in a held register for a cycle in which no port wants its
   bank, at most 8 cycles or until the next partial write reaches stage 2. A merge is
   reported at the earliest 5 cycles after its pop, with the full words behind it in its
-  bank. ``buf/buf_landing_mix`` measures 0.958 words a cycle on the landing port and 0.983
-  on each of the others (0.75 required).
+  bank. ``buf/buf_landing_mix`` still holds every stream at its 0.75 words a cycle (README,
+  Measured results).
 - The buffer reports landing words in landing order, one a cycle, so a word waiting for its
   bank holds the reports of later words on other banks, and the landing port's ready falls
   while 32 words are taken and not reported, or while any of the five landing queues is full.
@@ -172,9 +157,8 @@ Performance
   allows 200.
 - The read pause cap is half the read quota (8 units at the reset quota). Streaming Reads
   whose host writes lag their data count as waiting too, so pauses can cost throughput. At
-  8 every throughput test moves 14.9 GB/s or more each way (simulator, seed 1). On earlier
-  RTL a cap of 4 left ``tests/throughput_sgl_pi_extended`` at 13.33 and 12.46 GB/s, which
-  is why the default is 8.
+  this cap every throughput test meets its target (README, Measured results). The cost of
+  the pauses is not measured on its own.
 - In the reduced build the cap is one unit of a read quota of two, so a held Read whose late
   packet lands takes both chunks. No top-level test runs the reduced buffer size.
 - unv_cmd's wait list has 8 entries. When it is full, a command that must park waits at the
@@ -188,8 +172,8 @@ Performance
 - A write unit leaves unv_cmd's egress order at most every third cycle.
 - Each write's generator slot asks for chunks only below half the write quota in units not
   yet left (7 of 15 at full size). Two writes whose host data is late at once leave no slot
-  for the writes behind. The throughput tests meet their target at 14.99 to 17.01 GB/s host
-  to controller (simulator, seed 1). A single long write at a low quota is not measured.
+  for the writes behind. Under this rule every throughput test meets its target (README,
+  Measured results). A single long write at a low quota is not measured.
 - An SGL request is cut in pieces whenever its walk's descriptor queue runs dry, and each
   cut closes a joined host read or write. No throughput test makes pieces, so the cost under
   load is not measured.
@@ -205,16 +189,16 @@ Performance
   read on that tag only after the stale read returns, up to one host read latency.
 - At most one request of a context is parked in unv_xlat and the rest wait in the held
   store. A held list head goes back three cycles after its context's parked request leaves,
-  one more than before since the store's context compare is registered, and the request
-  port is closed in that cycle. Not measured on its own.
+  since the store's context compare is registered, and the request port is closed in that
+  cycle. Not measured on its own.
 - A controller-to-host request that finds only the parking place kept for host reads free
   goes through the held store. Not measured.
 - unv_dma's segment store releases in arrival order, so a unit whose segments arrive ahead of
   an earlier-opened unit's waits behind it.
 - Controller-to-host joins need the next segment in unv_dma's store when a segment's last
-  piece is taken, so under the throughput load extended LBA takes 1.13 writes a 512 B block
-  against 1.00 idle, and every piece of a host read takes a read tag of its own (2.7 tags a
-  read).
+  piece is taken, so under load extended LBA can take more than the one write a 512 B block
+  that it takes idle (the throughput tests' counts are in README, Measured results), and
+  every piece of a host read takes a read tag of its own.
 - unv_dma stops issuing writes once 63 await their B response, and lowers RREADY when its
   8-beat landing FIFO is full.
 - unv_cpl keeps the base of one CQ, so completions alternating between CQs pay a two-cycle
@@ -227,14 +211,12 @@ Performance
 - A firmware transfer that does not start at the same or the next 4 KiB as the one before
   walks again from DPTR: one chain read per earlier list page under PRP, and every segment
   before the offset read again under SGL. Not measured.
-- Under a steady load of 16 Reads and 16 Writes of 128 KiB kept in flight, every ready read's
-  beats interleaved at random and the FTL's read packets in command order, all 15 write
-  chunks are held in 99 % of cycles and a write chunk lives about 2,180 cycles. Raising the
-  write quota to 24 chunks through BUF_QUOTA lowered the load without PI to 15.35 GB/s host
-  to controller, because reads stayed out longer and the request ring filled. With extended
-  LBA each piece of a joined host read holds a read tag, about 2.4 per 512 B read, so the 128
-  tags cap reads out at about 63 and the pool is empty in 61 to 67 % of cycles. RREADY is
-  low in 8 to 13 % of cycles, not located further (counters on a copy of the tree, seed 1).
+- Under a steady load the write quota's chunks (15 at full size) and, with extended LBA, the
+  128 read tags bound the host-to-controller data in flight: a write chunk is held from
+  before its host read until its unit leaves for the FTL, and each piece of a joined host
+  read holds a read tag of its own. How often either runs out under the throughput tests'
+  load, and what a larger write quota through BUF_QUOTA gives, are not measured on the
+  release RTL.
 
 Function
 ^^^^^^^^
@@ -320,10 +302,9 @@ Timing
 - The register-file views are drawn with each pin 0.5 um deep and the rails and blockage
   0.1 um behind it. The platform's register files have no layout, so this is an assumption
   about the macro, and the macro finally used must offer pins that deep or another way in.
-  With the platform's 24 nm pins, unv_fetch did not route on earlier RTL.
-- Hold is repaired with the 50 ps clock uncertainty of setup. On earlier RTL the repair
-  after the clock tree stopped at its buffer cap on unv_dma, unv_pi, unv_fw and unv_irq,
-  which is why ``syn/hold_repair.tcl`` repairs again with the cap at half of the cells.
+- Hold is repaired with the 50 ps clock uncertainty of setup. The flow's repair after the
+  clock tree can stop at its buffer cap, so ``syn/hold_repair.tcl`` repairs again with the
+  cap at half of the cells.
 
 Verification
 ^^^^^^^^^^^^
@@ -385,7 +366,7 @@ Verification
   address. The rule rests on the command, translation and DMA checkers together and on the
   host model's check, and the ``cmd_request`` proof ties ``list_wait`` low.
 - The fused first-half drop at shutdown waits for fetch's pending SQEs. Only the pair bench
-  checks that wait, and no test of it fails on the release 1.0 RTL, whose pair ports differ.
+  checks that wait, and no copy of the tree without it has been run against the tests.
 - In the four-state simulator a firmware register without reset reads zero through the
   firmware bus model, so only ``tests/fw_reset_random_start``, ``tests/fw_reset_all`` and
   the Verilator runs can show a missing reset.
@@ -433,7 +414,7 @@ Verification
   free. For unv_irq an x of the RTL may take any value, so its two 9-entry RAMs are
   unchecked past the ninth entry.
 - ``make gates`` covers 25 handshake, interrupt and reset outputs, not data, IDs, ``last``
-  or responses. It ran its three tests on the release netlist, all passing.
+  or responses.
 
 Flow
 ^^^^
@@ -442,8 +423,8 @@ Flow
   the reference clock pin of one of its own flops. The top-level paths between the units
   are not timed by any run.
 - The report of paths that enter a unit and leave it without a register (``make
-  pnr-synth``) lists none for any unit on the release RTL. It gives one line an endpoint,
-  the worst such path to it, so it shows whether a unit has such a path but not every path.
+  pnr-synth``) gives one line an endpoint, the worst such path to it, so it shows whether a
+  unit has such a path but not every path.
 - Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
   netlist), but a change in one unit changes the netlists of units whose RTL did not
   change, so every unit is laid out again from the release netlist.
