@@ -428,9 +428,7 @@ Flow
 - Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
   netlist), but a change in one unit changes the netlists of units whose RTL did not
   change, so every unit is laid out again from the release netlist.
-- CI took 4,722 s on the release RTL, over the half-hour aim, on a machine of 8 cores that
-  ran three unit layouts and the full-size synthesis beside it. It is set by the Verilator
-  coverage runs at ``-O0``. The release 1.0.1 RTL took 1,918 s at its landing and the
-  release 1.0 RTL 1,470 s on an otherwise idle machine, and this RTL's time on an idle
-  machine was not measured. An ``-O1`` build was too slow to
-  compile, and any change to a test group's list of names rebuilds every group.
+- CI runs over the half-hour aim on a machine of 8 cores (README, Using it, gives its times
+  on the release RTL). The time is set by the Verilator coverage runs at ``-O0``. An ``-O1``
+  build was too slow to compile, and any change to a test group's list of names rebuilds
+  every group.
