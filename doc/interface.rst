@@ -414,8 +414,9 @@ data beats is taken. In A + 1 the firmware unit drops a
 completion that the command unit has not yet taken, and sets CPL_RESULT and XFER_STATUS to
 their reset values. A post taken up to A whose register write takes effect in A + 1 or later
 (a cycle after the take at the earliest, later behind a read) is dropped as well. It makes no
-completion or transfer, counts in no ERR_COUNT field and raises no event. A post rejected during the clear reads as rejected
-as stale in them after it, counts in ERR_COUNT and raises ``EVT_STALE`` as any other.
+completion or transfer, counts in no ERR_COUNT field and raises no event. A post rejected
+during the clear reads as rejected as stale in them after it, counts in ERR_COUNT and raises
+``EVT_STALE`` as any other.
 
 CSTS.RDY reads 0 from A + N + 2 (CC.EN, NSSR), ``ep_flr_done`` is high in A + N + 2 alone,
 and the reset generation read in GEN has its new value from A + 1, one more than
