@@ -22,7 +22,6 @@ STD_LIBS = $(wildcard $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7
            SIMPLE_RVT_SS_nldm_*.lib.gz SEQ_RVT_SS_nldm_*.lib))
 
 comma = ,
-UNIT ?= unv_top
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_NETLIST = $(PNR_WORK)/synth/unv_top.v
 PNR_RESULTS = $(PNR_WORK)/flow/results/asap7/$(UNIT)/base
@@ -30,7 +29,7 @@ PNR_LOGS = $(PNR_WORK)/flow/logs/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_WORK)/flow/reports/asap7/$(UNIT)/base
 PNR_CORES ?= 4
 
-# Reduced build, flat but for the units, so that one netlist serves the top and each unit
+# Reduced build, flat but for the units, so that one netlist serves each unit
 .PHONY: pnr-synth
 pnr-synth: $(PNR_NETLIST)
 PNR_SOURCES = $(shell sed -e 's|//.*||' rtl/unv_full.f) rtl/unv_pnr.f rtl/unv_full.f \
@@ -62,7 +61,7 @@ UNITS = unv_regs unv_doorbell unv_arb unv_fetch unv_cmd unv_xlat unv_dma unv_buf
 # every value of that x, and the proof ends with no answer, so there the x may be any value.
 EQ_GOLDEN_X_unv_irq = dont_care
 EQ_GOLDEN_X = $(or $(EQ_GOLDEN_X_$(UNIT)),free)
-EQ_BOXES = $(MACROS) $(if $(filter unv_top,$(UNIT)),,$(filter-out $(UNIT),$(UNITS)))
+EQ_BOXES = $(MACROS) $(filter-out $(UNIT),$(UNITS))
 EQ_WORK = $(PNR_WORK)/eq/$(UNIT)
 
 pnr-equivalence:
@@ -71,13 +70,9 @@ pnr-equivalence:
 	gatesyn ref --top unv_top -DUNV_RAM_MACROS $(addprefix --blackbox ,$(EQ_BOXES)) \
 	  -f rtl/unv_models.f -f rtl/unv_pnr.f -o $(EQ_WORK)/in/ref.v \
 	  --findings $(EQ_WORK)/in/ref.findings
-ifeq ($(UNIT),unv_top)
-	cp $(PNR_RESULTS)/6_final.v $(EQ_WORK)/in/net.v
-else
 	awk '/^module unv_top[ (]/,/^endmodule/' $(PNR_NETLIST) > $(EQ_WORK)/in/net.v
 	test -s $(EQ_WORK)/in/net.v
 	cat $(PNR_RESULTS)/6_final.v >> $(EQ_WORK)/in/net.v
-endif
 	printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/net.v', 'in/ref.v.boxes']" "verilog_design1_top: 'unv_top'" \
 	  "verilog_design2_top: 'unv_top'" \
