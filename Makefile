@@ -15,7 +15,8 @@ LINT_SOURCES_full = -f rtl/unv_full.f
 LINT_SOURCES_pnr = -DUNV_RAM_MACROS -f rtl/unv_models.f -f rtl/unv_pnr.f
 LINT_SOURCES_formal = -f rtl/unv_formal.f
 
-.PHONY: all lint lint-format test test-sim elab coverage model formal mutants mutants-ci synth pnr gates clean
+.PHONY: all lint lint-format test test-sim elab coverage model formal mutants mutants-ci synth pnr pnr-one \
+        gates clean
 
 # LINT
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-format
@@ -90,8 +91,37 @@ synth:
 	  status=$$?; tail -n 12 $(BUILD)/synth/synth.log; exit $$status
 	$(SYNTH_REPORT) $(BUILD)/synth $(BUILD)/synth/synth.log
 
+# Layout of the reduced build, unit by unit: every unit, PNR_JOBS at a time and the largest
+# first, or the one unit that UNIT names. Each unit's output goes to its own log, and the run
+# fails if any unit fails its layout check or its equivalence proof.
+PNR_UNITS = unv_xlat unv_cmd unv_dma unv_buf unv_pi unv_fetch unv_cpl unv_fw unv_irq \
+            unv_doorbell unv_regs unv_arb
+PNR_JOBS ?= 2
+PNR_SELECTED = $(or $(UNIT),$(PNR_UNITS))
+
+pnr: pnr-synth
+	@for unit in $(PNR_SELECTED); do \
+	  case " $(PNR_UNITS) " in *" $$unit "*) ;; \
+	  *) echo "$$unit is not a unit of the reduced build ($(PNR_UNITS))"; exit 1;; esac; \
+	done
+	@mkdir -p $(PNR_WORK)/units
+	@rm -f $(addprefix $(PNR_WORK)/units/,$(addsuffix .status,$(PNR_SELECTED)))
+	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_SELECTED))
+	@status=0; for unit in $(PNR_SELECTED); do \
+	  log=$(PNR_WORK)/units/$$unit.log; code=$$(cat $(PNR_WORK)/units/$$unit.status 2>/dev/null); \
+	  if [ "$$code" = 0 ]; then echo "PASS  $$unit"; \
+	  else echo "FAIL  $$unit (exit $${code:-none}, $$log)"; status=1; \
+	    grep -E '^FAIL|Verdict|Error [0-9]' $$log | sed -e 's/^/        /' | head -n 20; fi; \
+	done; exit $$status
+
+pnr-unit-%:
+	@echo "layout of $* started, log in $(PNR_WORK)/units/$*.log"
+	@$(MAKE) --no-print-directory -j 1 pnr-one UNIT=$* > $(PNR_WORK)/units/$*.log 2>&1; \
+	  code=$$?; echo $$code > $(PNR_WORK)/units/$*.status; \
+	  echo "layout of $* ended with exit $$code"
+
 # The equivalence check runs even when the layout check fails, and either failure fails
-pnr:
+pnr-one:
 	$(MAKE) pnr-layout UNIT=$(UNIT)
 	status=0; \
 	python3 scripts/pnr_check.py $(PNR_LOGS) $(PNR_REPORTS) --figures $(PNR_WORK)/$(UNIT).json \

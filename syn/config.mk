@@ -1,7 +1,9 @@
 UNV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# The whole reduced build, or one of its units laid out alone (UNIT=unv_fetch)
-UNIT ?= unv_top
+# One unit of the reduced build, laid out alone (UNIT=unv_fetch)
+ifeq ($(UNIT),)
+$(error UNIT must name the unit to lay out)
+endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
@@ -21,9 +23,10 @@ UNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fak
 
 # The register files' views are rewritten with each M4 signal pin drawn 0.5 um into the macro
 # and the M4 rails and blockage 0.1 um behind it, so that the router can drop a via from M5
-# onto a pin clear of the blockage. The new views go to the flow's work folder.
+# onto a pin clear of the blockage. The new views go to a folder of the unit in the flow's work
+# folder, so that units laid out side by side do not share them.
 UNV_REGFILES = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-UNV_VIEWS = $(abspath $(or $(WORK_HOME),.))/views
+UNV_VIEWS = $(abspath $(or $(WORK_HOME),.))/views/$(UNIT)
 UNV_VIEWS_WRITTEN := $(shell python3 $(UNV_ROOT)/syn/regfile_pins.py --depth 0.5 --clearance 0.1 \
   --out $(UNV_VIEWS) $(foreach macro,$(UNV_REGFILES),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef) \
   && echo yes)
