@@ -82,10 +82,19 @@ read_sdc syn/unv_top.sdc
 # By unit, buffer trees are built and kept wherever one signal reaches four or more register
 # or macro data pins, so that report_checks times them. Left at 0, those nets reach the report
 # unbuffered. The flat run for layout leaves them to the flow, which rebuilds its own.
+#
+# report_checks also times every net with a wire by its fan-out, longer than the estimate that
+# synthesis sizes gates for, so by unit synthesis aims at 80 % of the period and keeps nets to
+# ten readers and slews of 100 ps. The report gives the aim's unused share back to the
+# estimate's slack, so both figures are still taken at the full period.
 set pin_trees 0
+set synthesis_aim 1.0
 if {$by_unit} {
   set pin_trees 4
-  set_layout_estimate -figures [list pin_trees $pin_trees hand_over 0]
+  set synthesis_aim 0.8
+  set_layout_estimate -figures [list pin_trees $pin_trees hand_over 0 aim $synthesis_aim]
+  set_max_fanout 10 [current_design]
+  set_max_transition 100 [current_design]
 }
 
 # Checks before synthesis: units present and every register on the clock
@@ -93,6 +102,7 @@ set separator [expr {$keep_units ? "/" : "."}]
 set checks [open $out_dir/checks.txt w]
 puts $checks "margin $synthesis_margin"
 puts $checks "pin_trees $pin_trees"
+puts $checks "aim $synthesis_aim"
 puts $checks "registers [llength [all_registers]]"
 puts $checks "registers_clocked [llength [all_registers -clock clk]]"
 dict for {module instance} $units {

@@ -9,7 +9,7 @@ from pathlib import Path
 MARGIN = 0.10  # share of the period that synthesis must leave free for layout
 MEMORY_BITS = 4096  # arrays above this must be macros
 
-ESTIMATE_MODULE = re.compile(r"^Module (\S+): period ([\d.]+)")
+ESTIMATE_MODULE = re.compile(r"^Module (\S+): period ([\d.]+)(?:, of which the aim leaves ([\d.]+) unused)?")
 ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
@@ -37,7 +37,7 @@ class Report:
 
 
 def parse_checks(report):
-    registers = clocked = margin = pin_trees = None
+    registers = clocked = margin = pin_trees = aim = None
     units = []
     untimed = []
     for line in report.text("checks.txt").splitlines():
@@ -46,6 +46,8 @@ def parse_checks(report):
             margin = float(words[1])
         elif words[:1] == ["pin_trees"]:
             pin_trees = int(words[1])
+        elif words[:1] == ["aim"]:
+            aim = float(words[1])
         elif words[:1] == ["registers"]:
             registers = int(words[1])
         elif words[:1] == ["registers_clocked"]:
@@ -67,6 +69,11 @@ def parse_checks(report):
     elif pin_trees < 1:
         report.fail("wide nets to data pins were left unbuffered, so the whole-design timing "
                     "would be taken before buffering")
+    # An aim past the period would build for a slower clock than the one reported
+    if aim is None:
+        report.fail("checks.txt: aim missing")
+    elif aim > 1.0:
+        report.fail(f"synthesis aimed at {aim:.0%} of the period, past the period itself")
     if not units:
         report.fail("checks.txt: no unit listed")
     for module, instance, count in units:
@@ -97,18 +104,26 @@ def parse_estimate(report):
     period = None
     paths = {}
     module = None
+    unused = 0.0
     for line in report.text("estimate.txt").splitlines():
         match = ESTIMATE_MODULE.match(line)
         if match:
             module = match.group(1)
             period = float(match.group(2))
             paths.setdefault(module, [])
+            if match.group(3) is None:
+                report.fail(f"estimate.txt: {module} gives no share left unused by the aim")
+                unused = 0.0
+            else:
+                unused = float(match.group(3))
             continue
         # Paths to and from the ports of a unit end at a budget, and the whole-design timing
-        # covers them, so only paths between cells inside the unit are kept
+        # covers them, so only paths between cells inside the unit are kept. Synthesis aims
+        # short of the period, and the time that the aim leaves unused is given back, so that
+        # the slack is taken at the period itself.
         match = ESTIMATE_PATH.match(line)
         if match and module and "/" in match.group(1) and "/" in match.group(2):
-            paths[module].append((float(match.group(3)), match.group(1), match.group(2)))
+            paths[module].append((float(match.group(3)) + unused, match.group(1), match.group(2)))
     return period, paths
 
 

@@ -72,16 +72,37 @@ module unv_irq
   );
 
   // INTERRUPT MODE
-  logic          msix_mode;
-  logic          msi_mode;
-  logic [   2:0] msi_log2;
-  logic [   4:0] msi_fold_mask;
-  logic [NQ-1:0] eff_mask;
+  localparam int unsigned MsiFolds = 6;  // MME 0 to 5
+
+  logic                msix_mode;
+  logic                msi_mode;
+  logic [         2:0] msi_log2;
+  logic [         4:0] msi_fold_mask;
+  logic [MsiFolds-1:0] msi_fold_select;
+  logic [      NQ-1:0] eff_mask;
 
   assign msix_mode     = ep_msix_en;
   assign msi_mode      = !ep_msix_en && ep_msi_en;
   assign msi_log2      = (ep_msi_mme > 3'd5) ? 3'd5 : ep_msi_mme;
   assign msi_fold_mask = 5'((6'd1 << msi_log2) - 6'd1);
+
+  always_comb begin
+    for (int k = 0; k < MsiFolds; k++) begin
+      msi_fold_select[k] = (int'(msi_log2) == k);
+    end
+  end
+
+  // The INTMS bit of a vector is looked up for every MME and picked by MME last, because the
+  // endpoint's settings arrive a third of the period late and the vector is known early
+  function automatic logic msi_mask_bit(input logic [31:0] intm, input logic [4:0] index,
+                                        input logic [MsiFolds-1:0] select);
+    logic masked;
+    masked = 1'b0;
+    for (int k = 0; k < MsiFolds; k++) begin
+      masked |= select[k] && intm[index&5'((1<<k)-1)];
+    end
+    return masked;
+  endfunction
 
   // PER-VECTOR STATE
   logic [         NQ-1:0]      mask_q;  // vector control mask bit
@@ -103,7 +124,7 @@ module unv_irq
       if (msix_mode) begin
         eff_mask[v] = mask_now[v] || ep_msix_fmask;
       end else if (msi_mode) begin
-        eff_mask[v] = msix.intm[5'(v)&msi_fold_mask];
+        eff_mask[v] = msi_mask_bit(msix.intm, 5'(v), msi_fold_select);
       end else begin
         eff_mask[v] = 1'b1;
       end
@@ -151,7 +172,7 @@ module unv_irq
   assign ev_admin = (irqev.cqid == '0);
   assign ev_mask_stored = |(mask_q & ev_select);
   assign ev_mask_bit = (mask_write_q && (ev_vec == mx_vec)) ? mx_word_q[32] : ev_mask_stored;
-  assign ev_intm_bit = msix.intm[5'(ev_vec)&msi_fold_mask];
+  assign ev_intm_bit = msi_mask_bit(msix.intm, 5'(ev_vec), msi_fold_select);
   assign ev_masked = msix_mode ? (ev_mask_bit || ep_msix_fmask) : ev_intm_bit;
   assign ev_now = |(now_by_vector & ev_select);
   assign ev_send = ev_take && ev_now && !ev_masked;
@@ -280,7 +301,7 @@ module unv_irq
     if (msix_mode) begin
       scan_masked = scan_mask_bit || ep_msix_fmask;
     end else if (msi_mode) begin
-      scan_masked = msix.intm[5'(pick_vec_q)&msi_fold_mask];
+      scan_masked = msi_mask_bit(msix.intm, 5'(pick_vec_q), msi_fold_select);
     end else begin
       scan_masked = 1'b1;
     end
