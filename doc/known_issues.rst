@@ -19,30 +19,31 @@ Failing tests and proofs
    * - test
      - failure and reason
    * - ``tests/sgl_small_descriptors_cross``
-     - Background reads beside two 128 KiB writes of 160 to 224 byte Data Blocks must keep
-       95 % of the CQEs they complete alone. On the release RTL they complete 113 against
-       114 (99 %), 118 against 114 (103 %) and 104 against 130 (80 %) with seeds 1, 2 and 3
-       in the simulator. The loss is real on every seed and lies mostly in unv_buf's bank
-       conflicts. Counters on a copy of the tree before the release's output registers show the reads' FTL read stream moving 88.6 %, 89.3 % and
-       90.4 % of its beats alone (seeds 1 to 3). The banks are busy in about 85 % of cycles,
-       because about 28 % of the writes' landing words are partial and take a read and a
-       write-back each. The FTL ingress port then waits about 1,000 cycles a window against
-       about 50 alone, with ``ftl_rd_tready`` low as long, and unv_dma's source read port
-       waits about 2,100 cycles against 600. Part of the rest is SQE reads waiting behind
-       the writes' data on the host read channel (168 cycles from submission to unv_cmd
-       against 30, seed 3). No read pause is sent. With unv_buf's source read port given
-       first claim (a copy), the reads reached 98.7 % to 99.5 % of their beats alone, but
-       the writes' beats moved by -12 % to +7 % and the CQE counts gave 88 % to 92 %, so the
-       change was not taken. The count also moves by up to 16 commands with the window's
+     - Background reads beside two 128 KiB writes of 160 to 224 byte Data Blocks must keep 95 %
+       of the CQEs they complete alone. On the RTL of commit 2f24ac1 they complete 113 against
+       114 (99 %), 118 against 114 (103 %) and 104 against 130 (80 %) with seeds 1, 2 and 3 in
+       the simulator. The loss is real on every seed and lies mostly in unv_buf's bank
+       conflicts. Counters on a copy of the tree before the release's output registers show the
+       reads' FTL read stream moving 88.6 %, 89.3 % and 90.4 % of its beats alone (seeds 1 to
+       3). The banks are busy in about 85 % of cycles, because about 28 % of the writes' landing
+       words are partial and take a read and a write-back each. The FTL ingress port then waits
+       about 1,000 cycles a window against about 50 alone, with ``ftl_rd_tready`` low as long,
+       and unv_dma's source read port waits about 2,100 cycles against 600. Part of the rest is
+       SQE reads waiting behind the writes' data on the host read channel (168 cycles from
+       submission to unv_cmd against 30, seed 3). No read pause is sent. With unv_buf's source
+       read port given first claim (a copy), the reads reached 98.7 % to 99.5 % of their beats
+       alone, but the writes' beats moved by -12 % to +7 % and the CQE counts gave 88 % to 92 %,
+       so the change was not taken. The count also moves by up to 16 commands with the window's
        position (see Verification).
    * - ``tests/sgl_segment_hold_read``
-     - Passes with seeds 1 and 2 (99 % and 97 % on the release RTL). With seed 3 the
+     - Passes with seeds 1 and 2 (99 % and 97 % on the RTL of commit 2f24ac1). With seed 3 the
        background reads complete 116 against 125 (92 %, against 95 %). No throughput is lost.
-       Counters on a copy of the tree before the release's output registers show the reads' FTL read stream moving as many beats beside the held command as alone
-       (16,519 against 16,524, 16,724 against 16,739 and 16,714 against 16,493 with seeds 1
-       to 3), and no buffer, host or CQE port counter changes between the windows. The
-       shortfall is the window edge. Read CQEs leave in groups of up to 16, and with seed 3
-       a second window starting 500 cycles later counted 131 against the 123 alone there.
+       Counters on a copy of the tree before the release's output registers show the reads' FTL
+       read stream moving as many beats beside the held command as alone (16,519 against 16,524,
+       16,724 against 16,739 and 16,714 against 16,493 with seeds 1 to 3), and no buffer, host
+       or CQE port counter changes between the windows. The shortfall is the window edge. Read
+       CQEs leave in groups of up to 16, and with seed 3 a second window starting 500 cycles
+       later counted 131 against the 123 alone there.
 
 Missed targets
 --------------
@@ -55,55 +56,17 @@ Missed targets
      - bound
      - best figure
      - measured by
-   * - whole-design slack at full size with 10 % of the period held back, every unit
-     - 0 ps
-     - unv_regs, unv_buf and unv_irq meet it, the other nine miss by 3.8 to 146.7 ps
-       (README, Synthesis)
-     - ``make synth``
    * - background reads beside small-descriptor writes
      - 95 % of their CQEs alone
      - 80 % with seed 3
      - ``tests/sgl_small_descriptors_cross``
 
-The worst path of each unit that misses the 10 % margin in ``make synth``, whose slacks are
-in the README's Synthesis table. The whole-design path is given, and the estimate's path
-where the estimate is the lower figure:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - unit
-     - worst path
-   * - unv_fetch
-     - the last stage's valid to the CQ select of the stage before (``u_fetch/p3_valid`` to ``u_fetch/p2_cq_select``)
-   * - unv_xlat
-     - a PRP walker's bytes left of its list read to its error page (``g_engine[0].u_walk.rsp_left`` to ``g_engine[0].u_walk.err_page``)
-   * - unv_cmd
-     - the chunk release flags to the walk end's context (``u_data.ch_release`` to ``u_gate.walk_end_ctx``)
-   * - unv_dma
-     - the landing descriptor RAM's read clock to the read link register (``u_rd.u_data.u_land.u_desc`` to ``u_rd.u_data.read_link``)
-   * - unv_cpl
-     - the stage 2 register to the CQE write data (``s2`` to ``u_write.cqe_wr.data``)
-   * - unv_pi
-     - the ingress beat's block number to the CRC stage's beat (``u_ing.s1_beat`` to ``s2_beat``)
-   * - unv_arb
-     - the WRR mode flag to the pending class flags (``wrr_mode`` to ``class_pending_q``)
-   * - unv_doorbell
-     - a doorbell's value to its check flag (``upd_value_q`` to ``upd_to_check_q``)
-   * - unv_fw
-     - the estimate's path: the bus read address to the read data (``u_bus.ar_addr`` to ``u_bus.read_data``)
-
-Every unit's paths lie within some tens of picoseconds of each other, so a cut moves the worst
-path elsewhere in the unit. A unit's whole-design figure also moves between synthesis runs in
-which only other units' RTL changed, by as much as 96 ps in one pair of runs, so one run's
-figure for a unit is not a bound.
-
 Features not built
 ------------------
 
-- The reduced build is laid out unit by unit, from one netlist. No layout of the whole build
-  with the top-level wiring between the units has been run.
+- The reduced build is laid out unit by unit, from one netlist, and ``make pnr`` takes only
+  the twelve units. No layout of the whole build with the top-level wiring between the units,
+  or of the reset gating of the top's handshake outputs, has been run.
 - Top-level tests of interrupt coalescing by threshold and time, MSI and INTx are not
   written (listed under Planned in the test plan).
 
@@ -216,7 +179,7 @@ Performance
   before its host read until its unit leaves for the FTL, and each piece of a joined host
   read holds a read tag of its own. How often either runs out under the throughput tests'
   load, and what a larger write quota through BUF_QUOTA gives, are not measured on the
-  release RTL.
+  RTL of this release or of the one before.
 
 Function
 ^^^^^^^^
@@ -425,10 +388,18 @@ Flow
 - The report of paths that enter a unit and leave it without a register (``make
   pnr-synth``) gives one line an endpoint, the worst such path to it, so it shows whether a
   unit has such a path but not every path.
+- ``make synth`` builds the full size for 80 % of the period with limits on fan-out and slew,
+  which took 12 % more cells than the build for the period on the RTL of release 1.0.2, while
+  the reduced build for layout is built for the period and leaves buffering and sizing to the
+  flow. The two netlists are therefore built under different settings, and no layout of the
+  full size has been run.
+- unv_xlat meets the synthesis margin by 3.1 ps (README, Synthesis). A unit's whole-design
+  figure has moved by as much as 96 ps between synthesis runs in which only other units' RTL
+  changed, so a change anywhere in the RTL can bring a miss back, and ``make synth`` then
+  fails.
 - Synthesis of the reduced build is repeatable for the same RTL (two runs gave the same
   netlist), but a change in one unit changes the netlists of units whose RTL did not
   change, so every unit is laid out again from the release netlist.
-- CI runs over the half-hour aim on a machine of 8 cores (README, Using it, gives its times
-  on the release RTL). The time is set by the Verilator coverage runs at ``-O0``. An ``-O1``
-  build was too slow to compile, and any change to a test group's list of names rebuilds
-  every group.
+- CI runs over the half-hour aim on a machine of 8 cores (README, Using it, gives its
+  times). The time is set by the Verilator coverage runs at ``-O0``. An ``-O1`` build was too
+  slow to compile, and any change to a test group's list of names rebuilds every group.
