@@ -52,16 +52,14 @@ pnr-layout: $(PNR_NETLIST)
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) $(PNR_OLD)
 
 # Routed netlist against the RTL; eqcheck wants its inputs one folder below its working folder.
-# For one unit, the other units are black boxes in the reference, and the candidate is the
-# synthesized top module around the routed unit.
-UNITS = unv_regs unv_doorbell unv_arb unv_fetch unv_cmd unv_xlat unv_dma unv_buf unv_pi unv_cpl \
-        unv_irq unv_fw
+# For one unit, the other units of the Makefile's PNR_UNITS are black boxes in the reference,
+# and the candidate is the synthesized top module around the routed unit.
 # unv_irq reads its two RAMs of 9 entries (admin and 8 I/O queues) with a 4-bit index, which
 # gives x past the end in the RTL. With golden_x: free the netlist would have to agree with
 # every value of that x, and the proof ends with no answer, so there the x may be any value.
 EQ_GOLDEN_X_unv_irq = dont_care
 EQ_GOLDEN_X = $(or $(EQ_GOLDEN_X_$(UNIT)),free)
-EQ_BOXES = $(MACROS) $(filter-out $(UNIT),$(UNITS))
+EQ_BOXES = $(MACROS) $(filter-out $(UNIT),$(PNR_UNITS))
 EQ_WORK = $(PNR_WORK)/eq/$(UNIT)
 
 pnr-equivalence:
