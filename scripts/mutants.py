@@ -320,6 +320,9 @@ def run(args):
             return ident, "build error", f"remove the row, see {copy / 'compile.log'}"
         passed, reason, log, _ = run_tests.Runner(options_for(copy / "build"), copy).execute(sim,
                                                                                             test)
+        # The copy's compiled image is not needed once its run is over; the log stays
+        for cache in (copy / "build" / "tests" / sim).glob("cache*"):
+            shutil.rmtree(cache)
         if passed:
             return ident, "survived", test_name
         if reason == "wall-clock time-out":

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -171,6 +172,18 @@ def has_plusarg(plusargs, name):
     return any(arg.startswith(f"+{name}=") for arg in plusargs)
 
 
+# A finished build keeps its binary alone: the compiler's objects, sources and precompiled
+# headers take about 300 MB a top-level build, and a full run makes some twenty builds
+def prune_objects(binary):
+    for entry in binary.parent.iterdir():
+        if entry == binary:
+            continue
+        if entry.is_dir() and not entry.is_symlink():
+            shutil.rmtree(entry)
+        else:
+            entry.unlink()
+
+
 class Runner:
     def __init__(self, args, root):
         self.args = args
@@ -262,6 +275,7 @@ class Runner:
                 binary = out / "obj" / f"V{top}"
                 if code == 0 and binary.exists():
                     self.built[key] = binary
+                    prune_objects(binary)
                 self.build_times[key] = elapsed
             return self.built[key]
 
