@@ -331,6 +331,9 @@ def run(args):
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(run_row, rows))
+    # The unchanged tree's images are not needed past the last row either
+    for cache in list((build / "baseline").glob(f"**/tests/{sim}/cache*")):
+        shutil.rmtree(cache)
 
     for ident, status, detail in results:
         print(f"mutant {ident:>3}  {status:11} {detail}")
