@@ -20,9 +20,12 @@ Failing tests and proofs
      - failure and reason
    * - ``tests/sgl_small_descriptors_cross``
      - Background reads beside two 128 KiB writes of 160 to 224 byte Data Blocks must keep 95 %
-       of the CQEs they complete alone. On the RTL of commit 2f24ac1 they complete 113 against
-       114 (99 %), 118 against 114 (103 %) and 104 against 130 (80 %) with seeds 1, 2 and 3 in
-       the simulator. The loss is real on every seed and lies mostly in unv_buf's bank
+       of the CQEs they complete alone. On commit 72900ff, whose RTL is the release RTL, they
+       complete 113 against 114 (99 %), 116 against 114 (101 %) and 119 against 130 (91 %) with
+       seeds 1, 2 and 3 in the simulator. On commit 2f24ac1, whose testbench differs in the
+       firmware model's mailbox task and in three other test files, seeds 2 and 3 gave 118
+       against 114 (103 %) and 104 against 130 (80 %); why the figures moved was not looked
+       into. The loss is real on every seed and lies mostly in unv_buf's bank
        conflicts. Counters on a copy of the tree before the release's output registers show the
        reads' FTL read stream moving 88.6 %, 89.3 % and 90.4 % of its beats alone (seeds 1 to
        3). The banks are busy in about 85 % of cycles, because about 28 % of the writes' landing
@@ -36,8 +39,9 @@ Failing tests and proofs
        so the change was not taken. The count also moves by up to 16 commands with the window's
        position (see Verification).
    * - ``tests/sgl_segment_hold_read``
-     - Passes with seeds 1 and 2 (99 % and 97 % on the RTL of commit 2f24ac1). With seed 3 the
-       background reads complete 116 against 125 (92 %, against 95 %). No throughput is lost.
+     - Passes with seeds 1 and 2 (127 against 128, 99 %, and 113 against 116, 97 %, on commit
+       72900ff). With seed 3 the background reads complete 116 against 125 (92 %, against
+       95 %), on that commit as on commit 2f24ac1. No throughput is lost.
        Counters on a copy of the tree before the release's output registers show the reads' FTL
        read stream moving as many beats beside the held command as alone (16,519 against 16,524,
        16,724 against 16,739 and 16,714 against 16,493 with seeds 1 to 3), and no buffer, host
@@ -58,7 +62,7 @@ Missed targets
      - measured by
    * - background reads beside small-descriptor writes
      - 95 % of their CQEs alone
-     - 80 % with seed 3
+     - 91 % with seed 3 (commit 72900ff; 80 % with seed 3 on commit 2f24ac1)
      - ``tests/sgl_small_descriptors_cross``
 
 Features not built
