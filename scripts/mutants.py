@@ -270,6 +270,7 @@ def run(args):
 
     # The named test must pass on the unchanged tree first, once a test
     baseline = {}
+    baseline_runners = []
     baseline_locks = {}
     guard = threading.Lock()
 
@@ -278,9 +279,10 @@ def run(args):
             lock = baseline_locks.setdefault(test_name, threading.Lock())
         with lock:
             if test_name not in baseline:
-                passed, reason, _, _ = run_tests.Runner(
-                    options_for(build / "baseline" / test_name), root).execute(sim, test)
+                runner = run_tests.Runner(options_for(build / "baseline" / test_name), root)
+                passed, reason, _, _ = runner.execute(sim, test)
                 baseline[test_name] = (passed, reason)
+                baseline_runners.append(runner)
             return baseline[test_name]
 
     def run_row(row):
@@ -318,11 +320,10 @@ def run(args):
 
         if not compiles(copy, test, copy / "compile.log"):
             return ident, "build error", f"remove the row, see {copy / 'compile.log'}"
-        passed, reason, log, _ = run_tests.Runner(options_for(copy / "build"), copy).execute(sim,
-                                                                                            test)
-        # The copy's compiled image is not needed once its run is over; the log stays
-        for cache in (copy / "build" / "tests" / sim).glob("cache*"):
-            shutil.rmtree(cache)
+        runner = run_tests.Runner(options_for(copy / "build"), copy)
+        passed, reason, log, _ = runner.execute(sim, test)
+        # The copy's compiled image is not needed once its run is over
+        runner.drop_images(sim)
         if passed:
             return ident, "survived", test_name
         if reason == "wall-clock time-out":
@@ -332,8 +333,8 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(run_row, rows))
     # The unchanged tree's images are not needed past the last row either
-    for cache in list((build / "baseline").glob(f"**/tests/{sim}/cache*")):
-        shutil.rmtree(cache)
+    for runner in baseline_runners:
+        runner.drop_images(sim)
 
     for ident, status, detail in results:
         print(f"mutant {ident:>3}  {status:11} {detail}")

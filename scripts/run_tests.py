@@ -327,8 +327,7 @@ class Runner:
             if not getattr(self.args, "random_start", ""):
                 raise RuntimeError("random_start asked for, but no --random-start given")
             template += " " + self.args.random_start.format(module=test.random_start, seed=seed)
-        # A build with overrides keeps its own cache, so it never shares an image with the default
-        cache = self.build / sim / ("cache-" + test.build_tag if test.params else "cache")
+        cache = self.cache_folder(sim, test)
         overrides = [self.args.sim_param.format(name=name, value=value)
                      for name, value in test.params]
         words = []
@@ -340,6 +339,15 @@ class Runner:
                 words.append(word.format(files=test.files, top=test.top, seed=seed,
                                          cache=cache))
         return words + overrides, plusargs
+
+    # A build with overrides keeps its own cache, so it never shares an image with the default
+    def cache_folder(self, sim, test):
+        return self.build / sim / ("cache-" + test.build_tag if test.params else "cache")
+
+    # Removes the simulator's compiled images of this runner's folder; the run logs stay
+    def drop_images(self, sim):
+        for cache in (self.build / sim).glob("cache*"):
+            shutil.rmtree(cache)
 
     def execute(self, sim, test):
         out = self.build / sim / test.suite / test.name
